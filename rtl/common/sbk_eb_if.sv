@@ -1,0 +1,62 @@
+// one bank's view of the shared eviction buffer
+interface sbk_eb_if;
+  import sbk_pkg::*;
+
+  // free entry held for this bank
+  logic                               grant_valid;
+  logic          [          EB_W-1:0] grant_idx;
+
+  // reservation at stage D
+  logic                               alloc;
+  sbk_eb_alloc_t                      alloc_rec;
+
+  // lookup at stage D, newest entry of the line only
+  logic          [   LINE_ADDR_W-1:0] lookup_line;
+  logic                               lookup_hit;
+  logic          [          EB_W-1:0] lookup_idx;
+  logic                               lookup_full;
+
+  // forwarding claim at stage D with the MSHR allocation
+  logic                               claim;
+  logic          [          EB_W-1:0] claim_idx;
+  logic          [        MSHR_W-1:0] claim_mshr;
+
+  // forwarded line, always accepted
+  logic                               fwd_valid;
+  logic          [        MSHR_W-1:0] fwd_mshr;
+  logic          [        LINE_W-1:0] fwd_data;
+  logic          [WORDS_PER_LINE-1:0] fwd_poison;
+
+  // victim register into the buffer
+  logic                               data_valid;
+  logic                               data_ready;
+  sbk_eb_data_t                       data;
+
+  // entries still allocated
+  logic          [    EB_ENTRIES-1:0] busy;
+
+  modport bank(
+      input grant_valid, grant_idx,
+      output alloc, alloc_rec,
+      output lookup_line,
+      input lookup_hit, lookup_idx, lookup_full,
+      output claim, claim_idx, claim_mshr,
+      input fwd_valid, fwd_mshr, fwd_data, fwd_poison,
+      output data_valid, data,
+      input data_ready,
+      input busy
+  );
+
+  modport evict(
+      output grant_valid, grant_idx,
+      input alloc, alloc_rec,
+      input lookup_line,
+      output lookup_hit, lookup_idx, lookup_full,
+      input claim, claim_idx, claim_mshr,
+      output fwd_valid, fwd_mshr, fwd_data, fwd_poison,
+      input data_valid, data,
+      output data_ready,
+      output busy
+  );
+
+endinterface

@@ -1,0 +1,230 @@
+package sbk_pkg;
+
+  // line and address geometry
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;
+  localparam int unsigned LINE_W = LINE_BYTES * 8;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORDS_PER_LINE = LINE_W / WORD_W;
+  localparam int unsigned DATA_ECC_W = 8;
+  localparam int unsigned CODEWORD_W = WORD_W + DATA_ECC_W;
+  localparam int unsigned LINE_CODE_W = WORDS_PER_LINE * CODEWORD_W;
+  localparam int unsigned TAG_ECC_W = 7;
+  localparam int unsigned SETS_PER_BANK = 256;
+  localparam int unsigned SET_W = 8;
+
+  // axi
+  localparam int unsigned NUM_PORTS = 5;
+  localparam int unsigned IO_PORT = 4;
+  localparam int unsigned PORT_W = 3;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned BEATS_PER_LINE = LINE_W / AXI_DATA_W;
+  localparam int unsigned BEAT_W = 2;
+  localparam int unsigned S_ID_W = 4;
+  localparam int unsigned USER_W = 4;
+  localparam int unsigned M_ID_W = 6;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // maxima of the build parameters
+  localparam int unsigned MAX_BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned MAX_WAYS = 16;
+  localparam int unsigned WAY_W = 4;
+  localparam int unsigned MAX_MSHRS = 16;
+  localparam int unsigned MSHR_W = 4;
+  localparam int unsigned MAX_PARTS = 16;
+  localparam int unsigned PART_W = 4;
+  localparam int unsigned MAX_SAMPLED_SETS = 64;
+
+  // fixed sizes
+  localparam int unsigned EB_ENTRIES = 16;
+  localparam int unsigned EB_W = 4;
+  localparam int unsigned RRB_LINES = 24;
+  localparam int unsigned WBUF_SLOTS = 8;
+  localparam int unsigned WSLOT_W = 3;
+  localparam int unsigned RTAG_W = 6;
+  localparam int unsigned MAX_TARGETS = 8;
+  localparam int unsigned TARGET_W = 3;
+  localparam int unsigned UMON_SLOTS = 8;
+  localparam int unsigned UMON_SLOT_W = 3;
+  localparam int unsigned UMON_CNT_W = 24;
+  localparam int unsigned PTAG_W = 16;
+  localparam int unsigned WEIGHT_W = 4;
+  localparam int unsigned POISON_ENTRIES = 8;
+
+  // bank arbiter sources
+  localparam int unsigned NUM_SOURCES = 8;
+  localparam int unsigned SRC_W = 3;
+  localparam logic [SRC_W-1:0] SRC_ENGINE = 3'd5;
+  localparam logic [SRC_W-1:0] SRC_FILL = 3'd6;
+  localparam logic [SRC_W-1:0] SRC_CORRECT = 3'd7;
+
+  // request opcodes
+  typedef enum logic [3:0] {
+    OP_READ        = 4'd0,
+    OP_WRITE       = 4'd1,
+    OP_PRELOAD     = 4'd2,
+    OP_RELEASE     = 4'd3,
+    OP_CLEAN       = 4'd4,
+    OP_INVAL       = 4'd5,
+    OP_CLEAN_INVAL = 4'd6,
+    OP_SCRUB       = 4'd7,
+    OP_FILL        = 4'd8,
+    OP_CORRECT     = 4'd9
+  } op_e;
+
+  // scope of engine operations
+  typedef enum logic [1:0] {
+    SCOPE_LINE    = 2'd0,
+    SCOPE_SET_WAY = 2'd1,
+    SCOPE_PART    = 2'd2
+  } scope_e;
+
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } resp_e;
+
+  // reasons for a reject at stage D
+  typedef enum logic [2:0] {
+    RSN_NONE         = 3'd0,
+    RSN_MSHR_FULL    = 3'd1,
+    RSN_QUOTA        = 3'd2,
+    RSN_TARGETS_FULL = 3'd3,
+    RSN_LINE_BUSY    = 3'd4,
+    RSN_TAG_ECC      = 3'd5,
+    RSN_EB_FULL      = 3'd6
+  } reason_e;
+
+  // line request from a queue to a bank
+  typedef struct packed {
+    op_e                    op;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [PART_W-1:0]      part;
+    logic [PORT_W-1:0]      port;
+    logic [S_ID_W-1:0]      axi_id;
+    logic [RTAG_W-1:0]      rtag;
+    logic [WSLOT_W-1:0]     wslot;
+    logic                   excl;
+    logic                   full_line;
+    scope_e                 scope;
+    logic [WAY_W-1:0]       way;
+    logic [MSHR_W-1:0]      mshr;
+  } sbk_req_t;
+
+  // outcome at stage D, seen by every source of the bank
+  typedef struct packed {
+    logic              valid;
+    logic              accept;
+    logic [SRC_W-1:0]  src;
+    reason_e           reason;
+    logic [MSHR_W-1:0] mshr;
+  } sbk_dres_t;
+
+  // levels that unblock a rejected queue
+  typedef struct packed {
+    logic                 mshr_free;
+    logic [MAX_PARTS-1:0] quota_free;
+    logic [MAX_MSHRS-1:0] mshr_busy;
+    logic                 eb_free;
+    logic                 correct_free;
+  } sbk_wake_t;
+
+  // response from a bank or the eviction buffer to a port
+  typedef struct packed {
+    logic                      is_write;
+    logic [PORT_W-1:0]         port;
+    logic [RTAG_W-1:0]         rtag;
+    resp_e                     resp;
+    logic [BEATS_PER_LINE-1:0] beat_err;
+    logic [LINE_W-1:0]         data;
+  } sbk_rsp_t;
+
+  // completion owed to a port when a bypass write is acknowledged
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [RTAG_W-1:0] rtag;
+  } sbk_target_t;
+
+  typedef enum logic [1:0] {
+    EB_VICTIM = 2'd0,
+    EB_CLEAN  = 2'd1,
+    EB_BYPASS = 2'd2
+  } eb_kind_e;
+
+  // eviction buffer reservation made at stage D
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]        line;
+    eb_kind_e                      kind;
+    logic                          full;
+    logic [PART_W-1:0]             part;
+    logic [MAX_TARGETS-1:0]        target_valid;
+    sbk_target_t [MAX_TARGETS-1:0] targets;
+  } sbk_eb_alloc_t;
+
+  // line data into the eviction buffer from a bank victim register
+  typedef struct packed {
+    logic [EB_W-1:0]           idx;
+    logic [LINE_W-1:0]         data;
+    logic [LINE_BYTES-1:0]     strb;
+    logic [WORDS_PER_LINE-1:0] poison;
+  } sbk_eb_data_t;
+
+  // per-bank events for the counters
+  typedef struct packed {
+    logic              hit;
+    logic              miss;
+    logic [PART_W-1:0] req_part;
+    logic              install;
+    logic [PART_W-1:0] install_part;
+    logic              evict;
+    logic [PART_W-1:0] evict_part;
+    logic              writeback;
+    logic [PART_W-1:0] writeback_part;
+  } sbk_perf_evt_t;
+
+  typedef enum logic [3:0] {
+    ERR_NONE         = 4'd0,
+    ERR_DATA_CORR    = 4'd1,
+    ERR_DATA_UNCORR  = 4'd2,
+    ERR_TAG_CORR     = 4'd3,
+    ERR_TAG_UNCORR   = 4'd4,
+    ERR_DN_WRITEBACK = 4'd5,
+    ERR_DN_FILL      = 4'd6,
+    ERR_POISON_FULL  = 4'd7,
+    ERR_PARTITION    = 4'd8
+  } err_type_e;
+
+  // error log event
+  typedef struct packed {
+    logic                   valid;
+    err_type_e              etype;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [BANK_W-1:0]      bank;
+    logic [SET_W-1:0]       set;
+    logic [WAY_W-1:0]       way;
+  } sbk_err_evt_t;
+
+  // address split helpers
+  function automatic logic [BANK_W-1:0] line_bank(input logic [LINE_ADDR_W-1:0] line,
+                                                  input int unsigned bank_bits);
+    logic [BANK_W-1:0] bank;
+    bank = '0;
+    for (int i = 0; i < BANK_W; i++) begin
+      if (i < bank_bits) bank[i] = line[i];
+    end
+    return bank;
+  endfunction
+
+  function automatic logic [SET_W-1:0] line_set(input logic [LINE_ADDR_W-1:0] line,
+                                                input int unsigned bank_bits);
+    return SET_W'(line >> bank_bits);
+  endfunction
+
+endpackage
