@@ -1,0 +1,494 @@
+Sabik-LLC microarchitecture
+===========================
+
+Sabik-LLC runs on one 96 MHz clock in IHP SG13G2 (10.4 ns cycle).
+Five port front ends split AXI bursts into line requests and queue them per bank.
+In each bank an arbiter picks one request per cycle for a six-stage pipeline whose fourth stage is the single point where a request takes effect.
+Misses wait in per-bank miss status holding registers (MSHRs), lines bound for memory wait in one shared eviction buffer, and both reach memory through one AXI master.
+Way masks, utility monitors, an allocation engine, a lock engine, a maintenance engine and a scrubber sit beside the banks and reach them through the same arbiters as the ports.
+The behaviour seen at the ports is specified in the interface specification, and this manual describes how the RTL achieves it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Instances
+     - Contents
+   * - Top level
+     - ``sbk_llc``
+     - 1
+     - flat ports, unit wiring, reset sweep sequencing
+   * - Port front end
+     - ``sbk_frontend``, ``sbk_port`` and its ``sbk_port_*`` parts, ``sbk_xmon``, ``sbk_bank_arb``, ``sbk_rsp_router``, ``sbk_wbuf_mux``
+     - 1 front end holding 5 ports, 1 monitor, 1 arbiter per bank
+     - AXI slave, burst splitter, read return buffer (RRB), write collector and write buffer, B tracker, per-bank queues, exclusive monitor, weighted round-robin arbiter, response routing
+   * - Bank pipeline
+     - ``sbk_bank`` and its ``sbk_bank_*`` parts
+     - ``NUM_BANKS``
+     - tag, state and data arrays, stages A to E, hazard checks, row forwarding, victim register
+   * - Miss handling
+     - ``sbk_mshr``, ``sbk_mshr_entry``
+     - 1 per bank
+     - MSHR entries, line buffers, target lists, quota counts, fill and response sequencing
+   * - Eviction buffer
+     - ``sbk_evict``
+     - 1
+     - 16 line entries, per-bank grants, newest-entry lookup, forwarding reads
+   * - Downstream master
+     - ``sbk_dnm``
+     - 1
+     - AR arbitration over the banks, AW and W from the eviction buffer, R and B routing, poison table
+   * - Replacement
+     - ``sbk_repl``
+     - 1 per bank
+     - rank update, victim choice, bypass decision
+   * - Mask table
+     - ``sbk_mask``
+     - 1
+     - shadow and active masks, software and engine commit
+   * - Utility monitors
+     - ``sbk_umon_atd``, ``sbk_umon_ctr``
+     - 1 directory slice per bank, 1 counter block
+     - sampled tag directories, stack-distance counters, epoch halving
+   * - Allocation engine
+     - ``sbk_alloc``
+     - 1
+     - snapshot, marginal-utility search, way assignment, commit
+   * - Lock engine
+     - ``sbk_lock``
+     - 1
+     - preload walker, release and suspend
+   * - Maintenance engine
+     - ``sbk_maint``
+     - 1
+     - range, set/way and partition walkers
+   * - ECC and scrubbing
+     - ``sbk_secded64_enc``, ``sbk_secded64_dec``, ``sbk_secded_tag_enc``, ``sbk_secded_tag_dec``, ``sbk_scrub``
+     - codecs per array port, 1 scrubber
+     - Hsiao codecs, patrol walker
+   * - Registers and counters
+     - ``sbk_regs``, ``sbk_perf``
+     - 1 each
+     - APB slave, configuration, command launch, status, error log, interrupts, per-partition counters
+   * - RAM wrappers
+     - ``sbk_sram_1p``, ``sbk_sram_2p``
+     - per array
+     - macro tiling and byte or bit masks
+
+Shared types sit in ``sbk_pkg`` (records, opcodes, reject reasons, event records) and ``sbk_ecc_pkg`` (code matrices).
+Register offsets and field positions sit in ``sbk_regs_pkg``, which is generated from the register table.
+Checkers are bound modules in ``rtl/checkers``.
+
+Interfaces between units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Between
+     - Carries
+   * - ``sbk_queue_if``
+     - port queue, engine input, fill and correction requesters to the bank arbiter
+     - request record, issue strobe
+   * - ``sbk_bank_req_if``
+     - arbiter to bank stage A
+     - winning request and its source
+   * - ``sbk_bank_stat_if``
+     - bank to every source of that bank
+     - stage D outcome, wake levels, sweep done
+   * - ``sbk_wbuf_if``
+     - bank stage C to the port write buffers
+     - same-cycle read of a write buffer slot
+   * - ``sbk_rsp_if``
+     - bank, and eviction buffer for bypass writes, to the response router
+     - whole-line response with per-beat error flags
+   * - ``sbk_xmon_if``
+     - bank stage D to the exclusive monitor
+     - check and update
+   * - ``sbk_eb_if``
+     - bank to the eviction buffer
+     - grant, reservation, lookup, forwarding claim, forwarded data, victim data
+   * - ``sbk_fill_if``
+     - bank MSHRs to the downstream master
+     - fill AR and R beats
+   * - ``sbk_evt_if``
+     - units to the counters and the error log
+     - performance and error events
+   * - ``sbk_wb_if``
+     - eviction buffer to the downstream master
+     - write-back request, line contents, B response
+   * - ``sbk_mask_if``
+     - register block and allocation engine to the mask table
+     - shadow write, software commit, engine commit, mask readback
+   * - ``sbk_cfg_if``
+     - registers and mask table to every unit
+     - active masks, quotas, weights
+   * - ``sbk_axi_if``, ``sbk_apb_if``
+     - port and register block internals
+     - AXI4 and APB4 channels
+
+Request flow
+------------
+
+Port front end
+~~~~~~~~~~~~~~
+
+The splitter turns each accepted burst into line requests, one per line touched for INCR, one per run within a line for WRAP and one per beat for FIXED.
+A request carries the line address, partition, port, AXI ID, return tag, exclusive flag and, for writes, a write buffer slot.
+A read takes a slot in the port's RRB (``RRB_LINES`` = 24 lines) before it is queued, so a bank never waits for return space.
+A write collects its beats for one line in one of the port's 8 write buffer slots, built from flops.
+When the line's last beat has arrived, the request enters the queue and the slot stays until the request is accepted at D.
+The bank reads the slot through ``sbk_wbuf_if`` at stage C (a combinational mux in the front end).
+
+Each port has one queue per bank (20 in all at four banks).
+A queue keeps an issue pointer and a commit pointer, issues at the arbiter's request, and pops only when its request is accepted at D.
+
+Responses reach the port as whole lines, one per cycle per port from a round-robin over the bank response channels and the eviction buffer's write-done channel.
+The RRB hands read lines to R in order within each ID, and a line whose slot is next for its ID goes straight to the R output register.
+The B tracker counts performed line requests per burst and releases B in order within each ID.
+
+Bank arbiter
+~~~~~~~~~~~~
+
+Each bank has eight sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Index
+     - Rank
+   * - correction pass
+     - 7
+     - first
+   * - MSHR fill pass
+     - 6
+     - second
+   * - engine input (lock, maintenance, scrub)
+     - 5
+     - weighted round-robin
+   * - port queues
+     - 0 to 4
+     - weighted round-robin
+
+Corrections rank first so that fill passes can never starve a rewrite, and they are rare and bounded.
+The WRR gives each of the six round-robin sources up to its weight in grants per round, so maintenance progresses under full port load.
+A source that is blocked on a reject reason is not eligible.
+No request enters A in a cycle in which D writes the tag array.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - arbitration; the winner's set index goes to the tag, state and directory arrays
+   * - T
+     - arrays read; outputs registered with no logic behind them
+   * - C
+     - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, write buffer read
+   * - D
+     - accept or reject; data array access issued; MSHR allocate or merge; eviction buffer reservation; tag, state and directory writes; monitor and counter events
+   * - M
+     - data array read; output registered behind a 4:1 macro mux
+   * - E
+     - data SECDED correction; line to the response path or the victim register
+
+Nothing before D has a side effect, so a request killed before D leaves no trace.
+
+D uses the state as it stands at D.
+The MSHR and eviction buffer compares done at C are corrected at D for whatever the request one cycle ahead allocated, merged, reserved or retired, and quota and free counts are taken at D.
+This closes the window in which two requests to one missing line would allocate two MSHRs, or a request would miss an eviction buffer entry reserved one cycle earlier.
+
+Tag errors are found at C.
+A single-bit error holds the pipeline for one cycle while the corrected row replaces the raw one, and the request continues with it.
+The bank then asks for a correction pass to rewrite the row, unless its correction slot already holds one.
+
+Hit latency
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the AR handshake
+     - Activity
+   * - 1
+     - split, RRB slot taken, queue bypassed, stage A
+   * - 2
+     - T
+   * - 3
+     - C
+   * - 4
+     - D
+   * - 5
+     - M
+   * - 6
+     - E
+   * - 7
+     - line moves to the port, into the R output register
+   * - 8
+     - first R beat
+
+There is no slack in this table.
+A tag syndrome, a data array conflict or a set hold adds cycles.
+
+Rejects and blocking
+~~~~~~~~~~~~~~~~~~~~
+
+A request that cannot proceed at D is rejected.
+The bank then kills the younger requests of the same source in A, T and C, and the one entering A in that cycle, and the source rewinds its issue pointer to its commit pointer.
+The source then stays blocked on the reason.
+The reason is a level that the source compares every cycle with the wake levels the bank exports, so a resource freed between the check and the block is never missed.
+A source may be woken one pass early, when the pass that frees its resource enters A, because that pass reaches D first.
+Other sources keep going, so one partition at quota never blocks another partition's queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Cause
+     - Wake level
+   * - ``RSN_MSHR_FULL``
+     - primary miss with no free MSHR
+     - ``mshr_free``
+   * - ``RSN_QUOTA``
+     - primary miss whose partition holds its quota of MSHRs in this bank
+     - ``quota_free[part]``
+   * - ``RSN_TARGETS_FULL``
+     - merge into an MSHR whose 8 targets are in use
+     - ``mshr_busy[m]`` low
+   * - ``RSN_LINE_BUSY``
+     - write to a line whose MSHR holds a read target; any request to a line whose MSHR has started its fill pass; a preload or maintenance request to a line with an MSHR
+     - ``mshr_busy[m]`` low
+   * - ``RSN_EB_FULL``
+     - a write-back, clean or bypass write with no eviction buffer grant, or a fill pass whose victim register is still full
+     - ``eb_free``
+   * - ``RSN_TAG_ECC``
+     - tag syndrome in the set while the correction slot holds another set
+     - ``correct_free``
+
+Fill passes and correction passes that are rejected keep their request and follow the same rule.
+
+Array hazards
+~~~~~~~~~~~~~
+
+The tag array has one port.
+A tag write at D takes it for that cycle, so the arbiter issues nothing into A in that cycle.
+A younger request in T or C whose set matches an older tag or state write takes the new row by forwarding or is rejected and replayed, and never uses a stale row.
+The state array (LRU ranks) has a read and a write port and follows the same forwarding rule.
+
+The data array has one port and reads or writes a whole line (8 words with check bits, 576 bits) per access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Data array cycles
+   * - read hit
+     - 1 read
+   * - write hit covering whole 64-bit words
+     - 1 masked write
+   * - write hit with a partial word
+     - 1 read, merge and re-encode, 1 write
+   * - fill pass, clean victim
+     - 1 write
+   * - fill pass, dirty victim
+     - 1 read, 1 write
+   * - relocation
+     - 1 read, 1 write
+   * - correction pass (data)
+     - 1 read, 1 write
+
+D holds when the data array is booked.
+An operation whose write depends on its own read (a partial-word write, a data correction, a relocation) holds its set from D until that write is issued, and a younger request to the same set waits at D until then.
+No read, merge or victim choice sees the line between the read and the write.
+
+Miss handling
+-------------
+
+Each bank has ``MSHRS_PER_BANK`` entries.
+An entry holds the line address, the partition of the primary miss, a 64-byte line buffer with a byte-valid mask, a poison mask and up to 8 targets (port, return tag, read or write) in arrival order.
+
+A primary miss allocates an entry when one is free and its partition holds fewer than its quota in this bank.
+At allocation the entry looks up the eviction buffer, and then it forwards from a full newest entry, waits for the B of a partial newest entry and then sends its fill, or sends its fill at once.
+A miss that writes all 64 bytes needs no fill.
+A preload allocates an entry like a read miss but with no target.
+
+A secondary read merges as a target.
+A secondary write merges its bytes into the line buffer by strobe, but only while the entry holds no read target, so every read target sees exactly the writes ordered before it.
+Otherwise the write is rejected until the entry retires.
+Fill data fills the bytes that no write has covered.
+
+When the line is complete the entry asks for a fill pass.
+The pass reads the set, takes the victim from the replacement logic at C, reserves an eviction buffer entry at D for a dirty victim, and writes the tag row and the line.
+It installs the line dirty if any write merged.
+After the pass the entry stays valid in a respond state and emits one read response or write completion per cycle from its line buffer.
+Lookups ignore entries that have installed their line, and the entry is freed after its last target.
+A fill that returns SLVERR or DECERR installs nothing, and every target gets SLVERR.
+
+When the victim logic finds no way (empty mask, or every way of the mask locked in that set), the pass installs nothing.
+Read targets get their data, and if any write merged, the pass reserves an eviction buffer entry for the merged bytes, and the write targets complete on its B.
+
+Eviction buffer and downstream master
+-------------------------------------
+
+The eviction buffer (``EB_ENTRIES`` = 16) is shared by the banks.
+An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, its kind (victim, clean or bypass) and, for bypass writes, the port targets to complete.
+
+* Every cycle each bank is granted a free entry in advance, and the bank allocates it at D, so the address is known one cycle after the evicting pass's D, before the data exists.
+* Each bank has a one-line victim register between E and the buffer.
+  The buffer takes one line write per cycle, granted round-robin over the banks.
+  A pass that needs the victim register while it is full is rejected.
+* The lookup at D is combinational on registered buffer state, and only the newest entry for a line can match.
+  A full match is claimed by the allocating MSHR, which receives the data once it is in the buffer.
+  Forwarding reads leave the buffer one per cycle.
+* An entry is freed when its B has returned and no MSHR is still waiting to read it, including an MSHR that claims it in the cycle the B arrives.
+* Entries for one line go downstream oldest first, and never two at once.
+  Entries for different lines go in any order.
+
+``sbk_dnm`` sends fills on AR with ARID = {bank, MSHR index}, chosen round-robin over the banks, and write-backs on AW and W with AWID = entry index.
+It accepts R and B in every cycle after the sweep, because every fill has its line buffer reserved and every write has its entry.
+R beats go to the MSHR named by RID, and B frees or completes the entry named by BID.
+
+The poison table (8 entries of a line address and a word mask) sits in ``sbk_dnm``.
+It is written when a write goes out with poisoned strobes cleared, and is read when fill data arrives so that marked words reach the MSHR flagged as poisoned.
+A write that covers all eight bytes of a marked word clears the mark.
+
+Replacement and masks
+---------------------
+
+``sbk_repl`` keeps true-LRU ranks, 4 bits per way, in the state array.
+For a fill pass it finds at C the lowest-indexed invalid way in the mask and, failing that, the unlocked way in the mask with the highest rank.
+Both searches are priority and compare trees over 16 ways, with no loop over RAM rows.
+The mask is the active mask of the MSHR's partition, read from ``sbk_cfg_if`` at C of the pass.
+
+``sbk_mask`` holds a shadow and an active mask per partition in flops.
+A software commit copies all shadow masks in one cycle, and the allocation engine writes the masks of its participants in one cycle through its own port.
+When both arrive together the engine wins for its partitions.
+The active masks fan out to every bank as registers, so a commit takes effect everywhere in the same cycle.
+
+Utility monitors
+----------------
+
+Each bank has one directory slice (``sbk_umon_atd``) holding the rows of its own sampled sets for all 8 slots, ``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS`` rows.
+A row holds 16 partial tags with valid bits and 16 four-bit ranks (336 bits).
+The slice reads the row at A for a port request whose set is sampled and whose partition is bound, computes hit, rank and the new row at C, and writes it at D.
+A write-to-read bypass covers back-to-back requests to one row, so the slice takes one update per cycle and never stalls the bank.
+The directory has no ECC, because a flipped bit there can change only the statistics.
+
+``sbk_umon_ctr`` holds 8 x 17 counters of 24 bits in flops.
+It takes one event per bank per cycle, adds the events of one cycle that hit the same counter, and saturates.
+At epoch end it copies every counter to the allocation engine's snapshot and halves it in the same cycle, applying that cycle's events after the halving.
+
+Allocation engine
+-----------------
+
+``sbk_alloc`` copies the counters, masks, pool, pins, bindings and partition settings at epoch end and works only on that copy.
+The search runs the extents j one per cycle and all slots in parallel, with cross-multiplication (a 28-bit sum by a 5-bit extent) in place of division.
+A full search over 16 ways takes at most 136 extent steps plus a few cycles per round.
+Way assignment then takes one cycle per step (pins, keep, fill) over 16 ways, and the result is written to ``sbk_mask`` in one cycle.
+The whole run is about 300 cycles against an epoch of at least 65,536.
+
+Engines
+-------
+
+The lock, maintenance and scrub engines share one engine source per bank, taken round-robin among them.
+They issue requests like a queue and obey the same reject and wake rules.
+
+* ``sbk_lock`` walks a preload range one line at a time, sending each line to its bank, and runs a release as one set pass per set in every bank.
+  A preload request that meets an MSHR for its line is rejected (``RSN_LINE_BUSY``) and retried after the fill pass.
+  A relocation reads the line, writes it locked into the partition's victim way and invalidates the old way in one tag row write, holding the set meanwhile.
+* ``sbk_maint`` walks ranges per bank in all banks at once, sends set/way requests to one bank, and runs partition operations as one set pass per set.
+  It reports done when the last pass is accepted and no clean entry it made is left in the eviction buffer.
+* ``sbk_scrub`` sends one (set, way) request per bank every interval and walks way index fastest.
+
+ECC
+---
+
+Each data word is stored with 8 Hsiao check bits, and each tag entry (tag, valid, dirty, lock, owner) with 7.
+Tags are compared on raw bits while the syndromes are computed, and the corrected row replaces the raw one only when a syndrome is nonzero.
+An uncorrectable tag entry is written invalid at D.
+Data is decoded at E.
+A correctable data word is returned corrected and, when the correction slot is free, queues a correction pass for the line.
+A partial-word write into an uncorrectable word is stored with the good check bits XORed with 8'b0000_0011, so the word keeps reading as uncorrectable.
+An eviction or clean marks uncorrectable words in the entry's poison mask, and ``sbk_dnm`` clears their strobes.
+
+The state (LRU) array carries no ECC.
+A flipped rank bit can change the victim choice but never data, and the replacement logic stays correct for any rank values.
+
+RAM organisation
+----------------
+
+Every array above 4,096 bits goes through ``sbk_sram_1p`` or ``sbk_sram_2p``, which tile IHP SG13G2 macros and carry the simulation models.
+Macro outputs are registered at once, because their clock-to-output time at the slow corner (5.3 ns for 256 rows, 7.3 ns for 1024x64) leaves little of the 10.4 ns cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Per bank
+     - Macros
+   * - Data
+     - 4,096 x 576 (row = {set, way})
+     - 36 x ``RM_IHPSG13_1P_1024x64``, 4 deep by 9 wide
+   * - Tags
+     - 256 x 16 entries of 38 to 40 bits
+     - 10 x ``RM_IHPSG13_1P_256x64`` with bit mask, so one way is written alone
+   * - LRU ranks
+     - 256 x 64
+     - 2 x ``RM_IHPSG13_2P_256x32``
+   * - Directory slice
+     - 32 to 512 rows x 336
+     - 11 x two-port x32 macros of 64, 256 or 512 rows (64 x 336 by default, ``RM_IHPSG13_2P_64x32``)
+   * - MSHR line buffers
+     - 16 x (512 + masks)
+     - flops
+   * - Eviction buffer (one)
+     - 16 x (512 + masks)
+     - RAM wrapper
+   * - RRB (per port)
+     - 24 lines
+     - RAM wrapper
+   * - Write buffer (per port)
+     - 8 lines and strobes
+     - flops
+
+The table gives the default build.
+Builds with fewer ways or banks use fewer rows or narrower tag rows of the same macros.
+
+Reset sweep
+-----------
+
+Reset clears control state only.
+After reset each bank walks its rows, writing each tag row invalid with correct check bits and each LRU and directory row in identity order.
+``sbk_bank_stat_if.init_done`` rises at the end, and the top level holds every port ready low until all banks report it.
+
+Budgets
+-------
+
+These figures are computed from the plan, not measured.
+Measured figures are reported with the make target that produced them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - How the plan meets it
+   * - 8-cycle hit latency
+     - the cycle table above, with no slack
+   * - 3.2 read beats per cycle
+     - the ports drain at most 5 beats per cycle and the banks accept 4 lines per cycle; a port needs about 3 reads in flight to cover the 8-cycle latency
+   * - 90% downstream R busy
+     - 0.225 lines per cycle at about 81 cycles per RRB slot needs 18 slots in flight (24 per port); an MSHR lives about 68 cycles and 64 are built; builds with 16 MSHRs in all reach about 94% only with the early wake, and smaller builds report their own figure
+   * - isolation
+     - victims stay inside the mask, and other partitions' hits leave the relative LRU order of a partition's own ways unchanged
+   * - no stall on reallocation
+     - one-cycle mask commit, search in the background, one-cycle counter halving

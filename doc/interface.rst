@@ -1,0 +1,1033 @@
+Sabik-LLC interface specification
+=================================
+
+Sabik-LLC is a shared last-level cache of 1 MiB with 64-byte lines, 16 ways and four banks.
+It is write-back and write-allocate, and it sits on the memory side, so it holds no coherence state.
+Five AXI4 slave ports (four cores and one I/O port) send requests that carry a partition ID.
+One AXI4 master reaches memory, and an APB4 slave holds the configuration, commands, status and counters.
+Each partition has a way mask that limits where its misses may allocate, while every lookup searches every way.
+Utility monitors measure each bound partition's miss curve, and an allocation engine moves ways between partitions at the end of each epoch.
+A lock engine preloads and locks address ranges for a partition, a maintenance engine cleans and invalidates, and a patrol scrubber walks the SECDED-protected arrays.
+
+This document specifies what is seen at the ports and registers.
+A transaction-level reference model is written from it, and where this document and the RTL disagree, this document decides.
+Cycle numbers are given only where a test can rely on them.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``NUM_BANKS``
+     - 4
+     - 1, 2, 4
+     - banks, interleaved by line address
+   * - ``NUM_WAYS``
+     - 16
+     - 8 to 16
+     - ways per set
+   * - ``MSHRS_PER_BANK``
+     - 16
+     - 4 to 16
+     - outstanding misses per bank
+   * - ``UMON_SAMPLED_SETS``
+     - 32
+     - 16, 32, 64
+     - sets sampled by each utility monitor, over all banks
+   * - ``NUM_PARTITIONS``
+     - 16
+     - 8 to 16
+     - valid partition IDs are 0 to ``NUM_PARTITIONS``-1
+
+The following sizes are fixed: 5 slave ports (port 4 is the I/O port), 256 sets per bank, 16 eviction buffer entries, 8 monitor slots, a 40-bit byte address, 128-bit AXI data and 64-byte lines.
+Capacity is ``NUM_BANKS`` x 256 x ``NUM_WAYS`` x 64 bytes.
+The BUILD0 and BUILD1 registers report the parameters of the build.
+
+Ports
+-----
+
+Every signal is sampled on the rising edge of ``clk``.
+The slave signals of the five ports are packed into one vector each, with port ``p`` in field ``[p*W +: W]``, where ``W`` is the width of one port's signal given below.
+
+Clock, reset and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``irq_err``
+     - out
+     - 1
+     - error interrupt, level
+   * - ``irq_epoch``
+     - out
+     - 1
+     - epoch interrupt, level
+   * - ``irq_done``
+     - out
+     - 1
+     - command-done interrupt, level
+
+Slave ports
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals (width per port)
+     - Dir
+   * - AW
+     - ``s_awvalid`` (1), ``s_awid`` (4), ``s_awaddr`` (40), ``s_awlen`` (8), ``s_awsize`` (3), ``s_awburst`` (2), ``s_awlock`` (1), ``s_awcache`` (4), ``s_awprot`` (3), ``s_awqos`` (4), ``s_awuser`` (4)
+     - in
+   * -
+     - ``s_awready`` (1)
+     - out
+   * - W
+     - ``s_wvalid`` (1), ``s_wdata`` (128), ``s_wstrb`` (16), ``s_wlast`` (1)
+     - in
+   * -
+     - ``s_wready`` (1)
+     - out
+   * - B
+     - ``s_bvalid`` (1), ``s_bid`` (4), ``s_bresp`` (2)
+     - out
+   * -
+     - ``s_bready`` (1)
+     - in
+   * - AR
+     - ``s_arvalid`` (1), ``s_arid`` (4), ``s_araddr`` (40), ``s_arlen`` (8), ``s_arsize`` (3), ``s_arburst`` (2), ``s_arlock`` (1), ``s_arcache`` (4), ``s_arprot`` (3), ``s_arqos`` (4), ``s_aruser`` (4)
+     - in
+   * -
+     - ``s_arready`` (1)
+     - out
+   * - R
+     - ``s_rvalid`` (1), ``s_rid`` (4), ``s_rdata`` (128), ``s_rresp`` (2), ``s_rlast`` (1)
+     - out
+   * -
+     - ``s_rready`` (1)
+     - in
+
+AxCACHE, AxPROT and AxQOS are accepted and ignored.
+The ports have no AxREGION and no WID.
+AxUSER carries the partition ID.
+
+Master port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals (width)
+     - Dir
+   * - AW
+     - ``m_awvalid`` (1), ``m_awid`` (6), ``m_awaddr`` (40), ``m_awlen`` (8), ``m_awsize`` (3), ``m_awburst`` (2), ``m_awlock`` (1), ``m_awcache`` (4), ``m_awprot`` (3), ``m_awqos`` (4)
+     - out
+   * -
+     - ``m_awready`` (1)
+     - in
+   * - W
+     - ``m_wvalid`` (1), ``m_wdata`` (128), ``m_wstrb`` (16), ``m_wlast`` (1)
+     - out
+   * -
+     - ``m_wready`` (1)
+     - in
+   * - B
+     - ``m_bvalid`` (1), ``m_bid`` (6), ``m_bresp`` (2)
+     - in
+   * -
+     - ``m_bready`` (1)
+     - out
+   * - AR
+     - ``m_arvalid`` (1), ``m_arid`` (6), ``m_araddr`` (40), ``m_arlen`` (8), ``m_arsize`` (3), ``m_arburst`` (2), ``m_arlock`` (1), ``m_arcache`` (4), ``m_arprot`` (3), ``m_arqos`` (4)
+     - out
+   * -
+     - ``m_arready`` (1)
+     - in
+   * - R
+     - ``m_rvalid`` (1), ``m_rid`` (6), ``m_rdata`` (128), ``m_rresp`` (2), ``m_rlast`` (1)
+     - in
+   * -
+     - ``m_rready`` (1)
+     - out
+
+APB
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+   * - ``paddr``
+     - in
+     - 12
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+   * - ``pwdata``
+     - in
+     - 32
+   * - ``pstrb``
+     - in
+     - 4
+   * - ``pprot``
+     - in
+     - 3
+   * - ``pready``
+     - out
+     - 1
+   * - ``prdata``
+     - out
+     - 32
+   * - ``pslverr``
+     - out
+     - 1
+
+Address map
+-----------
+
+A byte address splits into a line offset, a bank, a set within the bank and a tag.
+Consecutive lines rotate over the banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_BANKS``
+     - Offset
+     - Bank
+     - Set within bank
+     - Tag
+     - Tag width
+     - Global set index
+   * - 1
+     - [5:0]
+     - none
+     - [13:6]
+     - [39:14]
+     - 26
+     - [13:6], 256 sets
+   * - 2
+     - [5:0]
+     - [6]
+     - [14:7]
+     - [39:15]
+     - 25
+     - [14:6], 512 sets
+   * - 4
+     - [5:0]
+     - [7:6]
+     - [15:8]
+     - [39:16]
+     - 24
+     - [15:6], 1,024 sets
+
+The line address is byte address [39:6].
+The global set index is {set within bank, bank}, which is the line address bits below the tag.
+The monitors use it, and the tag is every line address bit above it.
+
+Transfers on the slave ports
+----------------------------
+
+Bursts and line requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port accepts INCR, WRAP and FIXED bursts of 1 to 256 beats and sizes of 1 to 16 bytes, narrow and unaligned, as AXI4 defines them.
+WRAP bursts have 2, 4, 8 or 16 beats.
+An INCR burst must not cross a 4 KiB boundary; if it does, its addresses simply keep incrementing, and this is not checked.
+Bursts that break other AXI4 rules (AxSIZE above 4, a WRAP of another length or an unaligned WRAP, AxBURST 3) are not allowed, and their outcome is not specified.
+
+A burst is split into line requests, and each line request is performed as one indivisible step (see `Ordering and outcome`_).
+
+* INCR: one line request for each 64-byte line that the burst touches, in beat order.
+* WRAP: one line request for each run of consecutive beats within one line, in beat order.
+  A WRAP burst whose wrap window is larger than a line and whose start address is not line aligned ends in the line where it started, and that returning run is a line request of its own.
+* FIXED: one line request for every beat.
+
+The bytes of a beat are its active byte lanes as AXI4 defines them for the beat's address and size.
+A write line request writes the bytes whose WSTRB bit is set and that lie in an active lane of their beat.
+A strobe set outside the active lanes is ignored.
+A write line request whose strobes are all clear is still a write in every respect (lookup, allocation, dirty bit, exclusive monitor), and it changes no byte.
+On R, every lane of a beat carries the line's bytes at the 16-byte aligned position of the beat's address, so lanes outside the active ones also carry cache data.
+
+The port counts W beats from AWLEN and does not check WLAST.
+It accepts W beats only for bursts whose AW it has accepted, so a master must not wait for WREADY before sending AW.
+
+Partition ID
+~~~~~~~~~~~~
+
+AxUSER[3:0] is the partition ID of every line request of the burst.
+A partition ID at or above ``NUM_PARTITIONS`` makes the burst fail without touching the cache.
+A read then returns SLVERR with zero data on every beat, and a write accepts all its W beats and returns SLVERR on B.
+Such a burst changes no cache line, no counter other than the error log, no monitor and no reservation.
+It is logged with error type PART and the burst's start address, and it sets IRQ_STATUS.PART_ERR.
+Its response keeps its place in the order within its ID.
+
+Read responses
+~~~~~~~~~~~~~~
+
+R beats of one burst are sent in beat order, and the last has RLAST set.
+The beats of one burst are never interleaved with beats of another burst on the same port.
+Bursts with the same ID return in AR order, and bursts with different IDs may return in any order.
+A burst may begin before all its line requests have been performed, so RVALID may drop between its beats.
+Each beat carries its own RRESP (see `Responses and their causes`_).
+
+An uncontended read hit returns its first beat 8 cycles after the AR handshake (handshake in cycle 0, first beat in cycle 8) when R is ready.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+B is sent when every line request of the burst has been performed.
+A line request is performed when it is written into a cache line, merged into a miss that later installs its line, or, for a bypass write, when the downstream B for it has returned.
+B responses with the same ID leave in AW order, and responses with different IDs may leave in any order.
+BRESP is SLVERR when any line request of the burst failed, else EXOKAY for a successful exclusive write, else OKAY.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+The exclusive monitor holds 16 reservations, each a (port, AXI ID, line address).
+It is shared by all ports and is checked and updated when a line request is performed.
+Requests performed in several banks in the same cycle update it in bank index order.
+
+* An exclusive read (ARLOCK=1) whose bytes all lie in one line sets the reservation of its (port, ID) to that line, replacing that pair's previous reservation, and returns EXOKAY on every beat that has no error.
+  When all 16 reservations belong to other pairs, the one set longest ago is replaced.
+* An exclusive write (AWLOCK=1) whose bytes all lie in one line is performed only if its (port, ID) holds a reservation for that line when the write is performed.
+  It then returns EXOKAY (unless the write fails) and clears its own reservation.
+  Otherwise it performs nothing, changes no reservation and returns OKAY.
+* Every performed write to a line, exclusive or not, clears the reservations that every other (port, ID) holds on that line.
+  A bypass write clears them when its bank accepts it.
+* Evictions, maintenance, preloads and scrubbing never clear a reservation.
+  An exclusive write to a line that was evicted after its exclusive read therefore succeeds and allocates like any write miss.
+* An exclusive access that touches more than one line is performed as a normal access, returns OKAY and neither sets nor checks a reservation.
+  Its writes still clear other pairs' reservations.
+* An exclusive access with a partition error fails as above and leaves the monitor alone.
+
+Reset empties the monitor.
+
+Responses and their causes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slave ports never return DECERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Response
+     - Effect on the cache
+     - Logged as
+   * - partition ID at or above ``NUM_PARTITIONS``
+     - SLVERR on every R beat, or on B
+     - none
+     - PART (8)
+   * - uncorrectable data word read from the cache (including a poisoned word)
+     - SLVERR on every beat with an active byte in that 64-bit word
+     - the word stays poisoned
+     - ECC_UNCORR_DATA (2)
+   * - correctable data word
+     - OKAY, corrected data
+     - the line is rewritten when a correction pass is free
+     - ECC_CORR_DATA (1)
+   * - downstream SLVERR or DECERR on a fill
+     - SLVERR on every beat of that line for every read merged in the miss, and SLVERR on B of every write merged in it
+     - nothing is installed and the merged writes are dropped
+     - DN_FILL_ERR (6)
+   * - uncorrectable tag entry in the set of a request
+     - SLVERR on every beat of that line, or on B
+     - the entry is invalidated and the request is not performed
+     - ECC_UNCORR_TAG (4)
+   * - correctable tag entry in the set of a request
+     - none, one cycle later
+     - the set is rewritten when a correction pass is free
+     - ECC_CORR_TAG (3)
+   * - partial-word write into a poisoned word
+     - SLVERR on B
+     - the bytes are merged and the word stays poisoned
+     - ECC_UNCORR_DATA (2)
+   * - downstream SLVERR or DECERR on B of a bypass write
+     - SLVERR on B of the port's write
+     - the cache is unchanged, and memory holds whatever its error left
+     - DN_WB_ERR (5)
+   * - exclusive write without a reservation
+     - OKAY
+     - nothing performed
+     - not logged
+   * - exclusive access over more than one line
+     - OKAY
+     - performed as a normal access
+     - not logged
+
+Errors that reach no port response are listed under `Error log`_.
+
+Cache behaviour
+---------------
+
+Lookup and allocation
+~~~~~~~~~~~~~~~~~~~~~
+
+Every lookup compares the line address with all ways of its set, whatever the partition.
+A line that sits in a way outside the requester's mask still hits, and a line is never held in two ways.
+
+A read hit returns the line.
+A write hit merges the written bytes into the line and marks it dirty.
+A miss allocates a miss entry for the line, and the entry fetches the line from memory unless all 64 bytes are written by the miss itself or the eviction buffer forwards it (see `Downstream master`_).
+Later reads and writes to the same line merge into the entry until it installs the line.
+Written bytes override the fetched bytes, and a line with any merged write is installed dirty.
+A read merged into the entry sees exactly the writes ordered before it.
+
+When the line has arrived, the entry makes a fill pass through its bank.
+The fill pass chooses a victim way, writes the victim back if it is dirty, installs the line and answers every request merged into the entry.
+The installed line is owned by the partition of the request that allocated the entry.
+
+A write that misses while the active mask of its partition is empty is a bypass write.
+It is sent downstream with its strobes, nothing is installed, and it is performed when its downstream B returns.
+
+Replacement
+~~~~~~~~~~~
+
+Each set keeps a true-LRU rank per way, from 0 (most recent) to ``NUM_WAYS``-1 (oldest), always a permutation.
+Touching way w with rank r sets its rank to 0 and adds one to every rank below r.
+
+* A performed read or write hit from a port touches the hit way.
+* Installing a line touches its way.
+* A preload that locks a line on a hit touches its way, and a relocation touches the new way.
+* A release moves the released ways to the oldest ranks and keeps the relative order of the released ways and of the others.
+* Invalidation, clean, scrub, correction and failed exclusive writes leave the ranks alone.
+* Reset sets the rank of way w to w.
+
+The victim is chosen at the fill pass from the active mask M of the partition that owns the miss entry, as the mask stands when the pass reads it.
+It is the lowest-indexed invalid way in M.
+If every way of M is valid, it is the way in M with the highest rank whose line is not locked.
+If M is empty, or every way of M in this set holds a locked line, the fill bypasses allocation.
+Its read requests are answered, its merged writes are sent downstream as one write with their strobes, and nothing is installed.
+Those writes are performed when their downstream B returns.
+
+Way masks
+~~~~~~~~~
+
+Each partition has a shadow mask and an active mask.
+Software writes MASK_SHADOW and then COMMIT, which copies every shadow mask to its active mask in the same cycle.
+The allocation engine writes the active masks of its participants in one cycle.
+When both happen in the same cycle, the engine's value wins for its participants and the shadow value is taken for every other partition.
+A mask change moves no line and stalls no port.
+Only victim choice follows the active mask.
+
+Ownership and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every valid line has an owner partition.
+The owner is the allocating partition when the line is installed and becomes the preloading partition when a preload locks it.
+Hits and writes from other partitions leave the owner unchanged.
+
+The per-partition counters count the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - OCC[p]
+     - valid lines owned by p, over all banks
+   * - HIT[p]
+     - port line requests of p whose line was in a way when they were performed
+   * - MISS[p]
+     - port line requests of p whose line was in no way, including requests merged into a miss entry and bypass writes
+   * - WB[p]
+     - dirty lines owned by p that were written back (victims, cleans and relocation victims), counted when the write-back is decided
+
+HIT and MISS count every port line request that reaches a bank, including failed exclusive writes, and count each one once, however often it was retried.
+Requests answered SLVERR for an uncorrectable tag entry count in neither.
+Engine, fill, correction and scrub passes count in neither.
+HIT, MISS and WB are 32-bit and wrap, and CNT_CLEAR clears them.
+OCC is never cleared except by reset.
+
+Ordering and outcome
+--------------------
+
+A line request is performed in one indivisible step at its bank's serialization point.
+A read returns the line as it stands at that point, and a write changes it there.
+The order of these steps in a bank is the order of the cache for every line, for the exclusive monitor, the monitors and the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - two ports on one line
+     - Performed one after the other in serialization order.
+       The order between ports is free, so a model must accept either order for requests in flight at the same time.
+       A read returns the whole line either before or after a concurrent write, never a mix within one line request.
+   * - one port, two requests to one bank
+     - Performed in the order in which they enter the port's queue for that bank.
+       Reads enter in AR order and writes in AW order, a write when all its beats for that line have arrived.
+       The order between a read and a write of one port that are in flight at the same time is free.
+       A master that needs a read to see its write waits for the write's B.
+   * - one burst over several lines
+     - Each line request is indivisible, but the burst is not.
+       Another port's write can fall between two line requests of one burst.
+   * - read and write on one line
+     - The read returns every write performed before it and none after it.
+       A write to a line whose miss entry already holds a read waits until the line is installed, so the merged read never sees it.
+   * - request and a fill in flight for its line
+     - The request merges into the miss entry or waits for the fill pass.
+       It never allocates a second entry, and the line is never installed twice.
+   * - request and an eviction of its line
+     - A request performed after the evicting pass misses and reads the line back through the eviction buffer or from memory after the write-back.
+       It never sees older data.
+   * - request and maintenance of its line
+     - Ordered by the serialization point.
+       A maintenance request that meets a miss entry in flight for its line waits until the line is installed, so it acts on the installed line.
+   * - two exclusive pairs on one line
+     - The first exclusive write performed succeeds and clears the other pair's reservation, so the second fails with OKAY.
+   * - mask commit and a fill in flight
+     - The victim is chosen with the active mask read at the fill pass.
+       A commit before the pass governs it, even if the miss was allocated under the old mask.
+       Lines already installed stay in their ways.
+   * - preload and a miss in flight for its line
+     - The preload request waits until the miss has installed the line, then locks, relocates or fails by the rules of `Lock and preload`_.
+       It never merges into the miss.
+   * - miss and a locked line
+     - A locked line is looked up like any other and hits.
+       A fill never chooses a locked line as victim.
+   * - release sweep and misses to the same sets
+     - Each set is released in one pass, ordered with the fill passes of the set.
+       A fill before the release pass sees the lines locked, and a fill after it may evict them.
+   * - write-back and a later fill of the same line
+     - Memory is read only after every older partial write of the line has its B, so the fill returns the written data (see `Downstream master`_).
+
+Downstream master
+-----------------
+
+Burst shape and IDs
+~~~~~~~~~~~~~~~~~~~
+
+Every master burst moves one whole 64-byte line: AxBURST INCR, AxLEN 3, AxSIZE 4, with a line-aligned address.
+AxCACHE is 4'b0011, AxPROT 0, AxQOS 0 and AxLOCK 0.
+Fills use ARID[5:4] = bank and ARID[3:0] = miss entry index.
+Write-backs, cleans and bypass writes use AWID[5:4] = 0 and AWID[3:0] = the eviction buffer entry index.
+Each ID is used by at most one outstanding transaction, so the memory may return R and B in any order and may interleave R beats of different IDs.
+A write-back of a whole line has all 64 strobes set except the words that are poisoned.
+A bypass write carries the strobes of its merged writes.
+A write may be sent with all strobes clear.
+The master does not order AW against W beyond AXI4, so the memory must accept W before AW.
+After INIT_DONE, ``m_rready`` and ``m_bready`` are always 1.
+A fill that receives SLVERR or DECERR on any beat fails as a whole, and EXOKAY from memory is taken as OKAY.
+
+Order of fills and write-backs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The eviction buffer holds lines on their way to memory.
+An entry is made for every dirty victim, every clean of a dirty line and every bypass write.
+It is full when all 64 strobes are set, otherwise partial.
+
+* Two writes to one line are never outstanding downstream at once, and entries for one line are sent in the order they were made.
+* A miss looks only at the newest entry for its line.
+  If that entry is full, its data is forwarded into the miss and no fill is sent.
+  If it is partial, the fill is sent after that entry's B has returned, and so after the B of every older entry of the line.
+  With no entry for the line, the fill is sent at once.
+* An entry leaves the buffer when its B has returned and no miss still waits to read it.
+* A line forwarded from the buffer is installed clean unless a write merged into the miss.
+
+Two examples follow from these rules.
+A full victim entry X1 is waiting for its B when a bypass write makes a partial entry X2 of the same line.
+A read of X then waits for X2's B and reads memory, so it sees the bypass bytes.
+If the line is fetched, written and evicted again before X1's B, the newer full entry is forwarded, never the older one.
+
+Poison table
+~~~~~~~~~~~~
+
+Memory carries no poison, so the master keeps a table of 8 entries, each a line address and a mask of its eight 64-bit words.
+
+* A write-back that carries a poisoned word goes out with that word's strobes clear, and the word is added to the line's entry (a new entry is made if the line has none).
+* A fill of a line with an entry installs each marked word as poisoned.
+  Every later read of such a word returns SLVERR.
+* A downstream write that sets all eight strobes of a marked word clears the mark, and an entry with no marks left is freed.
+  A write that sets only some of the strobes leaves the mark.
+* When a new entry is needed and the table is full, the write-back still goes out with the poisoned strobes clear, POISON_FULL is logged and IRQ_STATUS.FATAL is set.
+  A later fill of that line then returns the old memory content as good data.
+
+The table is updated when the write is sent and read when fill data arrives.
+ERR_CLEAR leaves it alone, and reset empties it.
+
+Utility monitors
+----------------
+
+Sampled sets
+~~~~~~~~~~~~
+
+A set is sampled when its set-within-bank index is a multiple of ``NUM_BANKS`` x 256 / ``UMON_SAMPLED_SETS``, in every bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_BANKS``
+     - ``UMON_SAMPLED_SETS``
+     - Set-within-bank step
+     - Sampled sets per bank
+   * - 4
+     - 16, 32, 64
+     - 64, 32, 16
+     - 4, 8, 16
+   * - 2
+     - 16, 32, 64
+     - 32, 16, 8
+     - 8, 16, 32
+   * - 1
+     - 16, 32, 64
+     - 16, 8, 4
+     - 16, 32, 64
+
+Partial tag
+~~~~~~~~~~~
+
+The monitors hold a 16-bit partial tag.
+Let T be the tag of the line, that is the line address bits above the global set index, of width TW (24, 25 or 26).
+T is cut into 16-bit chunks from bit 0 upward, the last chunk is zero-extended to 16 bits, and the chunks are XORed:
+
+.. code-block:: text
+
+   ptag = XOR over i = 0 .. ceil(TW/16)-1 of zext16( T[min(16*i+15, TW-1) : 16*i] )
+
+For every build this is ``ptag = T[15:0] ^ zext16(T[TW-1:16])``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte address
+     - ``NUM_BANKS``
+     - T
+     - ptag
+   * - 0x12_3456_7890
+     - 4
+     - 0x123456
+     - 0x3444
+   * - 0x12_3456_7890
+     - 2
+     - 0x2468AC
+     - 0x6888
+   * - 0x12_3456_7890
+     - 1
+     - 0x48D159
+     - 0xD111
+   * - 0xFF_FFFF_FFC0
+     - 4
+     - 0xFFFFFF
+     - 0xFF00
+
+Directory update
+~~~~~~~~~~~~~~~~
+
+Each of the 8 slots is bound by UMON_BIND[s] to one partition.
+For each slot and sampled set the monitor keeps a directory of 16 entries (partial tag, valid) with true-LRU ranks 0 to 15, whatever ``NUM_WAYS`` is.
+After reset every entry is invalid and entry i has rank i.
+
+Every port line request that counts in HIT or MISS, whose set is sampled and whose partition is bound to an enabled slot, updates that slot's directory once, in serialization order.
+A slot that is disabled, or bound to a partition at or above ``NUM_PARTITIONS``, sees no update.
+Two slots bound to the same partition both update.
+
+* When a valid entry holds the request's partial tag at rank k, counter C(k+1) is incremented and the entry is touched (rank 0, lower ranks plus one).
+* Otherwise the miss counter is incremented and the partial tag replaces the entry of rank 15, which is then touched.
+
+Invalid entries always hold the highest ranks, so they are used before any valid entry is replaced.
+The directory outcome is independent of the cache's own hit or miss.
+
+Counters and epochs
+~~~~~~~~~~~~~~~~~~~
+
+Each slot has 17 counters of 24 bits: C1 to C16 and the miss counter, readable as UMON_CNT[s][0..16].
+They saturate at 0xFFFFFF.
+An epoch lasts max(EPOCH_LEN, 65536) cycles, counted from INIT_DONE.
+Writing EPOCH_LEN does not restart the running epoch, and if the running count already exceeds the new length, the epoch ends in the next cycle.
+At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
+An event in that same cycle is applied to the halved value.
+A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is.
+
+Allocation engine
+-----------------
+
+The engine runs at every epoch end while CTRL.AUTO_ALLOC_EN is 1.
+It works on a snapshot taken at the epoch end: the copied counters, the active masks, ALLOC_POOL, ALLOC_PIN, UMON_BIND and PART_CFG.
+STATUS.ALLOC_BUSY is 1 from the epoch end until the engine commits or gives up, about 300 cycles, and the ports are never stalled.
+
+Participants and starting counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A participant is an enabled slot whose partition q is below ``NUM_PARTITIONS`` and has PART_CFG[q].AUTO set.
+When several enabled slots hold the same partition, only the lowest-numbered one takes part.
+Participants are taken in slot order wherever an order is needed.
+With no participant, the engine does nothing and sets IRQ_STATUS.EPOCH at the epoch end.
+
+* The pool P is ALLOC_POOL limited to the low ``NUM_WAYS`` bits, and the pinned set is ALLOC_PIN within P.
+* The current ways of participant q are cur(q) = MASK_ACTIVE[q] within P.
+* Each pinned way goes to the first participant (in slot order) whose cur holds it.
+  A pinned way held by no participant leaves the pool for this epoch and stays in no participant's mask.
+* N is the number of pool ways left, and pin(q) the number of pinned ways given to q.
+* Each participant starts with a(q) = max(PART_CFG[q].MIN_WAYS, pin(q)).
+* If the sum of a(q) exceeds N, the engine changes no mask, sets STATUS.ALLOC_ERR and IRQ_STATUS.EPOCH and stops.
+  ALLOC_ERR stays set until an epoch's allocation commits.
+
+Way counts
+~~~~~~~~~~
+
+Let R be N minus the sum of a(q), and C_q(k) participant q's copied counter Ck.
+While R is above zero the engine repeats the following:
+
+1. For every participant q and every extent j from 1 to R, S(q, j) = C_q(a(q)+1) + ... + C_q(a(q)+j), where C_q(k) is 0 for k above 16.
+   The utility of j is S(q, j) / j.
+2. Each participant's best extent is the j with the largest utility, the smaller j on a tie.
+   Utilities are compared by cross-multiplication: S(q, j) / j is larger than S(q, j') / j' exactly when S(q, j) x j' > S(q, j') x j.
+3. The winner is the participant whose best utility is largest (compared the same way), the lower slot on a tie.
+   If its utility is above zero, it gains its best extent j, and R drops by j.
+4. If every best utility is zero, the remaining R ways are handed out one at a time in slot order, starting again at the first participant after the last, and the loop ends.
+
+Way assignment
+~~~~~~~~~~~~~~
+
+Every way of the pool goes to exactly one participant, in three steps:
+
+1. Pinned ways go to their owners as above.
+2. In slot order, each participant keeps the ways of its cur(q) that no one has claimed, lowest index first, until it holds a(q) ways.
+3. In slot order, each participant takes unclaimed pool ways, lowest index first, until it holds a(q) ways.
+
+The new active mask of participant q is its old mask outside P together with the ways assigned to it.
+All new masks are committed in one cycle, then ALLOC_ERR is cleared and IRQ_STATUS.EPOCH is set.
+The masks of partitions that do not take part are not changed, even where they overlap the pool.
+MASK_SHADOW is not changed.
+
+For example, participants in slots 0 and 1 both start with mask 0xFFFF, the pool is 0xFFFF, no way is pinned, and the counts come out as 8 and 8.
+Slot 0 keeps ways 0 to 7, slot 1 keeps ways 8 to 15, and the masks become 0x00FF and 0xFF00.
+
+Lock and preload
+----------------
+
+The lock engine takes one command at a time through LOCK_CMD.
+A PRELOAD or RELEASE written while LOCK_STATUS.BUSY is 1 is ignored.
+A write with CMD 0 is ignored.
+A command naming a partition at or above ``NUM_PARTITIONS`` completes at once without effect.
+LOCK_STATUS.DONE and IRQ_STATUS.LOCK_DONE are set when a command completes, and DONE is cleared when the next command starts.
+
+PRELOAD(q) works on every line from LOCK_START/64 to LOCK_END/64 inclusive (none when the end is below the start), one request per line.
+LOCK_FAIL_CNT is cleared when a PRELOAD starts and counts each line that could not be locked (saturating at 0xFFFFFFFF).
+For each line:
+
+* If the line is locked and owned by another partition, it is left alone and counts as a failure.
+* On a hit in a way of q's active mask, the line is locked and q becomes its owner.
+* On a hit in another way, the line moves to q's victim way in the same set, chosen by the replacement rule with q's active mask.
+  The line keeps its data and dirty bit, is locked and owned by q, and the old way becomes invalid in the same step, so two copies never exist.
+  A dirty line in the victim way is written back first.
+* On a miss, the line is fetched like a read miss of q without a port request and installed locked and owned by q at its fill pass.
+* When q's mask has no way in the set that is invalid or unlocked, the line is not locked and counts as a failure (for a miss, at its fill pass, which then bypasses).
+* A preload request that finds a miss entry in flight for its line waits until that line is installed, then follows the rules above.
+
+A port request that misses on a line the preload is fetching merges into the preload's miss entry and is answered at its fill pass.
+
+RELEASE(q) visits every set of every bank once.
+In each set it clears the lock bit of every line locked and owned by q and moves those ways to the oldest ranks as described under `Replacement`_.
+The lines stay valid, dirty as they were, and owned by q.
+
+SUSPEND(q) leaves every locked line locked.
+If a PRELOAD or RELEASE of q is running, it stops after the line or set in progress and the command completes.
+Otherwise it completes at once without effect.
+SUSPEND is accepted while the engine is busy.
+
+A locked line is read and written like any other line.
+Only victim choice, maintenance and release treat it differently.
+
+Maintenance
+-----------
+
+The maintenance engine takes one command at a time through MAINT_CMD, with OP and SCOPE.
+A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - OP
+     - Effect on a valid line
+   * - CLEAN
+     - a dirty line is written back and becomes clean; it stays valid, locked as it was
+   * - INVALIDATE
+     - the line becomes invalid and unlocked, and dirty data is dropped without a write-back
+   * - CLEAN_INVALIDATE
+     - a dirty line is written back, then the line becomes invalid and unlocked
+
+.. list-table::
+   :header-rows: 1
+
+   * - SCOPE
+     - Lines acted on
+   * - RANGE
+     - every line from MAINT_START/64 to MAINT_END/64 inclusive that is present (none when the end is below the start)
+   * - SET_WAY
+     - the line in way WAY of set SET of bank BANK; nothing when BANK or WAY is outside the build
+   * - PARTITION
+     - every valid line owned by PARTITION; nothing for a partition at or above ``NUM_PARTITIONS``
+
+Range and partition operations run in all banks at once.
+A range request whose line has a miss entry in flight waits until the line is installed and then acts on it.
+MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE are set when every line has been acted on and every write-back that the command made has its B, so cleaned data is in memory when DONE is seen.
+DONE is cleared when the next command starts.
+
+Error correction and scrubbing
+------------------------------
+
+Codes
+~~~~~
+
+Every 64-bit data word has 8 check bits, and every tag entry has 7.
+A tag entry holds the tag, valid, dirty and lock bits and the 4-bit owner, 31 bits at four banks (32 at two, 33 at one).
+Both codes are Hsiao SECDED codes: a single flipped bit is corrected, and two flipped bits are detected.
+
+* Data column i (0 to 63) is the i-th 3-of-8 vector in lexicographic order of its bit positions (56 vectors), followed by the eight 5-of-8 vectors with bits k to k+4 modulo 8, k = 0 to 7.
+* Tag columns are the 3-of-7 vectors in lexicographic order, leaving out {0,1,2}, {0,3,4}, {1,3,5} and {2,4,6}, then those four, then the 5-of-7 vectors (complements of the 2-of-7 vectors in lexicographic order), then the all-ones vector.
+* Check bit r is the XOR of the data bits whose column has bit r set.
+* A poisoned word is stored with its correct check bits XORed with 8'b0000_0011, which always decodes as uncorrectable.
+
+Tag errors
+~~~~~~~~~~
+
+A request whose set holds a tag entry with a single-bit error is corrected in flight, takes one cycle longer and continues with the corrected set.
+A correction pass rewrites the set when the bank's correction slot is free.
+A stuck bit therefore costs one cycle on each access to its set and never blocks the set.
+An uncorrectable tag entry is invalidated when a request meets it, and that request is answered SLVERR without being performed.
+A fill or engine pass that meets one invalidates it and goes on with that way invalid.
+
+Data errors and poison
+~~~~~~~~~~~~~~~~~~~~~~
+
+Data is checked when it is read out of the cache for a response, a write-back, a partial-word write or a scrub.
+A correctable word is corrected on its way out.
+An uncorrectable word stays poisoned in the cache: it answers SLVERR on every read, a partial-word write into it keeps it poisoned, and a write of all its 8 bytes makes it good again.
+A poisoned word is never written to memory as good data (see `Poison table`_).
+
+Scrubbing
+~~~~~~~~~
+
+While CTRL.SCRUB_EN is 1, the scrubber sends one request into every bank every SCRUB_INTERVAL cycles (0 acts as 1).
+Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes 256 x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
+It corrects what it can, logs what it finds, and invalidates uncorrectable tag entries.
+STATUS.SCRUB_BUSY is 1 while scrub requests are in flight, and it falls after SCRUB_EN is cleared and the last one completes.
+
+Error log
+~~~~~~~~~
+
+Every error event updates the log.
+The first event after reset or ERR_CLEAR is captured in ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI with ERR_INFO.VALID set, and later events leave them alone until ERR_CLEAR.
+When several events arrive in one cycle, the one from the lowest-numbered bank is captured, then the downstream master, then the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TYPE
+     - Event
+     - Address
+     - BANK, SET, WAY
+     - Count
+     - IRQ bit
+   * - 1 ECC_CORR_DATA
+     - correctable data word
+     - line
+     - where found
+     - ERR_CORR_CNT
+     - ECC_CORR
+   * - 2 ECC_UNCORR_DATA
+     - uncorrectable data word
+     - line
+     - where found
+     - ERR_UNCORR_CNT
+     - ECC_UNCORR
+   * - 3 ECC_CORR_TAG
+     - correctable tag entry
+     - set only, tag bits 0
+     - where found
+     - ERR_CORR_CNT
+     - ECC_CORR
+   * - 4 ECC_UNCORR_TAG
+     - uncorrectable tag entry
+     - set only, tag bits 0
+     - where found
+     - ERR_UNCORR_CNT
+     - ECC_UNCORR
+   * - 5 DN_WB_ERR
+     - downstream error on B of any write
+     - line
+     - bank and set of the line, WAY 0
+     - ERR_UNCORR_CNT
+     - DN_ERR
+   * - 6 DN_FILL_ERR
+     - downstream error on a fill
+     - line
+     - bank and set of the line, WAY 0
+     - ERR_UNCORR_CNT
+     - DN_ERR
+   * - 7 POISON_FULL
+     - poison table full
+     - line
+     - bank and set of the line, WAY 0
+     - ERR_UNCORR_CNT
+     - FATAL
+   * - 8 PART
+     - partition ID at or above ``NUM_PARTITIONS``
+     - burst start, line aligned
+     - bank and set of that line, WAY 0
+     - none
+     - PART_ERR
+
+Every detection is an event, so a word read twice before its correction is logged and counted twice.
+Both counts are 32 bits and saturate, and ERR_CLEAR clears them together with the captured error.
+The clear comes before the events of its own cycle, so such an event is captured and counted afresh.
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+Registers are 32 bits wide at byte offsets, and ``paddr[1:0]`` is ignored.
+Every access completes without wait states, and ``pslverr`` is always 0.
+``pprot`` is ignored.
+A write honours ``pstrb`` byte by byte.
+A write to a command register (COMMIT, ERR_CLEAR, LOCK_CMD, MAINT_CMD, CNT_CLEAR) acts once, with the bytes whose strobe is clear taken as 0.
+RO registers ignore writes, WO registers read 0, and RW1C bits clear where a 1 is written.
+When an event sets an RW1C bit in the same cycle as software clears it, the bit stays set.
+Offsets that the map does not list read 0 and ignore writes.
+Array entries for partitions at or above ``NUM_PARTITIONS`` read 0 and ignore writes.
+Way bits at or above ``NUM_WAYS`` in MASK_SHADOW, MASK_ACTIVE, ALLOC_POOL and ALLOC_PIN read 0.
+A write takes effect in the cycle after its access phase.
+
+Register map
+~~~~~~~~~~~~
+
+The register table below is the single source for the software header and the register package.
+Reset values are those of the default build, and fields are given as NAME[msb:lsb].
+Array entry i is at offset + i x stride, and UMON_CNT[s][k] is at 0x400 + s x 0x48 + k x 4.
+
+.. csv-table::
+   :file: ../sw/registers.csv
+   :header-rows: 1
+
+Field behaviour
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register.field
+     - Behaviour
+   * - BUILD0, BUILD1
+     - the build's parameters as plain numbers
+   * - STATUS.INIT_DONE
+     - 0 from reset until the reset sweep of every bank has ended, then 1
+   * - STATUS.LOCK_BUSY, MAINT_BUSY
+     - copies of LOCK_STATUS.BUSY and MAINT_STATUS.BUSY
+   * - STATUS.ALLOC_BUSY, ALLOC_ERR
+     - see `Allocation engine`_
+   * - STATUS.SCRUB_BUSY
+     - see `Scrubbing`_
+   * - CTRL.AUTO_ALLOC_EN
+     - runs the allocation engine at each epoch end
+   * - CTRL.SCRUB_EN
+     - runs the patrol scrubber
+   * - COMMIT.COMMIT
+     - writing 1 copies every MASK_SHADOW to MASK_ACTIVE in one cycle
+   * - WEIGHT.PORTn, ENGINE
+     - weighted round-robin weight of each port and of the engine input at every bank; a requester with weight w gets up to w grants per round, and 0 acts as 1
+   * - EPOCH_LEN.LENGTH
+     - see `Counters and epochs`_
+   * - ALLOC_POOL, ALLOC_PIN
+     - see `Allocation engine`_
+   * - MASK_SHADOW[p], MASK_ACTIVE[p]
+     - see `Way masks`_; both reset to the low ``NUM_WAYS`` bits set
+   * - PART_CFG[p].MSHR_QUOTA
+     - the most miss entries partition p may hold in each bank; 0 acts as 1 and values above ``MSHRS_PER_BANK`` act as ``MSHRS_PER_BANK``; resets to ``MSHRS_PER_BANK``; a request over quota waits and is never dropped
+   * - PART_CFG[p].MIN_WAYS, AUTO
+     - see `Allocation engine`_
+   * - UMON_BIND[s]
+     - see `Utility monitors`_
+   * - LOCK_*, MAINT_*
+     - see `Lock and preload`_ and `Maintenance`_; addresses are 40-bit byte addresses split into LO (bits 31:0) and HI (bits 39:32)
+   * - ERR_*
+     - see `Error log`_
+   * - OCC, HIT, MISS, WB, CNT_CLEAR
+     - see `Ownership and counters`_
+   * - UMON_CNT[s][k]
+     - see `Counters and epochs`_; k = 16 is the miss counter
+
+Interrupts
+----------
+
+IRQ_STATUS bits are set by events and cleared by writing 1.
+The outputs are levels that follow the registers in the same cycle:
+
+.. code-block:: text
+
+   irq_err   = |(IRQ_STATUS[4:0] & IRQ_ENABLE[4:0])
+   irq_epoch =   IRQ_STATUS[5]   & IRQ_ENABLE[5]
+   irq_done  = |(IRQ_STATUS[7:6] & IRQ_ENABLE[7:6])
+
+EPOCH is set at each epoch end when CTRL.AUTO_ALLOC_EN is 0, and when the allocation engine commits or gives up when it is 1.
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low, and it resets the whole block, which has one clock and one reset domain.
+While ``rst_n`` is low every ready and valid output and ``pready`` are 0, and the interrupts are 0.
+The AXI masters and the memory on the master port must be reset together with the block.
+Transactions in flight are dropped without a response, and a response to a master transaction issued before the reset must not arrive after it.
+
+Reset drops the whole cache content, dirty lines included, without writing anything back.
+It empties the miss entries, the eviction buffer, the poison table, the exclusive monitor and the directories, and it sets every register to its reset value.
+Memory keeps whatever it held.
+
+After ``rst_n`` rises, each bank sweeps its arrays.
+The sweep writes every tag entry invalid with correct check bits and every LRU and directory row as the identity order, one row of each per cycle.
+It lasts as many cycles as the larger of 256 and the directory rows per bank (``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS``, 64 at the default build), plus a few cycles, and all banks sweep at once.
+Until every bank has finished, every ``s_awready``, ``s_wready`` and ``s_arready`` is 0, the master issues nothing, and STATUS.INIT_DONE is 0.
+A testbench waits for INIT_DONE or for a ready and may treat more than 600 cycles without it as a hang.
+
+The APB slave works from the first cycle after ``rst_n`` rises, so software can poll STATUS.INIT_DONE and write the configuration during the sweep.
+Commands written during the sweep start when it ends.
+The epoch count starts at INIT_DONE.
+
+The first access in the first cycle after INIT_DONE is accepted.
+It sees an empty cache: every lookup misses, the first victim in a set is the lowest-indexed way of the requester's mask, every mask is the low ``NUM_WAYS`` bits, every quota is ``MSHRS_PER_BANK``, no reservation exists (so an exclusive write fails with OKAY), and every counter reads 0.
+
+Performance targets
+-------------------
+
+The targets hold for the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+   * - first R beat of a read hit 8 cycles after the AR handshake
+     - no other traffic, R ready
+   * - aggregate read data of at least 3.2 beats per cycle
+     - five ports issue random 64-byte reads to a resident working set, every R ready
+   * - downstream R busy in at least 90% of cycles
+     - one port streams misses, memory latency 60 cycles, downstream always ready
+   * - zero extra misses for a partition whose working set fits its ways
+     - fixed disjoint masks, four other partitions streaming through their own ways
+   * - no stall cycle on any port from an automatic reallocation
+     - reallocation at every epoch end
