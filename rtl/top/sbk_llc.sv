@@ -356,6 +356,11 @@ module sbk_llc
       .evt      (evt_bus[EVT_DNM])
   );
 
+  // no allocation engine yet: software commits only
+  assign mask_bus.alloc_commit   = 1'b0;
+  assign mask_bus.alloc_part_sel = '0;
+  assign mask_bus.alloc_mask     = '0;
+
   sbk_regs #(
       .NUM_BANKS        (NUM_BANKS),
       .NUM_WAYS         (NUM_WAYS),

@@ -1,0 +1,103 @@
+module sbk_regs_sva
+  import sbk_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic                  pready,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic                  pslverr,
+    input logic                  commit,
+    input logic                  shadow_write,
+    input logic                  irq_err,
+    input logic                  irq_epoch,
+    input logic                  irq_done
+);
+
+  logic                             out_of_reset_q;
+  logic [APB_ADDR_W+APB_DATA_W+4:0] request;
+  logic                             read_data_unknown;
+
+  assign request = {paddr, pwrite, pwdata, pstrb};
+  assign read_data_unknown = $isunknown(prdata);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // requester side of the handshake
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_stable_into_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(request));
+
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable);
+
+  // completer side
+  a_no_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && out_of_reset_q |-> pready);
+
+  a_never_slverr :
+  assert property (@(posedge clk) !pslverr);
+
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready);
+
+  a_read_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pwrite |-> !read_data_unknown);
+
+  a_read_data_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(psel && penable && !pwrite) |-> prdata == '0);
+
+  // side effects only from write accesses
+  a_commit_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> psel && penable && pwrite);
+
+  a_shadow_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_write |-> psel && penable && pwrite);
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({irq_err, irq_epoch, irq_done}));
+
+  c_read :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pwrite);
+  c_write :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable ##1 psel && !penable);
+
+endmodule
+
+bind sbk_regs sbk_regs_sva u_regs_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .paddr       (apb.paddr),
+    .psel        (apb.psel),
+    .penable     (apb.penable),
+    .pwrite      (apb.pwrite),
+    .pwdata      (apb.pwdata),
+    .pstrb       (apb.pstrb),
+    .pready      (apb.pready),
+    .prdata      (apb.prdata),
+    .pslverr     (apb.pslverr),
+    .commit      (mask.commit),
+    .shadow_write(mask.shadow_write),
+    .irq_err     (irq_err),
+    .irq_epoch   (irq_epoch),
+    .irq_done    (irq_done)
+);

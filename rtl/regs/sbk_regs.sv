@@ -1,0 +1,459 @@
+module sbk_regs
+  import sbk_pkg::*;
+  import sbk_regs_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS         = 4,
+    parameter int unsigned NUM_WAYS          = 16,
+    parameter int unsigned MSHRS_PER_BANK    = 16,
+    parameter int unsigned UMON_SAMPLED_SETS = 32,
+    parameter int unsigned NUM_PARTITIONS    = 16,
+    parameter int unsigned NUM_EVT_SOURCES   = NUM_BANKS + 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    sbk_apb_if.slave apb,
+    sbk_cfg_if.regs  cfg,
+    sbk_mask_if.regs mask,
+    sbk_evt_if.sink  evt [NUM_EVT_SOURCES],
+
+    output logic irq_err,
+    output logic irq_epoch,
+    output logic irq_done
+);
+
+  localparam int unsigned REG_W = APB_DATA_W;
+  localparam int unsigned QUOTA_W = MSHR_W + 1;
+  localparam int unsigned COUNT_W = REG_W + 1;
+  localparam int unsigned EVENT_COUNT_W = $clog2(NUM_EVT_SOURCES + 1);
+  localparam logic [REG_W-1:0] WAY_MASK = REG_W'((33'(1) << NUM_WAYS) - 33'(1));
+
+  localparam logic [REG_W-1:0] BUILD0 =
+      (REG_W'(NUM_WAYS) << REG_BUILD0_NUM_WAYS_LSB) |
+      (REG_W'(NUM_BANKS) << REG_BUILD0_NUM_BANKS_LSB) |
+      (REG_W'(MSHRS_PER_BANK) << REG_BUILD0_MSHRS_PER_BANK_LSB) |
+      (REG_W'(NUM_PARTITIONS) << REG_BUILD0_NUM_PARTITIONS_LSB);
+  localparam logic [REG_W-1:0] BUILD1 =
+      (REG_W'(UMON_SAMPLED_SETS) << REG_BUILD1_UMON_SAMPLED_SETS_LSB) |
+      (REG_W'(UMON_SLOTS) << REG_BUILD1_UMON_SLOTS_LSB) |
+      (REG_W'(EB_ENTRIES) << REG_BUILD1_EB_ENTRIES_LSB) |
+      (REG_W'(NUM_PORTS) << REG_BUILD1_NUM_PORTS_LSB);
+
+  localparam logic [REG_W-1:0] PART_CFG_RESET =
+      (REG_PART_CFG_RESET & ~(REG_W'((1 << REG_PART_CFG_MSHR_QUOTA_WIDTH) - 1)
+                              << REG_PART_CFG_MSHR_QUOTA_LSB)) |
+      (REG_W'(MSHRS_PER_BANK) << REG_PART_CFG_MSHR_QUOTA_LSB);
+
+  localparam logic [REG_W-1:0] IRQ_ERR_BITS =
+      (REG_W'(1) << REG_IRQ_STATUS_ECC_CORR_LSB) |
+      (REG_W'(1) << REG_IRQ_STATUS_ECC_UNCORR_LSB) |
+      (REG_W'(1) << REG_IRQ_STATUS_DN_ERR_LSB) |
+      (REG_W'(1) << REG_IRQ_STATUS_FATAL_LSB) |
+      (REG_W'(1) << REG_IRQ_STATUS_PART_ERR_LSB);
+  localparam logic [REG_W-1:0] IRQ_EPOCH_BITS = REG_W'(1) << REG_IRQ_STATUS_EPOCH_LSB;
+  localparam logic [REG_W-1:0] IRQ_DONE_BITS =
+      (REG_W'(1) << REG_IRQ_STATUS_LOCK_DONE_LSB) |
+      (REG_W'(1) << REG_IRQ_STATUS_MAINT_DONE_LSB);
+
+  localparam int unsigned WEIGHT_LSB[NUM_PORTS+1] = '{
+      REG_WEIGHT_PORT0_LSB,
+      REG_WEIGHT_PORT1_LSB,
+      REG_WEIGHT_PORT2_LSB,
+      REG_WEIGHT_PORT3_LSB,
+      REG_WEIGHT_PORT4_LSB,
+      REG_WEIGHT_ENGINE_LSB
+  };
+
+  function automatic logic at(input logic [REG_ADDR_W-1:0] address,
+                              input logic [REG_ADDR_W-1:0] offset);
+    return address == offset;
+  endfunction
+
+  function automatic logic in_range(input logic [REG_ADDR_W-1:0] address,
+                                    input logic [REG_ADDR_W-1:0] offset, input int unsigned count);
+    return address >= offset && address < offset + REG_ADDR_W'(4 * count);
+  endfunction
+
+  function automatic logic [REG_ADDR_W-3:0] entry(input logic [REG_ADDR_W-1:0] address,
+                                                  input logic [REG_ADDR_W-1:0] offset);
+    return (REG_ADDR_W - 2)'((address - offset) >> 2);
+  endfunction
+
+  function automatic logic [REG_W-1:0] saturate(input logic [COUNT_W-1:0] sum);
+    return sum[REG_W] ? '1 : sum[REG_W-1:0];
+  endfunction
+
+  // apb access
+  logic                                          ready_q;
+  logic         [     REG_ADDR_W-1:0]            address;
+  logic                                          access;
+  logic                                          write_access;
+  logic                                          read_access;
+  logic         [          REG_W-1:0]            strobe_bits;
+  logic         [          REG_W-1:0]            command;
+  logic         [          REG_W-1:0]            read_data;
+
+  // register storage
+  logic         [          REG_W-1:0]            ctrl_q;
+  logic         [          REG_W-1:0]            irq_status_q;
+  logic         [          REG_W-1:0]            irq_enable_q;
+  logic         [          REG_W-1:0]            weight_q;
+  logic         [          REG_W-1:0]            epoch_len_q;
+  logic         [          REG_W-1:0]            alloc_pool_q;
+  logic         [          REG_W-1:0]            alloc_pin_q;
+  logic         [          REG_W-1:0]            scrub_interval_q;
+  logic         [      MAX_PARTS-1:0][REG_W-1:0] part_cfg_q;
+  logic         [     UMON_SLOTS-1:0][REG_W-1:0] umon_bind_q;
+  logic         [          REG_W-1:0]            lock_start_lo_q;
+  logic         [          REG_W-1:0]            lock_start_hi_q;
+  logic         [          REG_W-1:0]            lock_end_lo_q;
+  logic         [          REG_W-1:0]            lock_end_hi_q;
+  logic         [          REG_W-1:0]            maint_start_lo_q;
+  logic         [          REG_W-1:0]            maint_start_hi_q;
+  logic         [          REG_W-1:0]            maint_end_lo_q;
+  logic         [          REG_W-1:0]            maint_end_hi_q;
+
+  // error log
+  sbk_err_evt_t [NUM_EVT_SOURCES-1:0]            err_event;
+  logic                                          err_clear;
+  logic                                          first_found;
+  sbk_err_evt_t                                  first_event;
+  logic         [  EVENT_COUNT_W-1:0]            corr_events;
+  logic         [  EVENT_COUNT_W-1:0]            uncorr_events;
+  logic         [          REG_W-1:0]            irq_set;
+  logic         [          REG_W-1:0]            irq_clear;
+  sbk_err_evt_t                                  log_q;
+  logic         [          REG_W-1:0]            corr_count_q;
+  logic         [          REG_W-1:0]            uncorr_count_q;
+  logic         [    LINE_ADDR_W-1:0]            log_line;
+
+  // protection and the byte offset within a register are ignored
+  logic                                          unused_apb;
+  assign unused_apb = ^{apb.pprot, apb.paddr[1:0]};
+
+  assign address = {apb.paddr[REG_ADDR_W-1:2], 2'b00};
+  assign access = apb.psel && apb.penable && ready_q;
+  assign write_access = access && apb.pwrite;
+  assign read_access = access && !apb.pwrite;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_strobe
+    assign strobe_bits[lane*8+:8] = {8{apb.pstrb[lane]}};
+  end
+
+  // command registers take clear strobe bytes as 0
+  assign command = apb.pwdata & strobe_bits;
+
+  function automatic logic [REG_W-1:0] written(input logic [REG_W-1:0] old_value,
+                                               input logic [REG_W-1:0] new_value,
+                                               input logic [REG_W-1:0] strobe);
+    return (old_value & ~strobe) | (new_value & strobe);
+  endfunction
+
+  // no wait states once out of reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign apb.pready  = ready_q;
+  assign apb.pslverr = 1'b0;
+  assign apb.prdata  = read_access ? read_data : '0;
+
+  // plain read-write registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_q           <= REG_CTRL_RESET;
+      irq_enable_q     <= REG_IRQ_ENABLE_RESET;
+      weight_q         <= REG_WEIGHT_RESET;
+      epoch_len_q      <= REG_EPOCH_LEN_RESET;
+      alloc_pool_q     <= REG_ALLOC_POOL_RESET & WAY_MASK;
+      alloc_pin_q      <= REG_ALLOC_PIN_RESET & WAY_MASK;
+      scrub_interval_q <= REG_SCRUB_INTERVAL_RESET;
+      lock_start_lo_q  <= REG_LOCK_START_LO_RESET;
+      lock_start_hi_q  <= REG_LOCK_START_HI_RESET;
+      lock_end_lo_q    <= REG_LOCK_END_LO_RESET;
+      lock_end_hi_q    <= REG_LOCK_END_HI_RESET;
+      maint_start_lo_q <= REG_MAINT_START_LO_RESET;
+      maint_start_hi_q <= REG_MAINT_START_HI_RESET;
+      maint_end_lo_q   <= REG_MAINT_END_LO_RESET;
+      maint_end_hi_q   <= REG_MAINT_END_HI_RESET;
+    end else if (write_access) begin
+      if (at(address, REG_CTRL_OFFSET)) begin
+        ctrl_q <= written(ctrl_q, apb.pwdata, strobe_bits) & REG_CTRL_USED;
+      end
+      if (at(address, REG_IRQ_ENABLE_OFFSET)) begin
+        irq_enable_q <= written(irq_enable_q, apb.pwdata, strobe_bits) & REG_IRQ_ENABLE_USED;
+      end
+      if (at(address, REG_WEIGHT_OFFSET)) begin
+        weight_q <= written(weight_q, apb.pwdata, strobe_bits) & REG_WEIGHT_USED;
+      end
+      if (at(address, REG_EPOCH_LEN_OFFSET)) begin
+        epoch_len_q <= written(epoch_len_q, apb.pwdata, strobe_bits) & REG_EPOCH_LEN_USED;
+      end
+      if (at(address, REG_ALLOC_POOL_OFFSET)) begin
+        alloc_pool_q <= written(alloc_pool_q, apb.pwdata, strobe_bits) & REG_ALLOC_POOL_USED &
+            WAY_MASK;
+      end
+      if (at(address, REG_ALLOC_PIN_OFFSET)) begin
+        alloc_pin_q <= written(alloc_pin_q, apb.pwdata, strobe_bits) & REG_ALLOC_PIN_USED &
+            WAY_MASK;
+      end
+      if (at(address, REG_SCRUB_INTERVAL_OFFSET)) begin
+        scrub_interval_q <= written(scrub_interval_q, apb.pwdata, strobe_bits) &
+            REG_SCRUB_INTERVAL_USED;
+      end
+      if (at(address, REG_LOCK_START_LO_OFFSET)) begin
+        lock_start_lo_q <= written(lock_start_lo_q, apb.pwdata, strobe_bits) &
+            REG_LOCK_START_LO_USED;
+      end
+      if (at(address, REG_LOCK_START_HI_OFFSET)) begin
+        lock_start_hi_q <= written(lock_start_hi_q, apb.pwdata, strobe_bits) &
+            REG_LOCK_START_HI_USED;
+      end
+      if (at(address, REG_LOCK_END_LO_OFFSET)) begin
+        lock_end_lo_q <= written(lock_end_lo_q, apb.pwdata, strobe_bits) & REG_LOCK_END_LO_USED;
+      end
+      if (at(address, REG_LOCK_END_HI_OFFSET)) begin
+        lock_end_hi_q <= written(lock_end_hi_q, apb.pwdata, strobe_bits) & REG_LOCK_END_HI_USED;
+      end
+      if (at(address, REG_MAINT_START_LO_OFFSET)) begin
+        maint_start_lo_q <= written(maint_start_lo_q, apb.pwdata, strobe_bits) &
+            REG_MAINT_START_LO_USED;
+      end
+      if (at(address, REG_MAINT_START_HI_OFFSET)) begin
+        maint_start_hi_q <= written(maint_start_hi_q, apb.pwdata, strobe_bits) &
+            REG_MAINT_START_HI_USED;
+      end
+      if (at(address, REG_MAINT_END_LO_OFFSET)) begin
+        maint_end_lo_q <= written(maint_end_lo_q, apb.pwdata, strobe_bits) & REG_MAINT_END_LO_USED;
+      end
+      if (at(address, REG_MAINT_END_HI_OFFSET)) begin
+        maint_end_hi_q <= written(maint_end_hi_q, apb.pwdata, strobe_bits) & REG_MAINT_END_HI_USED;
+      end
+    end
+  end
+
+  // partition configuration
+  for (genvar part = 0; part < MAX_PARTS; part++) begin : g_part_cfg
+    if (part < NUM_PARTITIONS) begin : g_built
+      logic [  REG_W-1:0] value_q;
+      logic [QUOTA_W-1:0] quota;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          value_q <= PART_CFG_RESET;
+        end else if (write_access && at(
+                address, REG_PART_CFG_OFFSET + REG_ADDR_W'(REG_PART_CFG_STRIDE * part)
+            )) begin
+          value_q <= written(value_q, apb.pwdata, strobe_bits) & REG_PART_CFG_USED;
+        end
+      end
+
+      // 0 acts as 1 and the quota never exceeds the entries built
+      assign quota = value_q[REG_PART_CFG_MSHR_QUOTA_LSB+:QUOTA_W];
+      assign cfg.quota[part] = (quota == '0) ? QUOTA_W'(1) :
+          (quota > QUOTA_W'(MSHRS_PER_BANK)) ? QUOTA_W'(MSHRS_PER_BANK) : quota;
+      assign part_cfg_q[part] = value_q;
+    end else begin : g_absent
+      assign cfg.quota[part]  = QUOTA_W'(MSHRS_PER_BANK);
+      assign part_cfg_q[part] = '0;
+    end
+  end
+
+  // monitor slot bindings
+  for (genvar slot = 0; slot < UMON_SLOTS; slot++) begin : g_umon_bind
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        umon_bind_q[slot] <= REG_UMON_BIND_RESET;
+      end else if (write_access && at(
+              address, REG_UMON_BIND_OFFSET + REG_ADDR_W'(REG_UMON_BIND_STRIDE * slot)
+          )) begin
+        umon_bind_q[slot] <= written(umon_bind_q[slot], apb.pwdata, strobe_bits) &
+            REG_UMON_BIND_USED;
+      end
+    end
+  end
+
+  // port and engine weights, 0 acts as 1
+  for (genvar source = 0; source <= NUM_PORTS; source++) begin : g_weight
+    logic [WEIGHT_W-1:0] weight;
+
+    assign weight = weight_q[WEIGHT_LSB[source]+:WEIGHT_W];
+    assign cfg.weight[source] = (weight == '0) ? WEIGHT_W'(1) : weight;
+  end
+
+  // mask table access
+  assign mask.shadow_write = write_access && in_range(
+      address, REG_MASK_SHADOW_OFFSET, NUM_PARTITIONS
+  );
+  assign mask.shadow_part = PART_W'(entry(address, REG_MASK_SHADOW_OFFSET));
+  assign mask.shadow_data = MAX_WAYS'(written(
+      REG_W'(mask.shadow[mask.shadow_part]), apb.pwdata, strobe_bits
+  ) & REG_MASK_SHADOW_USED & WAY_MASK);
+  assign mask.commit = write_access && at(
+      address, REG_COMMIT_OFFSET
+  ) && command[REG_COMMIT_COMMIT_LSB];
+
+  // error events of this cycle, lowest source first
+  // performance events are left to the counter block
+  logic [NUM_EVT_SOURCES-1:0] unused_perf;
+
+  for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_err_event
+    assign err_event[source]   = evt[source].err;
+    assign unused_perf[source] = ^evt[source].perf;
+  end
+
+  always_comb begin
+    first_found   = 1'b0;
+    first_event   = '0;
+    corr_events   = '0;
+    uncorr_events = '0;
+    irq_set       = '0;
+    for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
+      if (err_event[source].valid && err_event[source].etype != ERR_NONE) begin
+        if (!first_found) begin
+          first_found = 1'b1;
+          first_event = err_event[source];
+        end
+        case (err_event[source].etype)
+          ERR_DATA_CORR, ERR_TAG_CORR: begin
+            corr_events = corr_events + 1'b1;
+            irq_set[REG_IRQ_STATUS_ECC_CORR_LSB] = 1'b1;
+          end
+          ERR_DATA_UNCORR, ERR_TAG_UNCORR: begin
+            uncorr_events = uncorr_events + 1'b1;
+            irq_set[REG_IRQ_STATUS_ECC_UNCORR_LSB] = 1'b1;
+          end
+          ERR_DN_WRITEBACK, ERR_DN_FILL: begin
+            uncorr_events = uncorr_events + 1'b1;
+            irq_set[REG_IRQ_STATUS_DN_ERR_LSB] = 1'b1;
+          end
+          ERR_POISON_FULL: begin
+            uncorr_events = uncorr_events + 1'b1;
+            irq_set[REG_IRQ_STATUS_FATAL_LSB] = 1'b1;
+          end
+          ERR_PARTITION: begin
+            irq_set[REG_IRQ_STATUS_PART_ERR_LSB] = 1'b1;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  assign err_clear = write_access && at(
+      address, REG_ERR_CLEAR_OFFSET
+  ) && command[REG_ERR_CLEAR_CLEAR_LSB];
+
+  // a clear is applied before the events of its own cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_q          <= '0;
+      corr_count_q   <= '0;
+      uncorr_count_q <= '0;
+    end else begin
+      if (first_found && (err_clear || !log_q.valid)) begin
+        log_q <= first_event;
+      end else if (err_clear) begin
+        log_q <= '0;
+      end
+      corr_count_q <= saturate(COUNT_W'(err_clear ? '0 : corr_count_q) + COUNT_W'(corr_events));
+      uncorr_count_q <= saturate(
+          COUNT_W'(err_clear ? '0 : uncorr_count_q) + COUNT_W'(uncorr_events)
+      );
+    end
+  end
+
+  assign log_line = log_q.line;
+
+  // interrupt status, an event wins over a clear in the same cycle
+  assign irq_clear = (write_access && at(
+      address, REG_IRQ_STATUS_OFFSET
+  )) ? (command & REG_IRQ_STATUS_USED) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= REG_IRQ_STATUS_RESET;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | (irq_set & REG_IRQ_STATUS_USED);
+    end
+  end
+
+  assign irq_err   = |(irq_status_q & irq_enable_q & IRQ_ERR_BITS);
+  assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_EPOCH_BITS);
+  assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_DONE_BITS);
+
+  // read data; counters and engine status of units not yet present read 0
+  always_comb begin
+    read_data = '0;
+    if (at(address, REG_ID_OFFSET)) begin
+      read_data = REG_ID_RESET;
+    end else if (at(address, REG_BUILD0_OFFSET)) begin
+      read_data = BUILD0;
+    end else if (at(address, REG_BUILD1_OFFSET)) begin
+      read_data = BUILD1;
+    end else if (at(address, REG_STATUS_OFFSET)) begin
+      read_data = REG_W'(init_done) << REG_STATUS_INIT_DONE_LSB;
+    end else if (at(address, REG_CTRL_OFFSET)) begin
+      read_data = ctrl_q;
+    end else if (at(address, REG_IRQ_STATUS_OFFSET)) begin
+      read_data = irq_status_q;
+    end else if (at(address, REG_IRQ_ENABLE_OFFSET)) begin
+      read_data = irq_enable_q;
+    end else if (at(address, REG_WEIGHT_OFFSET)) begin
+      read_data = weight_q;
+    end else if (at(address, REG_ERR_INFO_OFFSET)) begin
+      read_data = (REG_W'(log_q.valid) << REG_ERR_INFO_VALID_LSB) |
+          (REG_W'(log_q.etype) << REG_ERR_INFO_TYPE_LSB) |
+          (REG_W'(log_q.bank) << REG_ERR_INFO_BANK_LSB) |
+          (REG_W'(log_q.set) << REG_ERR_INFO_SET_LSB) |
+          (REG_W'(log_q.way) << REG_ERR_INFO_WAY_LSB);
+    end else if (at(address, REG_ERR_ADDR_LO_OFFSET)) begin
+      read_data = REG_W'({log_line, {OFFSET_W{1'b0}}});
+    end else if (at(address, REG_ERR_ADDR_HI_OFFSET)) begin
+      read_data = REG_W'(log_line[LINE_ADDR_W-1:REG_W-OFFSET_W]);
+    end else if (at(address, REG_ERR_CORR_CNT_OFFSET)) begin
+      read_data = corr_count_q;
+    end else if (at(address, REG_ERR_UNCORR_CNT_OFFSET)) begin
+      read_data = uncorr_count_q;
+    end else if (at(address, REG_EPOCH_LEN_OFFSET)) begin
+      read_data = epoch_len_q;
+    end else if (at(address, REG_ALLOC_POOL_OFFSET)) begin
+      read_data = alloc_pool_q;
+    end else if (at(address, REG_ALLOC_PIN_OFFSET)) begin
+      read_data = alloc_pin_q;
+    end else if (at(address, REG_SCRUB_INTERVAL_OFFSET)) begin
+      read_data = scrub_interval_q;
+    end else if (in_range(address, REG_MASK_SHADOW_OFFSET, REG_MASK_SHADOW_COUNT)) begin
+      read_data = REG_W'(mask.shadow[PART_W'(entry(address, REG_MASK_SHADOW_OFFSET))]);
+    end else if (in_range(address, REG_MASK_ACTIVE_OFFSET, REG_MASK_ACTIVE_COUNT)) begin
+      read_data = REG_W'(mask.active[PART_W'(entry(address, REG_MASK_ACTIVE_OFFSET))]);
+    end else if (in_range(address, REG_PART_CFG_OFFSET, REG_PART_CFG_COUNT)) begin
+      read_data = part_cfg_q[PART_W'(entry(address, REG_PART_CFG_OFFSET))];
+    end else if (in_range(address, REG_UMON_BIND_OFFSET, REG_UMON_BIND_COUNT)) begin
+      read_data = umon_bind_q[UMON_SLOT_W'(entry(address, REG_UMON_BIND_OFFSET))];
+    end else if (at(address, REG_LOCK_START_LO_OFFSET)) begin
+      read_data = lock_start_lo_q;
+    end else if (at(address, REG_LOCK_START_HI_OFFSET)) begin
+      read_data = lock_start_hi_q;
+    end else if (at(address, REG_LOCK_END_LO_OFFSET)) begin
+      read_data = lock_end_lo_q;
+    end else if (at(address, REG_LOCK_END_HI_OFFSET)) begin
+      read_data = lock_end_hi_q;
+    end else if (at(address, REG_MAINT_START_LO_OFFSET)) begin
+      read_data = maint_start_lo_q;
+    end else if (at(address, REG_MAINT_START_HI_OFFSET)) begin
+      read_data = maint_start_hi_q;
+    end else if (at(address, REG_MAINT_END_LO_OFFSET)) begin
+      read_data = maint_end_lo_q;
+    end else if (at(address, REG_MAINT_END_HI_OFFSET)) begin
+      read_data = maint_end_hi_q;
+    end
+  end
+
+endmodule
