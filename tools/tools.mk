@@ -1,0 +1,40 @@
+# simulator, its Verilator-compatible build, synthesis, synthesis lint, equivalence, router
+SIM := poppy
+SIM_VERILATE := poppy verilate
+SYNTH := gatesyn
+SYNTH_LINT := gatesyn lint
+EQCHECK := eqcheck
+PNR := laypnr
+
+SYNTH_THREADS ?= 2
+
+# $(call sim_test,NAME,TOP,SOURCES[,SEED[,OPTIONS]])
+# Compiles and runs a testbench. The test passes when the simulator exits 0 and the testbench
+# printed a line that starts with PASS.
+define sim_test
+	@mkdir -p $(TEST_BUILD)/$(1)
+	@$(SIM) sim $(3) --top $(2) --seed $(or $(4),1) $(5) > $(TEST_BUILD)/$(1)/sim.log 2>&1; \
+	  status=$$?; cat $(TEST_BUILD)/$(1)/sim.log; \
+	  if [ $$status -ne 0 ]; then echo "$(1): simulator exit $$status"; exit 1; fi; \
+	  grep -q '^PASS' $(TEST_BUILD)/$(1)/sim.log || { echo "$(1): no PASS line"; exit 1; }
+endef
+
+# $(call sim_random_start,MODULE,SEED): options for a start from random register contents
+sim_random_start = --two-state=random:$(2) --two-state-module $(1)
+
+# $(call synth_lint,TOP,PARAMETERS,FILE_LIST,MACRO_MODEL_FILES,MACRO_NAMES)
+# Refuses latches, combinational loops and undriven or multiply driven nets.
+synth_lint = $(SYNTH_LINT) --top $(1) --rules chip --no-latches $(addprefix -G ,$(2)) \
+  $(addprefix --ours ,$(4)) $(addprefix --blackbox ,$(5)) -F $(3)
+
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,STAGES,LIBERTY_FILES,LEF_FILES,DONT_USE)
+# A constraint that cannot be applied is only a warning of the tool (SDC-002), so it fails here.
+define synth_run
+	@rm -rf $(4) && mkdir -p $(4)
+	@$(SYNTH) tools/synth.tcl top=$(1) file_list=$(2) sdc=$(3) out_dir=$(4) stages=$(5) \
+	  threads=$(SYNTH_THREADS) libs="$(6)" lefs="$(7)" dont_use="$(8)" 2>&1 | tee $(4)/synth.log; \
+	  status=$${PIPESTATUS[0]}; \
+	  if grep -q 'SDC-002' $(4)/synth.log; then echo "synthesis: a constraint was not applied"; exit 1; fi; \
+	  exit $$status
+	@cat $(4)/stages.txt
+endef
