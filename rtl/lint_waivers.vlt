@@ -1,0 +1,17 @@
+`verilator_config
+
+// Package constants serve every unit, so one build need not read each of them.
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// The macro models leave the BIST pins unmodelled, because the wrappers tie BIST off.
+lint_off -rule UNUSEDSIGNAL -file "*/macros/RM_IHPSG13_*.sv" -match "*A_BIST_*"
+lint_off -rule UNUSEDSIGNAL -file "*/macros/RM_IHPSG13_*.sv" -match "*B_BIST_*"
+
+// Flop builds of the RAM wrappers hold no control state, so they leave the reset unread.
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_sram_*.sv" -match "*'rst_n'*"
+
+// Port A of a two-port macro only writes, and its read output is left open.
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_sram_2p.sv" -match "*'unread_data'*"
+
+// The two-port model runs both ports on A_CLK, because every instance gives both one clock.
+lint_off -rule UNUSEDSIGNAL -file "*/macros/sbk_macro_2p_model.sv" -match "*'b_clk'*"
