@@ -1,0 +1,176 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+RTL ?= rtl
+BUILD ?= build
+TEST_BUILD := $(BUILD)/test
+
+DESIGN_F := $(RTL)/sbk_llc.f
+MACROS_F := $(RTL)/sbk_macros_sim.f
+SVA_F := $(RTL)/sbk_sva.f
+TOP := sbk_llc
+TOP_FILE := $(RTL)/top/sbk_llc.sv
+LINT_WAIVERS := $(RTL)/lint_waivers.vlt
+
+# macro models, read as library files so that no model becomes a top
+MACRO_FILES := $(addprefix $(RTL)/,$(shell cat $(MACROS_F) 2>/dev/null))
+MACRO_NAMES := $(basename $(notdir $(filter $(RTL)/macros/RM_%,$(MACRO_FILES))))
+
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(if $(CI),$(NPROC),2)
+# shared test builds compile with two jobs each
+PREREQ_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+
+include tools/tools.mk
+
+# every fragment below dv/ appends to TESTS and defines test-NAME, and may append to TEST_PREREQS
+# the builds that several of its tests share
+TESTS :=
+TEST_PREREQS :=
+FRAGMENTS := $(sort $(shell find dv -name '*.mk' 2>/dev/null))
+include $(FRAGMENTS)
+
+.PHONY: help lint test elab synth mutants clean
+
+help:
+	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
+	@echo "make test     every test in TESTS (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make model    protocol models (outside CI)"
+	@echo "make synth    synthesis of the default build at the slow corner (outside CI)"
+	@echo "make mutants  planted faults against their tests (UNIT=name for one unit)"
+	@echo "make clean    remove build/"
+
+# lint
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
+SLANG_LINT := slang --quiet -Werror
+
+# builds of sbk_llc: the default, all minima, all maxima and three mixed ones
+LINT_BUILDS := default minima maxima one_bank_large four_banks_small two_banks
+LINT_PARAMS_default :=
+LINT_PARAMS_minima := NUM_BANKS=1 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
+LINT_PARAMS_maxima := NUM_BANKS=4 NUM_WAYS=16 MSHRS_PER_BANK=16 UMON_SAMPLED_SETS=64 NUM_PARTITIONS=16
+LINT_PARAMS_one_bank_large := NUM_BANKS=1 NUM_WAYS=16 MSHRS_PER_BANK=16 UMON_SAMPLED_SETS=64 NUM_PARTITIONS=16
+LINT_PARAMS_four_banks_small := NUM_BANKS=4 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
+LINT_PARAMS_two_banks := NUM_BANKS=2 NUM_WAYS=12 MSHRS_PER_BANK=8 UMON_SAMPLED_SETS=32 NUM_PARTITIONS=12
+
+# shared leaves, each alone at the shapes the units use
+LEAF_LINT := \
+  sbk_secded64_dec \
+  sbk_secded_tag_dec:TAG_ENTRY_W=31 \
+  sbk_secded_tag_dec:TAG_ENTRY_W=33 \
+  sbk_sram_1p:DEPTH=4096,WIDTH=576 \
+  sbk_sram_1p:DEPTH=256,WIDTH=608 \
+  sbk_sram_1p:DEPTH=24,WIDTH=512 \
+  sbk_sram_1p:DEPTH=64,WIDTH=64 \
+  sbk_sram_2p:DEPTH=256,WIDTH=64 \
+  sbk_sram_2p:DEPTH=32,WIDTH=336 \
+  sbk_sram_2p:DEPTH=512,WIDTH=336 \
+  sbk_sram_2p:DEPTH=16,WIDTH=8 \
+  sbk_fifo:DEPTH=1 \
+  sbk_fifo:DEPTH=5
+
+leaf_top = $(firstword $(subst :, ,$(1)))
+leaf_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
+comma := ,
+LEAF_INDEXES := $(shell seq 1 $(words $(LEAF_LINT)))
+
+# The top is linted once its file exists or the file list names it.
+TOP_PRESENT := $(wildcard $(TOP_FILE))$(shell grep -sqx 'top/sbk_llc.sv' $(DESIGN_F) && echo listed)
+
+LEAF_LINT_TARGETS := $(addprefix lint-leaf-,$(LEAF_INDEXES))
+TOP_LINT_TARGETS := $(addprefix lint-top-,$(LINT_BUILDS))
+
+lint: $(LEAF_LINT_TARGETS) $(if $(TOP_PRESENT),$(TOP_LINT_TARGETS) lint-sva,lint-no-top)
+	@echo "lint: done"
+
+lint-leaves: $(LEAF_LINT_TARGETS)
+
+lint-no-top:
+	@echo "lint: NOTE $(TOP_FILE) does not exist yet, so only the shared leaves were linted"
+
+elab-no-top:
+	@echo "elab: NOTE $(TOP_FILE) does not exist yet, so only the shared leaves were checked"
+
+lint-leaf-%:
+	@echo "lint: $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
+	@$(VERILATOR_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) \
+	  --top-module $(call leaf_top,$(word $*,$(LEAF_LINT))) \
+	  $(addprefix -G,$(call leaf_params,$(word $*,$(LEAF_LINT))))
+	@$(SLANG_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) \
+	  --top $(call leaf_top,$(word $*,$(LEAF_LINT))) \
+	  $(addprefix -G,$(call leaf_params,$(word $*,$(LEAF_LINT))))
+
+lint-top-%:
+	@echo "lint: $(TOP) $* build $(LINT_PARAMS_$*)"
+	@$(VERILATOR_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) --top-module $(TOP) \
+	  $(addprefix -G,$(LINT_PARAMS_$*))
+	@$(SLANG_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) --top $(TOP) \
+	  $(addprefix -G,$(LINT_PARAMS_$*))
+
+# the bound checkers with the design at its default build
+lint-sva:
+	@echo "lint: $(TOP) default build with the bound checkers"
+	@$(VERILATOR_LINT) -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES)) --top-module $(TOP)
+	@$(SLANG_LINT) -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES)) --top $(TOP)
+
+# test
+
+# Shared builds are made first, so that parallel tests never build one target together. A build
+# that fails is left to fail again in each test that needs it.
+test:
+	@mkdir -p $(TEST_BUILD)/logs
+	@if [ -n "$(strip $(TEST_PREREQS))" ]; then \
+	  echo "test: shared builds $(strip $(TEST_PREREQS))"; \
+	  $(MAKE) --no-print-directory -k -j$(PREREQ_JOBS) $(TEST_PREREQS) > $(TEST_BUILD)/logs/prereqs.log 2>&1 \
+	    || echo "test: a shared build failed, see $(TEST_BUILD)/logs/prereqs.log"; \
+	fi
+	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs $(TESTS)
+
+# synthesis lint and synthesis
+
+ELAB_LEAF_TARGETS := $(addprefix elab-leaf-,$(LEAF_INDEXES))
+
+elab: $(if $(TOP_PRESENT),elab-top,$(ELAB_LEAF_TARGETS) elab-no-top)
+	@echo "elab: done"
+
+elab-top:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP)"
+	@$(call synth_lint,$(TOP),,$(DESIGN_F),$(MACRO_FILES),$(MACRO_NAMES)) > $(BUILD)/elab/$(TOP).log 2>&1; \
+	  status=$$?; cat $(BUILD)/elab/$(TOP).log; exit $$status
+
+elab-leaf-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
+	@$(call synth_lint,$(call leaf_top,$(word $*,$(LEAF_LINT))),$(call leaf_params,$(word $*,$(LEAF_LINT))),$(DESIGN_F),$(MACRO_FILES),$(MACRO_NAMES)) \
+	  > $(BUILD)/elab/leaf-$*.log 2>&1; status=$$?; cat $(BUILD)/elab/leaf-$*.log; exit $$status
+
+PDK_ROOT ?= /opt/pdk
+STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SYNTH_TOP ?= $(TOP)
+SYNTH_SDC ?= syn/sbk_llc.sdc
+SYNTH_STAGES ?= syn/stages.txt
+SYNTH_LIBS := $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach m,$(MACRO_NAMES),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+# cells that the layout platform bars
+SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+SYNTH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef \
+  $(foreach m,$(MACRO_NAMES),$(SRAM_DIR)/lef/$(m).lef)
+
+synth:
+	$(call synth_run,$(SYNTH_TOP),$(DESIGN_F),$(SYNTH_SDC),$(BUILD)/synth,$(SYNTH_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE))
+
+# mutants
+
+UNIT ?=
+MUTANT_TIMEOUT ?= 900
+
+mutants:
+	@python3 dv/mutants/run.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants \
+	  --timeout $(MUTANT_TIMEOUT) $(if $(UNIT),--unit $(UNIT))
+
+clean:
+	rm -rf $(BUILD)
