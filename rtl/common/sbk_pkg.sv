@@ -150,6 +150,7 @@ package sbk_pkg;
   typedef struct packed {
     logic [PORT_W-1:0] port;
     logic [RTAG_W-1:0] rtag;
+    logic              exokay;
   } sbk_target_t;
 
   typedef enum logic [1:0] {
