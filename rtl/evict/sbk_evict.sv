@@ -1,0 +1,465 @@
+module sbk_evict
+  import sbk_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    sbk_eb_if.evict   eb   [NUM_BANKS],
+    sbk_rsp_if.source wdone,
+    sbk_wb_if.evict   wb
+);
+
+  localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+  localparam int unsigned ENTRY_W = LINE_W + LINE_BYTES + WORDS_PER_LINE;
+
+  typedef enum logic [2:0] {
+    ST_FREE     = 3'd0,
+    ST_RESERVED = 3'd1,
+    ST_FILLED   = 3'd2,
+    ST_ISSUED   = 3'd3,
+    ST_ACKED    = 3'd4
+  } entry_state_e;
+
+  typedef logic [EB_ENTRIES-1:0] entry_vec_t;
+
+  // lowest set bit
+  function automatic logic [EB_W-1:0] first_entry(input entry_vec_t vec);
+    logic [EB_W-1:0] index;
+    index = '0;
+    for (int i = EB_ENTRIES - 1; i >= 0; i--) begin
+      if (vec[i]) index = EB_W'(i);
+    end
+    return index;
+  endfunction
+
+  // first set bit at or after start, wrapping
+  function automatic logic [EB_W-1:0] next_entry(input entry_vec_t vec,
+                                                 input logic [EB_W-1:0] start);
+    logic [EB_W-1:0] index;
+    logic [EB_W-1:0] probe;
+    logic            found;
+    index = '0;
+    found = 1'b0;
+    for (int i = 0; i < EB_ENTRIES; i++) begin
+      probe = start + EB_W'(i);
+      if (!found && vec[probe]) begin
+        index = probe;
+        found = 1'b1;
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [SEL_W-1:0] next_bank(input logic [NUM_BANKS-1:0] vec,
+                                                 input logic [SEL_W-1:0] start);
+    logic [SEL_W-1:0] index;
+    logic [SEL_W-1:0] probe;
+    logic             found;
+    index = '0;
+    found = 1'b0;
+    for (int i = 0; i < NUM_BANKS; i++) begin
+      probe = SEL_W'((int'(start) + i) % NUM_BANKS);
+      if (!found && vec[probe]) begin
+        index = probe;
+        found = 1'b1;
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [TARGET_W-1:0] first_target(input logic [MAX_TARGETS-1:0] vec);
+    logic [TARGET_W-1:0] index;
+    index = '0;
+    for (int i = MAX_TARGETS - 1; i >= 0; i--) begin
+      if (vec[i]) index = TARGET_W'(i);
+    end
+    return index;
+  endfunction
+
+  // entry state
+  entry_state_e                    state_q         [EB_ENTRIES];
+  entry_vec_t                      newest_q;
+  entry_vec_t                      full_q;
+  entry_vec_t                      error_q;
+  entry_vec_t                      pred_valid_q;
+  logic          [       EB_W-1:0] pred_q          [EB_ENTRIES];
+  entry_vec_t                      claim_q;
+  logic          [      SEL_W-1:0] claim_bank_q    [EB_ENTRIES];
+  logic          [     MSHR_W-1:0] claim_mshr_q    [EB_ENTRIES];
+  logic          [MAX_TARGETS-1:0] target_valid_q  [EB_ENTRIES];
+  sbk_target_t   [MAX_TARGETS-1:0] targets_q       [EB_ENTRIES];
+  logic          [LINE_ADDR_W-1:0] line_q          [EB_ENTRIES];
+
+  entry_vec_t                      active;
+  entry_vec_t                      free_vec;
+  entry_vec_t                      has_data;
+  entry_vec_t                      filled;
+  entry_vec_t                      acked;
+  entry_vec_t                      pending_targets;
+
+  // bank side, flattened
+  logic          [  NUM_BANKS-1:0] alloc;
+  sbk_eb_alloc_t                   alloc_rec       [ NUM_BANKS];
+  logic          [LINE_ADDR_W-1:0] lookup_line     [ NUM_BANKS];
+  logic          [  NUM_BANKS-1:0] claim;
+  logic          [       EB_W-1:0] claim_idx       [ NUM_BANKS];
+  logic          [     MSHR_W-1:0] claim_mshr      [ NUM_BANKS];
+  logic          [  NUM_BANKS-1:0] data_valid;
+  sbk_eb_data_t                    victim          [ NUM_BANKS];
+
+  // grants
+  logic          [      SEL_W-1:0] rotate_q;
+  logic          [  NUM_BANKS-1:0] slot_valid;
+  logic          [       EB_W-1:0] slot_idx        [ NUM_BANKS];
+  logic          [  NUM_BANKS-1:0] grant_valid;
+  logic          [       EB_W-1:0] grant_idx       [ NUM_BANKS];
+
+  // per-entry events
+  entry_vec_t                      lookup_match    [ NUM_BANKS];
+  entry_vec_t                      alloc_hit       [ NUM_BANKS];
+  entry_vec_t                      alloc_set;
+  entry_vec_t                      newest_clear;
+  entry_vec_t                      claim_set;
+  entry_vec_t                      fill_set;
+  entry_vec_t                      issue_set;
+  entry_vec_t                      ack_set;
+  entry_vec_t                      release_set;
+  entry_vec_t                      forward_set;
+
+  // data writes
+  logic          [      SEL_W-1:0] write_ptr_q;
+  logic          [      SEL_W-1:0] write_bank;
+  logic                            write_en;
+  logic          [  NUM_BANKS-1:0] data_ready;
+  logic          [       EB_W-1:0] write_idx;
+
+  // read port
+  entry_vec_t                      forward_cand;
+  entry_vec_t                      issue_cand;
+  logic          [       EB_W-1:0] forward_ptr_q;
+  logic          [       EB_W-1:0] issue_ptr_q;
+  logic          [       EB_W-1:0] forward_pick;
+  logic          [       EB_W-1:0] issue_pick;
+  logic                            forward_want;
+  logic                            issue_want;
+  logic                            forward_take;
+  logic                            issue_take;
+  logic                            issue_turn_q;
+  logic                            read_en;
+  logic          [       EB_W-1:0] read_idx;
+  logic          [    ENTRY_W-1:0] read_data;
+  logic                            forward_out_q;
+  logic          [      SEL_W-1:0] forward_bank_q;
+  logic          [     MSHR_W-1:0] forward_mshr_q;
+  logic                            issue_out_q;
+  logic          [  NUM_BANKS-1:0] forward_valid;
+
+  // completions
+  entry_vec_t                      done_cand;
+  logic                            done_active_q;
+  logic          [       EB_W-1:0] done_idx_q;
+  logic          [       EB_W-1:0] done_ptr_q;
+  logic          [       EB_W-1:0] done_pick;
+  logic          [   TARGET_W-1:0] done_target;
+  logic                            done_fire;
+  logic                            done_last;
+
+  // interface arrays to vectors
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_in
+    assign alloc[b]       = eb[b].alloc;
+    assign alloc_rec[b]   = eb[b].alloc_rec;
+    assign lookup_line[b] = eb[b].lookup_line;
+    assign claim[b]       = eb[b].claim;
+    assign claim_idx[b]   = eb[b].claim_idx;
+    assign claim_mshr[b]  = eb[b].claim_mshr;
+    assign data_valid[b]  = eb[b].data_valid;
+    assign victim[b]      = eb[b].data;
+  end
+
+  // state summaries
+  always_comb begin
+    for (int e = 0; e < EB_ENTRIES; e++) begin
+      active[e]   = state_q[e] != ST_FREE;
+      free_vec[e] = state_q[e] == ST_FREE;
+      has_data[e] = state_q[e] inside {ST_FILLED, ST_ISSUED, ST_ACKED};
+      filled[e]   = state_q[e] == ST_FILLED;
+      acked[e]    = state_q[e] == ST_ACKED;
+      pending_targets[e] = target_valid_q[e] != '0;
+    end
+  end
+
+  // free entries in index order, dealt to banks in rotating order
+  always_comb begin
+    entry_vec_t remaining;
+    remaining = free_vec;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      slot_valid[k] = |remaining;
+      slot_idx[k]   = first_entry(remaining);
+      if (slot_valid[k]) remaining[slot_idx[k]] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic [SEL_W-1:0] slot;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      slot           = SEL_W'((b + NUM_BANKS - int'(rotate_q)) % NUM_BANKS);
+      grant_valid[b] = slot_valid[slot];
+      grant_idx[b]   = slot_idx[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rotate_q <= '0;
+    end else begin
+      rotate_q <= SEL_W'((int'(rotate_q) + 1) % NUM_BANKS);
+    end
+  end
+
+  // lookups and reservation matches on registered state
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < EB_ENTRIES; e++) begin
+        lookup_match[b][e] = active[e] && newest_q[e] && line_q[e] == lookup_line[b];
+        alloc_hit[b][e]    = active[e] && newest_q[e] && line_q[e] == alloc_rec[b].line;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lookup
+    assign eb[b].lookup_hit  = |lookup_match[b];
+    assign eb[b].lookup_idx  = first_entry(lookup_match[b]);
+    assign eb[b].lookup_full = |(lookup_match[b] & full_q);
+    assign eb[b].grant_valid = grant_valid[b];
+    assign eb[b].grant_idx   = grant_idx[b];
+    assign eb[b].busy        = active;
+  end
+
+  // entry events
+  always_comb begin
+    alloc_set    = '0;
+    newest_clear = '0;
+    claim_set    = '0;
+    fill_set     = '0;
+    issue_set    = '0;
+    ack_set      = '0;
+    forward_set  = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (alloc[b]) begin
+        alloc_set[grant_idx[b]] = 1'b1;
+        newest_clear            = newest_clear | alloc_hit[b];
+      end
+      if (claim[b]) claim_set[claim_idx[b]] = 1'b1;
+    end
+    if (write_en) fill_set[write_idx] = 1'b1;
+    if (issue_take) issue_set[issue_pick] = 1'b1;
+    if (forward_take) forward_set[forward_pick] = 1'b1;
+    if (wb.b_valid) ack_set[wb.b_idx] = 1'b1;
+  end
+
+  // An entry stays while a claim is pending or arrives in this very cycle, because the claiming MSHR
+  // reads it later and a reused entry would hand it another line.
+  always_comb begin
+    for (int e = 0; e < EB_ENTRIES; e++) begin
+      release_set[e] = acked[e] && !claim_q[e] && !claim_set[e] && !pending_targets[e];
+    end
+  end
+
+  // entry control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < EB_ENTRIES; e++) begin
+        state_q[e]        <= ST_FREE;
+        target_valid_q[e] <= '0;
+      end
+      newest_q     <= '0;
+      pred_valid_q <= '0;
+      claim_q      <= '0;
+      error_q      <= '0;
+    end else begin
+      for (int e = 0; e < EB_ENTRIES; e++) begin
+        unique case (state_q[e])
+          ST_FREE:     if (alloc_set[e]) state_q[e] <= ST_RESERVED;
+          ST_RESERVED: if (fill_set[e]) state_q[e] <= ST_FILLED;
+          ST_FILLED:   if (issue_set[e]) state_q[e] <= ST_ISSUED;
+          ST_ISSUED:   if (ack_set[e]) state_q[e] <= ST_ACKED;
+          ST_ACKED:    if (release_set[e]) state_q[e] <= ST_FREE;
+          default:     state_q[e] <= ST_FREE;
+        endcase
+
+        if (alloc_set[e]) newest_q[e] <= 1'b1;
+        else if (newest_clear[e] || release_set[e]) newest_q[e] <= 1'b0;
+
+        if (claim_set[e]) claim_q[e] <= 1'b1;
+        else if (forward_set[e]) claim_q[e] <= 1'b0;
+
+        if (ack_set[e]) error_q[e] <= wb.b_err;
+
+        // the older entry of the line must see its B first
+        if (pred_valid_q[e] && ack_set[pred_q[e]]) pred_valid_q[e] <= 1'b0;
+      end
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (alloc[b]) begin
+          pred_valid_q[grant_idx[b]]   <= |(alloc_hit[b] & ~acked & ~ack_set);
+          target_valid_q[grant_idx[b]] <= alloc_rec[b].target_valid;
+        end
+      end
+
+      if (done_fire) target_valid_q[done_idx_q][done_target] <= 1'b0;
+    end
+  end
+
+  // entry contents
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (alloc[b]) begin
+        line_q[grant_idx[b]]    <= alloc_rec[b].line;
+        full_q[grant_idx[b]]    <= alloc_rec[b].full;
+        targets_q[grant_idx[b]] <= alloc_rec[b].targets;
+        pred_q[grant_idx[b]]    <= first_entry(alloc_hit[b]);
+      end
+      if (claim[b]) begin
+        claim_bank_q[claim_idx[b]] <= SEL_W'(b);
+        claim_mshr_q[claim_idx[b]] <= claim_mshr[b];
+      end
+    end
+  end
+
+  // victim register writes, one per cycle
+  assign write_bank = next_bank(data_valid, write_ptr_q);
+  assign write_en   = |data_valid;
+  assign write_idx  = victim[write_bank].idx;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_data_ready
+    assign data_ready[b]    = write_en && write_bank == SEL_W'(b);
+    assign eb[b].data_ready = data_ready[b];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+    end else if (write_en) begin
+      write_ptr_q <= SEL_W'((int'(write_bank) + 1) % NUM_BANKS);
+    end
+  end
+
+  // read port shared by forwards and write-backs
+  always_comb begin
+    for (int e = 0; e < EB_ENTRIES; e++) begin
+      forward_cand[e] = claim_q[e] && has_data[e];
+      issue_cand[e]   = filled[e] && !pred_valid_q[e];
+    end
+  end
+
+  assign forward_pick = next_entry(forward_cand, forward_ptr_q);
+  assign issue_pick   = next_entry(issue_cand, issue_ptr_q);
+  assign forward_want = |forward_cand;
+  assign issue_want   = |issue_cand && wb.req_ready;
+  assign issue_take   = issue_want && (!forward_want || issue_turn_q);
+  assign forward_take = forward_want && !issue_take;
+  assign read_en      = issue_take || forward_take;
+  assign read_idx     = issue_take ? issue_pick : forward_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_ptr_q <= '0;
+      issue_ptr_q   <= '0;
+      issue_turn_q  <= 1'b0;
+      forward_out_q <= 1'b0;
+      issue_out_q   <= 1'b0;
+    end else begin
+      if (forward_take) forward_ptr_q <= forward_pick + 1'b1;
+      if (issue_take) issue_ptr_q <= issue_pick + 1'b1;
+      if (issue_want && forward_want) issue_turn_q <= !issue_take;
+      forward_out_q <= forward_take;
+      issue_out_q   <= issue_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_take) begin
+      forward_bank_q <= claim_bank_q[forward_pick];
+      forward_mshr_q <= claim_mshr_q[forward_pick];
+    end
+  end
+
+  sbk_sram_2p #(
+      .DEPTH(EB_ENTRIES),
+      .WIDTH(ENTRY_W)
+  ) u_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (write_en),
+      .write_addr(write_idx),
+      .write_data({victim[write_bank].poison, victim[write_bank].strb, victim[write_bank].data}),
+      .read_en   (read_en),
+      .read_addr (read_idx),
+      .read_data (read_data)
+  );
+
+  // forwarded lines
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_forward
+    assign forward_valid[b] = forward_out_q && forward_bank_q == SEL_W'(b);
+    assign eb[b].fwd_valid  = forward_valid[b];
+    assign eb[b].fwd_mshr   = forward_mshr_q;
+    assign eb[b].fwd_data   = read_data[LINE_W-1:0];
+    assign eb[b].fwd_poison = read_data[ENTRY_W-1-:WORDS_PER_LINE];
+  end
+
+  // write-backs
+  assign wb.req_valid   = issue_take;
+  assign wb.req_idx     = issue_pick;
+  assign wb.req_line    = line_q[issue_pick];
+  assign wb.line_valid  = issue_out_q;
+  assign wb.line_data   = read_data[LINE_W-1:0];
+  assign wb.line_strb   = read_data[LINE_W+:LINE_BYTES];
+  assign wb.line_poison = read_data[ENTRY_W-1-:WORDS_PER_LINE];
+  assign wb.b_line      = line_q[wb.b_idx];
+
+  // bypass write completions, one target per cycle
+  always_comb begin
+    for (int e = 0; e < EB_ENTRIES; e++) begin
+      done_cand[e] = acked[e] && pending_targets[e];
+    end
+  end
+
+  assign done_pick   = next_entry(done_cand, done_ptr_q);
+  assign done_target = first_target(target_valid_q[done_idx_q]);
+  assign done_fire   = done_active_q && wdone.ready;
+  assign done_last   = (target_valid_q[done_idx_q] & ~(MAX_TARGETS'(1) << done_target)) == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_active_q <= 1'b0;
+      done_idx_q    <= '0;
+      done_ptr_q    <= '0;
+    end else if (!done_active_q) begin
+      if (|done_cand) begin
+        done_active_q <= 1'b1;
+        done_idx_q    <= done_pick;
+        done_ptr_q    <= done_pick + 1'b1;
+      end
+    end else if (done_fire && done_last) begin
+      done_active_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    wdone.valid        = done_active_q;
+    wdone.rsp          = '0;
+    wdone.rsp.is_write = 1'b1;
+    wdone.rsp.port     = targets_q[done_idx_q][done_target].port;
+    wdone.rsp.rtag     = targets_q[done_idx_q][done_target].rtag;
+    if (error_q[done_idx_q]) begin
+      wdone.rsp.resp = RESP_SLVERR;
+    end else if (targets_q[done_idx_q][done_target].exokay) begin
+      wdone.rsp.resp = RESP_EXOKAY;
+    end else begin
+      wdone.rsp.resp = RESP_OKAY;
+    end
+  end
+
+endmodule
