@@ -1,0 +1,544 @@
+module sbk_bank_ctl
+  import sbk_pkg::*;
+  import sbk_bank_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX     = 0,
+    parameter int unsigned NUM_BANKS      = 4,
+    parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned MSHRS_PER_BANK = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // stage D contents
+    input logic                                        d_valid,
+    input stage_req_t                                  d_req,
+    input tag_entry_t [      NUM_WAYS-1:0]             d_row,
+    input logic       [      NUM_WAYS-1:0][RANK_W-1:0] d_ranks,
+    input logic       [      NUM_WAYS-1:0]             d_hit,
+    input logic       [      NUM_WAYS-1:0]             d_bad,
+    input logic       [      NUM_WAYS-1:0]             d_corr,
+    input logic       [MSHRS_PER_BANK-1:0]             d_match,
+    input logic       [        LINE_W-1:0]             d_wdata,
+    input logic       [    LINE_BYTES-1:0]             d_wstrb,
+
+    // active way masks
+    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
+
+    // miss entries as they stand at D
+    input logic [MSHRS_PER_BANK-1:0] mshr_visible,
+    input logic [MSHRS_PER_BANK-1:0] mshr_has_read,
+    input logic [MSHRS_PER_BANK-1:0] mshr_full,
+    input logic                      mshr_free_any,
+    input logic [        MSHR_W-1:0] mshr_free_idx,
+    input logic [     MAX_PARTS-1:0] mshr_part_full,
+
+    // entry making the fill pass at D
+    input logic         [    LINE_BYTES-1:0] pass_wr_bytes,
+    input logic         [WORDS_PER_LINE-1:0] pass_poison,
+    input logic         [        LINE_W-1:0] pass_data,
+    input mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
+    input logic         [   MAX_TARGETS-1:0] pass_target_valid,
+
+    // eviction buffer at D
+    input  logic                     eb_grant_valid,
+    input  logic          [EB_W-1:0] eb_grant_idx,
+    input  logic                     eb_lookup_hit,
+    input  logic          [EB_W-1:0] eb_lookup_idx,
+    input  logic                     eb_lookup_full,
+    output logic                     eb_alloc,
+    output sbk_eb_alloc_t            eb_alloc_rec,
+    output logic                     eb_claim,
+    output logic          [EB_W-1:0] eb_claim_idx,
+    input  logic                     victim_busy,
+    output logic                     victim_reserve,
+
+    // exclusive monitor
+    input  logic xmon_hit,
+    output logic xmon_valid,
+    output logic xmon_write,
+    output logic xmon_excl,
+    output logic xmon_commit,
+
+    // data RAM bookings and set holds from M and E, response space
+    input logic                   book_now,
+    input logic                   book_next,
+    input logic                   hold_m,
+    input logic [      SET_W-1:0] hold_m_set,
+    input logic                   hold_e,
+    input logic [      SET_W-1:0] hold_e_set,
+    input logic [RSP_COUNT_W-1:0] rsp_count,
+    input logic [            1:0] rsp_inflight,
+
+    // outcome at D
+    output logic                        hold_d,
+    output sbk_dres_t                   dres,
+    output logic      [NUM_SOURCES-1:0] kill,
+
+    // tag and LRU writes
+    output logic                                  tag_write,
+    output logic       [NUM_WAYS-1:0]             tag_write_ways,
+    output logic       [NUM_WAYS-1:0]             tag_write_install,
+    output tag_entry_t [NUM_WAYS-1:0]             tag_write_row,
+    output logic                                  lru_write,
+    output logic       [NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
+
+    // miss entry updates
+    output logic                      mshr_alloc,
+    output logic         [MSHR_W-1:0] mshr_alloc_idx,
+    output line_source_e              mshr_alloc_source,
+    output logic         [  EB_W-1:0] mshr_alloc_eb_idx,
+    output logic                      mshr_merge,
+    output logic         [MSHR_W-1:0] mshr_merge_idx,
+    output mshr_target_t              mshr_target,
+    output logic                      mshr_pass,
+    output logic                      mshr_pass_bypass,
+
+    // work for the data stages
+    output logic                           data_valid,
+    output data_op_e                       data_op,
+    output logic      [         SET_W-1:0] data_set,
+    output logic      [         WAY_W-1:0] data_way,
+    output logic      [   LINE_ADDR_W-1:0] data_line,
+    output logic      [        LINE_W-1:0] data_wdata,
+    output logic      [    LINE_BYTES-1:0] data_wstrb,
+    output logic      [WORDS_PER_LINE-1:0] data_poison,
+    output logic                           data_victim,
+    output logic      [          EB_W-1:0] data_eb_idx,
+    output rsp_info_t                      data_rsp,
+
+    // events
+    output sbk_perf_evt_t perf,
+    output sbk_err_evt_t  tag_err
+);
+
+  localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+  localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK_INDEX);
+  localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
+  localparam int unsigned MSHR_IDX_W = $clog2(MSHRS_PER_BANK);
+
+  function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int i = NUM_WAYS - 1; i >= 0; i--) begin
+      if (ways[i]) way = WAY_W'(i);
+    end
+    return way;
+  endfunction
+
+  function automatic logic [MSHR_W-1:0] lowest_entry(input logic [MSHRS_PER_BANK-1:0] entries);
+    logic [MSHR_W-1:0] entry;
+    entry = '0;
+    for (int i = MSHRS_PER_BANK - 1; i >= 0; i--) begin
+      if (entries[i]) entry = MSHR_W'(i);
+    end
+    return entry;
+  endfunction
+
+  // request at D, of which the monitor fields go straight to the port
+  /* verilator lint_off UNUSEDSIGNAL */
+  sbk_req_t                      req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [         SET_W-1:0] d_set;
+  logic                          is_port;
+  logic                          is_read;
+  logic                          is_write;
+  logic                          is_fill;
+  logic                          is_correct;
+  logic     [      NUM_WAYS-1:0] mask;
+  logic                          hit_any;
+  logic                          bad_any;
+  logic                          corr_any;
+  logic     [         WAY_W-1:0] hit_way;
+  logic     [     WAY_IDX_W-1:0] hit_index;
+  logic                          hit_dirty;
+  logic     [MSHRS_PER_BANK-1:0] match;
+  logic                          match_any;
+  logic     [        MSHR_W-1:0] match_idx;
+  logic     [    MSHR_IDX_W-1:0] match_index;
+  logic                          partial_write;
+  logic                          eb_ready;
+  logic                          pass_has_write;
+
+  assign req            = d_req.req;
+  assign d_set          = line_set(req.line, BANK_BITS);
+  assign is_read        = d_req.cls == CLS_READ;
+  assign is_write       = d_req.cls == CLS_WRITE;
+  assign is_port        = is_read || is_write;
+  assign is_fill        = d_req.cls == CLS_FILL;
+  assign is_correct     = d_req.cls == CLS_CORRECT;
+  assign mask           = cfg_mask[req.part][NUM_WAYS-1:0];
+  assign hit_any        = |d_hit;
+  assign bad_any        = |d_bad;
+  assign corr_any       = |d_corr;
+  assign hit_way        = lowest_way(d_hit);
+  assign hit_index      = hit_way[WAY_IDX_W-1:0];
+  assign hit_dirty      = d_row[hit_index].dirty;
+
+  // Entries that installed their line or failed stop matching from the next cycle on.
+  assign match          = d_match & mshr_visible;
+  assign match_any      = |match;
+  assign match_idx      = lowest_entry(match);
+  assign match_index    = match_idx[MSHR_IDX_W-1:0];
+
+  assign partial_write  = |(touched_words(d_wstrb) & ~full_words(d_wstrb));
+  assign eb_ready       = eb_grant_valid && !victim_busy;
+  assign pass_has_write = |pass_wr_bytes;
+
+  // hazards that hold D, all from registered state
+  logic need_now;
+  logic need_next;
+  logic hold_book;
+  logic hold_set;
+  logic hold_rsp;
+  logic leave;
+
+  assign need_now  = (is_port && hit_any && !bad_any) || is_fill || is_correct;
+  assign need_next = is_fill;
+  assign hold_book = (need_now && book_now) || (need_next && book_next);
+  assign hold_set  = (hold_m && hold_m_set == d_set) || (hold_e && hold_e_set == d_set);
+  assign hold_rsp  = is_port && 32'(rsp_count) + 32'(rsp_inflight) + 1 > RSP_FIFO_DEPTH;
+  assign hold_d    = d_valid && (hold_book || hold_set || hold_rsp);
+  assign leave     = d_valid && !hold_d;
+
+  // victim choice and rank update
+  logic                             repl_bypass;
+  logic [    WAY_W-1:0]             victim_way;
+  logic [WAY_IDX_W-1:0]             victim_index;
+  logic [TAG_MAX_W-1:0]             victim_tag;
+  logic [   PART_W-1:0]             victim_owner;
+  logic                             victim_dirty;
+  logic [    WAY_W-1:0]             touch_way;
+  logic [ NUM_WAYS-1:0][RANK_W-1:0] touched_ranks;
+  logic [ NUM_WAYS-1:0]             row_valid;
+  logic [ NUM_WAYS-1:0]             row_lock;
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      row_valid[way] = d_row[way].valid && !d_bad[way];
+      row_lock[way]  = d_row[way].lock && !d_bad[way];
+    end
+  end
+
+  sbk_repl #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_repl (
+      .valid        (row_valid),
+      .lock         (row_lock),
+      .ranks        (d_ranks),
+      .mask         (mask),
+      .bypass       (repl_bypass),
+      .victim_way   (victim_way),
+      .touch_way    (touch_way),
+      .touched_ranks(touched_ranks)
+  );
+
+  assign victim_index = victim_way[WAY_IDX_W-1:0];
+  assign victim_tag   = d_row[victim_index].tag;
+  assign victim_owner = d_row[victim_index].owner;
+  assign victim_dirty = row_valid[victim_index] && d_row[victim_index].dirty;
+  assign touch_way    = is_fill ? victim_way : hit_way;
+
+  // the decision
+  logic                      accept;
+  reason_e                   reason;
+  logic       [  MSHR_W-1:0] reason_mshr;
+  logic       [NUM_WAYS-1:0] decided_ways;
+  tag_entry_t [NUM_WAYS-1:0] new_row;
+  logic                      touch;
+  logic                      count_hit;
+  logic                      count_miss;
+  logic                      install;
+
+  always_comb begin
+    accept            = 1'b0;
+    reason            = RSN_NONE;
+    reason_mshr       = '0;
+    decided_ways      = '0;
+    tag_write_install = '0;
+    touch             = 1'b0;
+    count_hit         = 1'b0;
+    count_miss        = 1'b0;
+    install           = 1'b0;
+
+    mshr_alloc        = 1'b0;
+    mshr_merge        = 1'b0;
+    mshr_merge_idx    = match_idx;
+    mshr_pass         = 1'b0;
+    mshr_pass_bypass  = 1'b0;
+
+    eb_alloc          = 1'b0;
+    eb_alloc_rec      = '0;
+    victim_reserve    = 1'b0;
+
+    data_op           = DOP_NONE;
+    data_way          = hit_way;
+    data_line         = req.line;
+    data_wdata        = d_wdata;
+    data_wstrb        = d_wstrb;
+    data_poison       = '0;
+    data_victim       = 1'b0;
+    data_rsp          = '0;
+
+    // uncorrectable entries are dropped by every pass that meets them
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      new_row[way] = d_bad[way] ? '0 : d_row[way];
+    end
+
+    eb_alloc_rec.line = req.line;
+    eb_alloc_rec.part = req.part;
+
+    data_rsp.is_write = is_write;
+    data_rsp.port     = req.port;
+    data_rsp.rtag     = req.rtag;
+    data_rsp.resp     = req.excl ? RESP_EXOKAY : RESP_OKAY;
+
+    if (leave) begin
+      case (d_req.cls)
+        CLS_READ: begin
+          if (bad_any) begin
+            accept         = 1'b1;
+            data_rsp.valid = 1'b1;
+            data_rsp.resp  = RESP_SLVERR;
+          end else if (hit_any) begin
+            accept         = 1'b1;
+            count_hit      = 1'b1;
+            touch          = 1'b1;
+            data_op        = DOP_READ;
+            data_rsp.valid = 1'b1;
+          end else if (match_any) begin
+            if (mshr_full[match_index]) begin
+              reason      = RSN_TARGETS_FULL;
+              reason_mshr = match_idx;
+            end else begin
+              accept     = 1'b1;
+              count_miss = 1'b1;
+              mshr_merge = 1'b1;
+            end
+          end else if (mshr_part_full[req.part]) begin
+            reason = RSN_QUOTA;
+          end else if (!mshr_free_any) begin
+            reason = RSN_MSHR_FULL;
+          end else begin
+            accept     = 1'b1;
+            count_miss = 1'b1;
+            mshr_alloc = 1'b1;
+          end
+        end
+
+        CLS_WRITE: begin
+          if (bad_any) begin
+            accept         = 1'b1;
+            data_rsp.valid = 1'b1;
+            data_rsp.resp  = RESP_SLVERR;
+          end else if (req.excl && !xmon_hit) begin
+            // failed exclusive write: performs nothing
+            accept         = 1'b1;
+            count_hit      = hit_any;
+            count_miss     = !hit_any;
+            data_rsp.valid = 1'b1;
+            data_rsp.resp  = RESP_OKAY;
+          end else if (hit_any) begin
+            accept         = 1'b1;
+            count_hit      = 1'b1;
+            touch          = 1'b1;
+            data_op        = partial_write ? DOP_RMW : DOP_WRITE;
+            data_rsp.valid = 1'b1;
+            if (!hit_dirty) begin
+              decided_ways[hit_index]  = 1'b1;
+              new_row[hit_index].dirty = 1'b1;
+            end
+          end else if (match_any) begin
+            if (mshr_has_read[match_index]) begin
+              reason      = RSN_LINE_BUSY;
+              reason_mshr = match_idx;
+            end else if (mshr_full[match_index]) begin
+              reason      = RSN_TARGETS_FULL;
+              reason_mshr = match_idx;
+            end else begin
+              accept     = 1'b1;
+              count_miss = 1'b1;
+              mshr_merge = 1'b1;
+            end
+          end else if (mask == '0) begin
+            // bypass write straight to the eviction buffer
+            if (!eb_ready) begin
+              reason = RSN_EB_FULL;
+            end else begin
+              accept                         = 1'b1;
+              count_miss                     = 1'b1;
+              eb_alloc                       = 1'b1;
+              eb_alloc_rec.kind              = EB_BYPASS;
+              eb_alloc_rec.full              = req.full_line;
+              eb_alloc_rec.target_valid[0]   = 1'b1;
+              eb_alloc_rec.targets[0].port   = req.port;
+              eb_alloc_rec.targets[0].rtag   = req.rtag;
+              eb_alloc_rec.targets[0].exokay = req.excl;
+              victim_reserve                 = 1'b1;
+              data_op                        = DOP_BYPASS;
+            end
+          end else if (mshr_part_full[req.part]) begin
+            reason = RSN_QUOTA;
+          end else if (!mshr_free_any) begin
+            reason = RSN_MSHR_FULL;
+          end else begin
+            accept     = 1'b1;
+            count_miss = 1'b1;
+            mshr_alloc = 1'b1;
+          end
+        end
+
+        CLS_FILL: begin
+          data_line  = way_line(victim_tag, d_set, BANK_ID, BANK_BITS);
+          data_wdata = pass_data;
+          data_wstrb = pass_wr_bytes;
+          if (repl_bypass) begin
+            // nothing to install: merged writes leave as one bypass write
+            if (pass_has_write && !eb_ready) begin
+              reason = RSN_EB_FULL;
+            end else begin
+              accept           = 1'b1;
+              mshr_pass        = 1'b1;
+              mshr_pass_bypass = 1'b1;
+              if (pass_has_write) begin
+                eb_alloc          = 1'b1;
+                eb_alloc_rec.kind = EB_BYPASS;
+                eb_alloc_rec.full = &pass_wr_bytes;
+                for (int target = 0; target < MAX_TARGETS; target++) begin
+                  eb_alloc_rec.target_valid[target] =
+                      pass_target_valid[target] && pass_targets[target].is_write;
+                  eb_alloc_rec.targets[target].port = pass_targets[target].port;
+                  eb_alloc_rec.targets[target].rtag = pass_targets[target].rtag;
+                  eb_alloc_rec.targets[target].exokay = pass_targets[target].resp == RESP_EXOKAY;
+                end
+                victim_reserve = 1'b1;
+                data_op        = DOP_BYPASS;
+                data_line      = req.line;
+              end
+            end
+          end else if (victim_dirty && !eb_ready) begin
+            reason = RSN_EB_FULL;
+          end else begin
+            accept                          = 1'b1;
+            install                         = 1'b1;
+            touch                           = 1'b1;
+            mshr_pass                       = 1'b1;
+            data_op                         = DOP_FILL;
+            data_way                        = victim_way;
+            data_poison                     = pass_poison;
+            data_victim                     = victim_dirty;
+            decided_ways[victim_index]      = 1'b1;
+            tag_write_install[victim_index] = 1'b1;
+            new_row[victim_index].tag       = line_tag(req.line, BANK_BITS);
+            new_row[victim_index].valid     = 1'b1;
+            new_row[victim_index].dirty     = pass_has_write;
+            new_row[victim_index].lock      = 1'b0;
+            new_row[victim_index].owner     = req.part;
+            if (victim_dirty) begin
+              eb_alloc          = 1'b1;
+              eb_alloc_rec.line = data_line;
+              eb_alloc_rec.kind = EB_VICTIM;
+              eb_alloc_rec.full = 1'b1;
+              eb_alloc_rec.part = victim_owner;
+              victim_reserve    = 1'b1;
+            end
+          end
+        end
+
+        CLS_CORRECT: begin
+          accept   = 1'b1;
+          data_op  = DOP_CORRECT;
+          data_way = req.way;
+        end
+
+        // engine operations are not built, and nothing else reaches D
+        default: begin
+          accept = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // miss allocation and the eviction buffer lookup
+  assign mshr_alloc_idx    = mshr_free_idx;
+  assign mshr_alloc_eb_idx = eb_lookup_idx;
+  assign eb_claim_idx      = eb_lookup_idx;
+
+  always_comb begin
+    eb_claim = 1'b0;
+    if (is_write && req.full_line) begin
+      mshr_alloc_source = SRC_LINE_NONE;
+    end else if (eb_lookup_hit && eb_lookup_full) begin
+      mshr_alloc_source = SRC_LINE_FORWARD;
+      eb_claim          = mshr_alloc;
+    end else if (eb_lookup_hit) begin
+      mshr_alloc_source = SRC_LINE_WAIT_EB;
+    end else begin
+      mshr_alloc_source = SRC_LINE_MEMORY;
+    end
+  end
+
+  assign mshr_target.is_write = is_write;
+  assign mshr_target.port     = req.port;
+  assign mshr_target.rtag     = req.rtag;
+  assign mshr_target.resp     = req.excl ? RESP_EXOKAY : RESP_OKAY;
+
+  // tag write: the decision plus the repair of corrected and uncorrectable entries
+  assign tag_write_ways       = leave ? (decided_ways | d_bad | d_corr) : '0;
+  assign tag_write            = |tag_write_ways;
+  assign tag_write_row        = new_row;
+
+  assign lru_write            = accept && touch;
+  assign lru_write_ranks      = touched_ranks;
+
+  // data stages
+  assign data_valid           = accept && (data_op != DOP_NONE || data_rsp.valid);
+  assign data_set             = d_set;
+  assign data_eb_idx          = eb_grant_idx;
+
+  // outcome broadcast and kill of younger requests of a rejected source
+  assign dres.valid           = leave;
+  assign dres.accept          = accept;
+  assign dres.src             = d_req.src;
+  assign dres.reason          = accept ? RSN_NONE : reason;
+  assign dres.mshr            = reason_mshr;
+
+  always_comb begin
+    kill = '0;
+    if (leave && !accept) kill[d_req.src] = 1'b1;
+  end
+
+  // exclusive monitor
+  assign xmon_valid  = d_valid && is_port;
+  assign xmon_write  = is_write;
+  assign xmon_excl   = req.excl;
+  assign xmon_commit = accept && is_port && !bad_any;
+
+  // events, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perf          <= '0;
+      tag_err.valid <= 1'b0;
+    end else begin
+      perf.hit            <= count_hit;
+      perf.miss           <= count_miss;
+      perf.req_part       <= req.part;
+      perf.install        <= install;
+      perf.install_part   <= req.part;
+      perf.evict          <= install && row_valid[victim_index];
+      perf.evict_part     <= victim_owner;
+      perf.writeback      <= install && victim_dirty;
+      perf.writeback_part <= victim_owner;
+      tag_err.valid       <= leave && (bad_any || corr_any);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_err.etype <= bad_any ? ERR_TAG_UNCORR : ERR_TAG_CORR;
+    tag_err.line  <= way_line('0, d_set, BANK_ID, BANK_BITS);
+    tag_err.bank  <= BANK_ID;
+    tag_err.set   <= d_set;
+    tag_err.way   <= bad_any ? lowest_way(d_bad) : lowest_way(d_corr);
+  end
+
+endmodule

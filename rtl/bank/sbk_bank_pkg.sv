@@ -1,0 +1,161 @@
+package sbk_bank_pkg;
+  import sbk_pkg::*;
+
+  // widest tag, at one bank
+  localparam int unsigned TAG_MAX_W = LINE_ADDR_W - SET_W;
+  localparam int unsigned RANK_W = WAY_W;
+  localparam int unsigned ENTRY_FLAGS_W = PART_W + 3;
+
+  // pipeline response FIFO
+  localparam int unsigned RSP_FIFO_DEPTH = 4;
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
+
+  // decoded tag entry, tag zero-extended to the widest build
+  typedef struct packed {
+    logic [PART_W-1:0]    owner;
+    logic                 lock;
+    logic                 dirty;
+    logic                 valid;
+    logic [TAG_MAX_W-1:0] tag;
+  } tag_entry_t;
+
+  // what a request does in the bank, decoded once from source and opcode
+  typedef enum logic [2:0] {
+    CLS_READ    = 3'd0,
+    CLS_WRITE   = 3'd1,
+    CLS_FILL    = 3'd2,
+    CLS_CORRECT = 3'd3,
+    CLS_ENGINE  = 3'd4,
+    CLS_INVALID = 3'd7
+  } req_class_e;
+
+  // request held in a pipeline stage
+  typedef struct packed {
+    logic [SRC_W-1:0] src;
+    req_class_e       cls;
+    sbk_req_t         req;
+  } stage_req_t;
+
+  // data RAM work decided at D
+  typedef enum logic [2:0] {
+    DOP_NONE    = 3'd0,
+    DOP_READ    = 3'd1,
+    DOP_WRITE   = 3'd2,
+    DOP_RMW     = 3'd3,
+    DOP_FILL    = 3'd4,
+    DOP_CORRECT = 3'd5,
+    DOP_BYPASS  = 3'd6
+  } data_op_e;
+
+  // response owed by a request that leaves D
+  typedef struct packed {
+    logic              valid;
+    logic              is_write;
+    logic [PORT_W-1:0] port;
+    logic [RTAG_W-1:0] rtag;
+    resp_e             resp;
+  } rsp_info_t;
+
+  // request merged into a miss entry
+  typedef struct packed {
+    logic              is_write;
+    logic [PORT_W-1:0] port;
+    logic [RTAG_W-1:0] rtag;
+    resp_e             resp;
+  } mshr_target_t;
+
+  // how a new miss entry gets its line
+  typedef enum logic [1:0] {
+    SRC_LINE_NONE    = 2'd0,
+    SRC_LINE_MEMORY  = 2'd1,
+    SRC_LINE_FORWARD = 2'd2,
+    SRC_LINE_WAIT_EB = 2'd3
+  } line_source_e;
+
+  typedef enum logic [2:0] {
+    MS_IDLE      = 3'd0,
+    MS_WAIT_EB   = 3'd1,
+    MS_FILL_REQ  = 3'd2,
+    MS_FILL_WAIT = 3'd3,
+    MS_FWD_WAIT  = 3'd4,
+    MS_PASS      = 3'd5,
+    MS_RESPOND   = 3'd6
+  } mshr_state_e;
+
+  // The engine input is decoded here too, so adding its operations only adds classes.
+  function automatic req_class_e decode_class(input logic [SRC_W-1:0] src, input op_e op);
+    req_class_e cls;
+    cls = CLS_INVALID;
+    if (src == SRC_FILL) begin
+      if (op == OP_FILL) cls = CLS_FILL;
+    end else if (src == SRC_CORRECT) begin
+      if (op == OP_CORRECT) cls = CLS_CORRECT;
+    end else if (src == SRC_ENGINE) begin
+      cls = CLS_ENGINE;
+    end else if (32'(src) < NUM_PORTS) begin
+      if (op == OP_READ) cls = CLS_READ;
+      else if (op == OP_WRITE) cls = CLS_WRITE;
+    end
+    return cls;
+  endfunction
+
+  function automatic logic [TAG_MAX_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line,
+                                                    input int unsigned bank_bits);
+    return TAG_MAX_W'(line >> (bank_bits + SET_W));
+  endfunction
+
+  // line address of a way from its tag, set and bank
+  function automatic logic [LINE_ADDR_W-1:0] way_line(
+      input logic [TAG_MAX_W-1:0] tag, input logic [SET_W-1:0] set, input logic [BANK_W-1:0] bank,
+      input int unsigned bank_bits);
+    logic [LINE_ADDR_W-1:0] line;
+    line = (LINE_ADDR_W'(tag) << (bank_bits + SET_W)) | (LINE_ADDR_W'(set) << bank_bits);
+    for (int i = 0; i < BANK_W; i++) begin
+      if (i < bank_bits) line[i] = bank[i];
+    end
+    return line;
+  endfunction
+
+  // beats whose words hold an uncorrectable error
+  function automatic logic [BEATS_PER_LINE-1:0] beat_errors(
+      input logic [WORDS_PER_LINE-1:0] word_errors);
+    logic [BEATS_PER_LINE-1:0] beats;
+    localparam int unsigned WordsPerBeat = WORDS_PER_LINE / BEATS_PER_LINE;
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      beats[beat] = |word_errors[beat*WordsPerBeat+:WordsPerBeat];
+    end
+    return beats;
+  endfunction
+
+  // words whose eight bytes are all set in a byte mask
+  function automatic logic [WORDS_PER_LINE-1:0] full_words(input logic [LINE_BYTES-1:0] bytes);
+    logic [WORDS_PER_LINE-1:0] words;
+    for (int word = 0; word < WORDS_PER_LINE; word++) begin
+      words[word] = &bytes[word*8+:8];
+    end
+    return words;
+  endfunction
+
+  function automatic logic [WORDS_PER_LINE-1:0] touched_words(input logic [LINE_BYTES-1:0] bytes);
+    logic [WORDS_PER_LINE-1:0] words;
+    for (int word = 0; word < WORDS_PER_LINE; word++) begin
+      words[word] = |bytes[word*8+:8];
+    end
+    return words;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] byte_merge(input logic [LINE_W-1:0] old_data,
+                                                   input logic [LINE_W-1:0] new_data,
+                                                   input logic [LINE_BYTES-1:0] bytes);
+    logic [LINE_W-1:0] merged;
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      merged[i*8+:8] = bytes[i] ? new_data[i*8+:8] : old_data[i*8+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic resp_e read_resp(input logic [BEATS_PER_LINE-1:0] beat_err, input resp_e base);
+    return (&beat_err) ? RESP_SLVERR : base;
+  endfunction
+
+endpackage

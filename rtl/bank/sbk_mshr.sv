@@ -1,0 +1,386 @@
+module sbk_mshr
+  import sbk_pkg::*;
+  import sbk_bank_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX     = 0,
+    parameter int unsigned NUM_BANKS      = 4,
+    parameter int unsigned MSHRS_PER_BANK = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // lookup at C
+    output logic [MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] lines,
+    output logic [MSHRS_PER_BANK-1:0]                  visible,
+
+    // state read at D
+    output logic [MSHRS_PER_BANK-1:0]           has_read,
+    output logic [MSHRS_PER_BANK-1:0]           full,
+    output logic                                free_any,
+    output logic [        MSHR_W-1:0]           free_idx,
+    output logic [     MAX_PARTS-1:0]           part_full,
+    input  logic [     MAX_PARTS-1:0][MSHR_W:0] cfg_quota,
+
+    // updates at D
+    input logic                           alloc,
+    input logic         [     MSHR_W-1:0] alloc_idx,
+    input line_source_e                   alloc_source,
+    input logic         [       EB_W-1:0] alloc_eb_idx,
+    input logic         [LINE_ADDR_W-1:0] alloc_line,
+    input logic         [     PART_W-1:0] alloc_part,
+    input logic                           merge,
+    input logic         [     MSHR_W-1:0] merge_idx,
+    input mshr_target_t                   target,
+    input logic         [     LINE_W-1:0] wdata,
+    input logic         [ LINE_BYTES-1:0] wstrb,
+    input logic                           pass,
+    input logic                           pass_bypass,
+    input logic         [     MSHR_W-1:0] pass_idx,
+
+    // entry of the fill pass at D
+    output logic         [    LINE_BYTES-1:0] pass_wr_bytes,
+    output logic         [WORDS_PER_LINE-1:0] pass_poison,
+    output logic         [        LINE_W-1:0] pass_data,
+    output mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
+    output logic         [   MAX_TARGETS-1:0] pass_target_valid,
+
+    // fill pass requester
+    output logic      fill_valid,
+    output sbk_req_t  fill_req,
+    input  logic      fill_issue,
+    // only the outcome of fill passes is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sbk_dres_t dres,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      eb_free,
+
+    // fill reads and forwarded lines
+    output logic                      ar_valid,
+    input  logic                      ar_ready,
+    output logic [   LINE_ADDR_W-1:0] ar_line,
+    output logic [        MSHR_W-1:0] ar_mshr,
+    input  logic                      r_valid,
+    input  logic [        MSHR_W-1:0] r_mshr,
+    input  logic [    AXI_DATA_W-1:0] r_data,
+    input  logic                      r_last,
+    input  logic                      r_err,
+    input  logic [               1:0] r_poison,
+    input  logic                      fwd_valid,
+    input  logic [        MSHR_W-1:0] fwd_mshr,
+    input  logic [        LINE_W-1:0] fwd_data,
+    input  logic [WORDS_PER_LINE-1:0] fwd_poison,
+    input  logic [    EB_ENTRIES-1:0] eb_busy,
+
+    // responses
+    output logic     rsp_push,
+    output sbk_rsp_t rsp_line,
+    input  logic     rsp_space,
+
+    // wake levels
+    output logic                 wake_mshr_free,
+    output logic [MAX_PARTS-1:0] wake_quota_free,
+    output logic [MAX_MSHRS-1:0] wake_mshr_busy,
+
+    output sbk_err_evt_t fill_err
+);
+
+  localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+  localparam int unsigned COUNT_W = MSHR_W + 1;
+  localparam int unsigned IDX_W = $clog2(MSHRS_PER_BANK);
+
+  typedef logic [MSHRS_PER_BANK-1:0] entry_vec_t;
+
+  function automatic logic [MSHR_W-1:0] lowest(input entry_vec_t entries);
+    logic [MSHR_W-1:0] entry;
+    entry = '0;
+    for (int i = MSHRS_PER_BANK - 1; i >= 0; i--) begin
+      if (entries[i]) entry = MSHR_W'(i);
+    end
+    return entry;
+  endfunction
+
+  // lowest entry at or after a start index, wrapping
+  function automatic logic [MSHR_W-1:0] round_robin(input entry_vec_t entries,
+                                                    input logic [MSHR_W-1:0] start);
+    logic [MSHR_W-1:0] entry;
+    logic              found;
+    entry = lowest(entries);
+    found = 1'b0;
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      if (!found && entries[i] && MSHR_W'(i) >= start) begin
+        entry = MSHR_W'(i);
+        found = 1'b1;
+      end
+    end
+    return entry;
+  endfunction
+
+  // entries
+  mshr_state_e  [MSHRS_PER_BANK-1:0]                     state;
+  logic         [MSHRS_PER_BANK-1:0][        PART_W-1:0] part;
+  logic         [MSHRS_PER_BANK-1:0][          EB_W-1:0] eb_idx;
+  logic         [MSHRS_PER_BANK-1:0][        LINE_W-1:0] data;
+  logic         [MSHRS_PER_BANK-1:0][    LINE_BYTES-1:0] wr_bytes;
+  logic         [MSHRS_PER_BANK-1:0][WORDS_PER_LINE-1:0] poison;
+  mshr_target_t [MSHRS_PER_BANK-1:0][   MAX_TARGETS-1:0] targets;
+  logic         [MSHRS_PER_BANK-1:0][   MAX_TARGETS-1:0] target_valid;
+  mshr_target_t [MSHRS_PER_BANK-1:0]                     emit_target;
+  entry_vec_t                                            failed;
+  entry_vec_t                                            emit_last;
+  entry_vec_t                                            fill_failed;
+  entry_vec_t                                            emit;
+  entry_vec_t                                            ar_done;
+  entry_vec_t                                            in_flight_q;
+
+  for (genvar i = 0; i < MSHRS_PER_BANK; i++) begin : g_entry
+    sbk_mshr_entry u_entry (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .alloc         (alloc && alloc_idx == MSHR_W'(i)),
+        .merge         (merge && merge_idx == MSHR_W'(i)),
+        .alloc_line    (alloc_line),
+        .alloc_part    (alloc_part),
+        .alloc_source  (alloc_source),
+        .alloc_eb_idx  (alloc_eb_idx),
+        .target        (target),
+        .wdata         (wdata),
+        .wstrb         (wstrb),
+        .pass_done     (pass && pass_idx == MSHR_W'(i)),
+        .pass_bypass   (pass_bypass),
+        .ar_done       (ar_done[i]),
+        .beat          (r_valid && r_mshr == MSHR_W'(i)),
+        .beat_data     (r_data),
+        .beat_last     (r_last),
+        .beat_err      (r_err),
+        .beat_poison   (r_poison),
+        .forward       (fwd_valid && fwd_mshr == MSHR_W'(i)),
+        .forward_data  (fwd_data),
+        .forward_poison(fwd_poison),
+        .eb_busy       (eb_busy[eb_idx[i]]),
+        .emit          (emit[i]),
+        .state         (state[i]),
+        .line          (lines[i]),
+        .part          (part[i]),
+        .eb_idx        (eb_idx[i]),
+        .visible       (visible[i]),
+        .has_read      (has_read[i]),
+        .full          (full[i]),
+        .data          (data[i]),
+        .wr_bytes      (wr_bytes[i]),
+        .poison        (poison[i]),
+        .failed        (failed[i]),
+        .targets       (targets[i]),
+        .target_valid  (target_valid[i]),
+        .emit_target   (emit_target[i]),
+        .emit_last     (emit_last[i]),
+        .fill_failed   (fill_failed[i])
+    );
+  end
+
+  entry_vec_t idle;
+  entry_vec_t allocated;
+  entry_vec_t pass_wait;
+  entry_vec_t fill_wait;
+  entry_vec_t responding;
+
+  always_comb begin
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      idle[i]       = state[i] == MS_IDLE;
+      pass_wait[i]  = state[i] == MS_PASS;
+      fill_wait[i]  = state[i] == MS_FILL_REQ;
+      responding[i] = state[i] == MS_RESPOND;
+    end
+  end
+
+  assign allocated = ~idle;
+
+  // entry of the fill pass at D
+  always_comb begin
+    pass_wr_bytes     = wr_bytes[pass_idx[IDX_W-1:0]];
+    pass_poison       = poison[pass_idx[IDX_W-1:0]];
+    pass_data         = data[pass_idx[IDX_W-1:0]];
+    pass_targets      = targets[pass_idx[IDX_W-1:0]];
+    pass_target_valid = target_valid[pass_idx[IDX_W-1:0]];
+  end
+
+  // An entry answering its last target this cycle can be allocated again at once.
+  entry_vec_t free_next;
+
+  assign free_next = idle | (emit & emit_last);
+  assign free_any  = |free_next;
+  assign free_idx  = lowest(free_next);
+
+  // quota per partition, counted over allocated entries
+  logic [MAX_PARTS-1:0][COUNT_W-1:0] held;
+  logic [MAX_PARTS-1:0][COUNT_W-1:0] quota;
+  logic [MAX_PARTS-1:0]              freeing;
+  logic [MAX_PARTS-1:0]              leaving_soon;
+
+  always_comb begin
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      held[p]         = '0;
+      freeing[p]      = 1'b0;
+      leaving_soon[p] = 1'b0;
+      for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+        if (allocated[i] && part[i] == PART_W'(p)) begin
+          held[p] = held[p] + 1'b1;
+          if (emit[i] && emit_last[i]) freeing[p] = 1'b1;
+          if (responding[i] || in_flight_q[i]) leaving_soon[p] = 1'b1;
+        end
+      end
+      if (cfg_quota[p] == '0) begin
+        quota[p] = COUNT_W'(1);
+      end else if (32'(cfg_quota[p]) > MSHRS_PER_BANK) begin
+        quota[p] = COUNT_W'(MSHRS_PER_BANK);
+      end else begin
+        quota[p] = cfg_quota[p];
+      end
+      part_full[p]       = held[p] - COUNT_W'(freeing[p]) >= quota[p];
+      wake_quota_free[p] = held[p] < quota[p] || leaving_soon[p];
+    end
+  end
+
+  // Wake levels rise as soon as the pass that frees the resource is in flight.
+  assign wake_mshr_free = |(idle | responding | in_flight_q);
+
+  always_comb begin
+    wake_mshr_busy = '0;
+    wake_mshr_busy[MSHRS_PER_BANK-1:0] = visible & ~in_flight_q;
+  end
+
+  // fill pass requester
+  entry_vec_t              pass_ready;
+  logic       [MSHR_W-1:0] pass_pick;
+  logic                    blocked_q;
+  logic                    fill_reject;
+
+  assign pass_ready  = pass_wait & ~in_flight_q;
+  assign pass_pick   = lowest(pass_ready);
+  assign fill_valid  = |pass_ready && (!blocked_q || eb_free);
+  assign fill_reject = dres.valid && dres.src == SRC_FILL && !dres.accept;
+
+  always_comb begin
+    fill_req      = '0;
+    fill_req.op   = OP_FILL;
+    fill_req.line = lines[pass_pick[IDX_W-1:0]];
+    fill_req.part = part[pass_pick[IDX_W-1:0]];
+    fill_req.mshr = pass_pick;
+  end
+
+  // A rejected pass takes every younger pass with it, so all restart.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      blocked_q   <= 1'b0;
+    end else begin
+      if (fill_reject) begin
+        in_flight_q <= '0;
+      end else begin
+        for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+          if (fill_issue && pass_pick == MSHR_W'(i)) in_flight_q[i] <= 1'b1;
+          if (pass && pass_idx == MSHR_W'(i)) in_flight_q[i] <= 1'b0;
+        end
+      end
+      if (fill_reject) begin
+        blocked_q <= dres.reason == RSN_EB_FULL;
+      end else if (eb_free) begin
+        blocked_q <= 1'b0;
+      end
+    end
+  end
+
+  // fill read address, held until taken
+  logic              ar_hold_q;
+  logic [MSHR_W-1:0] ar_idx_q;
+
+  assign ar_valid = ar_hold_q || |fill_wait;
+  assign ar_mshr  = ar_hold_q ? ar_idx_q : lowest(fill_wait);
+  assign ar_line  = lines[ar_mshr[IDX_W-1:0]];
+
+  always_comb begin
+    ar_done = '0;
+    ar_done[ar_mshr[IDX_W-1:0]] = ar_valid && ar_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_hold_q <= 1'b0;
+      ar_idx_q  <= '0;
+    end else begin
+      ar_hold_q <= ar_valid && !ar_ready;
+      ar_idx_q  <= ar_mshr;
+    end
+  end
+
+  // responses, one target per cycle, one entry at a time
+  logic              emit_hold_q;
+  logic [MSHR_W-1:0] emit_idx_q;
+  logic [MSHR_W-1:0] rr_q;
+  logic [MSHR_W-1:0] emit_pick;
+  logic [ IDX_W-1:0] emit_index;
+  logic              emit_valid;
+
+  assign emit_pick  = emit_hold_q ? emit_idx_q : round_robin(responding, rr_q);
+  assign emit_index = emit_pick[IDX_W-1:0];
+  assign emit_valid = |responding && rsp_space;
+
+  always_comb begin
+    emit = '0;
+    emit[emit_index] = emit_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_hold_q <= 1'b0;
+      emit_idx_q  <= '0;
+      rr_q        <= '0;
+    end else if (emit_valid) begin
+      emit_hold_q <= !emit_last[emit_index];
+      emit_idx_q  <= emit_pick;
+      if (emit_last[emit_index]) rr_q <= emit_pick + 1'b1;
+    end
+  end
+
+  mshr_target_t                      next_target;
+  logic         [BEATS_PER_LINE-1:0] next_beat_err;
+
+  assign next_target   = emit_target[emit_index];
+  assign next_beat_err = failed[emit_index] ? '1 : beat_errors(poison[emit_index]);
+
+  always_comb begin
+    rsp_push          = emit_valid;
+    rsp_line.is_write = next_target.is_write;
+    rsp_line.port     = next_target.port;
+    rsp_line.rtag     = next_target.rtag;
+    rsp_line.resp     = failed[emit_index] ? RESP_SLVERR : next_target.resp;
+    rsp_line.beat_err = '0;
+    rsp_line.data     = '0;
+    if (!next_target.is_write) begin
+      rsp_line.beat_err = next_beat_err;
+      rsp_line.resp     = read_resp(next_beat_err, next_target.resp);
+      rsp_line.data     = data[emit_index];
+    end
+  end
+
+  // failed fills are logged when their last beat arrives
+  logic [IDX_W-1:0] failed_idx;
+
+  assign failed_idx = IDX_W'(lowest(fill_failed));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_err.valid <= 1'b0;
+    end else begin
+      fill_err.valid <= |fill_failed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_err.etype <= ERR_DN_FILL;
+    fill_err.line  <= lines[failed_idx];
+    fill_err.bank  <= BANK_W'(BANK_INDEX);
+    fill_err.set   <= line_set(lines[failed_idx], BANK_BITS);
+    fill_err.way   <= '0;
+  end
+
+endmodule

@@ -1,0 +1,87 @@
+module sbk_repl
+  import sbk_pkg::*;
+  import sbk_bank_pkg::*;
+#(
+    parameter int unsigned NUM_WAYS = 16
+) (
+    // set state at D
+    input logic [NUM_WAYS-1:0]             valid,
+    input logic [NUM_WAYS-1:0]             lock,
+    input logic [NUM_WAYS-1:0][RANK_W-1:0] ranks,
+    input logic [NUM_WAYS-1:0]             mask,
+
+    // victim choice
+    output logic             bypass,
+    output logic [WAY_W-1:0] victim_way,
+
+    // ranks after touching one way
+    input  logic [   WAY_W-1:0]             touch_way,
+    output logic [NUM_WAYS-1:0][RANK_W-1:0] touched_ranks
+);
+
+  logic [NUM_WAYS-1:0]               invalid_in_mask;
+  logic [NUM_WAYS-1:0]               unlocked_in_mask;
+  logic [NUM_WAYS-1:0]               lowest_invalid;
+  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] way_at_rank;
+  logic [NUM_WAYS-1:0]               candidate_at_rank;
+  logic [NUM_WAYS-1:0]               oldest_unlocked;
+  logic [  RANK_W-1:0]               touch_rank;
+  logic [NUM_WAYS-1:0]               victim;
+
+  assign invalid_in_mask  = mask & ~valid;
+  assign unlocked_in_mask = mask & valid & ~lock;
+
+  // lowest invalid way in the mask
+  assign lowest_invalid   = invalid_in_mask & (~invalid_in_mask + NUM_WAYS'(1));
+
+  // The ranks form a permutation, so one way sits at each rank and the oldest candidate is the
+  // one at the highest rank that holds a candidate.
+  always_comb begin
+    for (int rank = 0; rank < NUM_WAYS; rank++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        way_at_rank[rank][way] = ranks[way] == RANK_W'(rank);
+      end
+      candidate_at_rank[rank] = |(way_at_rank[rank] & unlocked_in_mask);
+    end
+  end
+
+  always_comb begin
+    oldest_unlocked = '0;
+    for (int rank = 0; rank < NUM_WAYS; rank++) begin
+      if (candidate_at_rank[rank]) begin
+        oldest_unlocked = way_at_rank[rank] & unlocked_in_mask;
+      end
+    end
+  end
+
+  assign bypass = invalid_in_mask == '0 && unlocked_in_mask == '0;
+  assign victim = (invalid_in_mask != '0) ? lowest_invalid : oldest_unlocked;
+
+  always_comb begin
+    victim_way = '0;
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      if (victim[way]) victim_way = WAY_W'(way);
+    end
+  end
+
+  // move one way to rank 0
+  always_comb begin
+    touch_rank = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (WAY_W'(way) == touch_way) touch_rank = ranks[way];
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (WAY_W'(way) == touch_way) begin
+        touched_ranks[way] = '0;
+      end else if (ranks[way] < touch_rank) begin
+        touched_ranks[way] = ranks[way] + RANK_W'(1);
+      end else begin
+        touched_ranks[way] = ranks[way];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,132 @@
+module sbk_mshr_sva
+  import sbk_pkg::*;
+  import sbk_bank_pkg::*;
+#(
+    parameter int unsigned MSHRS_PER_BANK = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input mshr_state_e [MSHRS_PER_BANK-1:0]                  state,
+    input logic        [MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] lines,
+    input logic        [MSHRS_PER_BANK-1:0]                  visible,
+    input logic        [MSHRS_PER_BANK-1:0]                  has_read,
+    input logic        [MSHRS_PER_BANK-1:0]                  full,
+    input logic        [MSHRS_PER_BANK-1:0]                  in_flight_q,
+    input logic        [MSHRS_PER_BANK-1:0]                  free_next,
+    input logic        [     MAX_PARTS-1:0]                  part_full,
+
+    input logic              alloc,
+    input logic [MSHR_W-1:0] alloc_idx,
+    input logic [PART_W-1:0] alloc_part,
+    input logic              merge,
+    input logic [MSHR_W-1:0] merge_idx,
+    input logic              target_is_write,
+    input logic              pass,
+    input logic [MSHR_W-1:0] pass_idx,
+
+    input logic                   ar_valid,
+    input logic                   ar_ready,
+    input logic [LINE_ADDR_W-1:0] ar_line,
+    input logic [     MSHR_W-1:0] ar_mshr,
+    input logic                   r_valid,
+    input logic [     MSHR_W-1:0] r_mshr,
+    input logic                   fwd_valid,
+    input logic [     MSHR_W-1:0] fwd_mshr,
+    input logic                   rsp_push,
+    input logic                   rsp_space
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic logic lines_distinct(
+      input logic [MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] entry_lines,
+      input logic [MSHRS_PER_BANK-1:0] entry_visible);
+    logic ok;
+    ok = 1'b1;
+    for (int first = 0; first < MSHRS_PER_BANK; first++) begin
+      for (int second = first + 1; second < MSHRS_PER_BANK; second++) begin
+        if (entry_visible[first] && entry_visible[second]
+            && entry_lines[first] == entry_lines[second]) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // one entry per line
+  one_entry_per_line :
+  assert property (lines_distinct(lines, visible))
+  else $error("sbk_mshr: two entries wait for one line");
+
+  // allocation and merge
+  alloc_into_free :
+  assert property (alloc |-> free_next[alloc_idx])
+  else $error("sbk_mshr: allocation into busy entry %0d", alloc_idx);
+
+  alloc_within_quota :
+  assert property (alloc |-> !part_full[alloc_part])
+  else $error("sbk_mshr: allocation over the quota of partition %0d", alloc_part);
+
+  merge_into_waiting :
+  assert property (merge |-> visible[merge_idx] && !full[merge_idx])
+  else $error("sbk_mshr: merge into entry %0d that cannot take it", merge_idx);
+
+  write_merge_before_reads :
+  assert property (merge && target_is_write |-> !has_read[merge_idx])
+  else $error("sbk_mshr: write merged behind a read target");
+
+  not_alloc_and_merge :
+  assert property (!(alloc && merge))
+  else $error("sbk_mshr: allocation and merge in one cycle");
+
+  // line arrival
+  ar_for_fill_request :
+  assert property (ar_valid |-> state[ar_mshr] == MS_FILL_REQ)
+  else $error("sbk_mshr: fill read for entry %0d not waiting to send it", ar_mshr);
+
+  ar_held :
+  assert property (ar_valid && !ar_ready |=> ar_valid && $stable(ar_line) && $stable(ar_mshr))
+  else $error("sbk_mshr: fill read changed before it was taken");
+
+  beat_for_waiting_entry :
+  assert property (r_valid |-> state[r_mshr] == MS_FILL_WAIT)
+  else $error("sbk_mshr: fill beat for entry %0d that sent no read", r_mshr);
+
+  forward_for_waiting_entry :
+  assert property (fwd_valid |-> state[fwd_mshr] == MS_FWD_WAIT)
+  else $error("sbk_mshr: forwarded line for entry %0d that claimed none", fwd_mshr);
+
+  // fill pass
+  pass_for_complete_line :
+  assert property (pass |-> state[pass_idx] == MS_PASS)
+  else $error("sbk_mshr: fill pass for entry %0d without its line", pass_idx);
+
+  logic [MSHRS_PER_BANK-1:0] pass_wait;
+
+  always_comb begin
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      pass_wait[i] = state[i] == MS_PASS;
+    end
+  end
+
+  pass_in_flight_waits :
+  assert property ((in_flight_q & ~pass_wait) == '0)
+  else $error("sbk_mshr: pass in flight for an entry that is not waiting for it");
+
+  // responses
+  response_space :
+  assert property (rsp_push |-> rsp_space)
+  else $error("sbk_mshr: response without space");
+
+  // coverage
+  all_entries_busy :
+  cover property (free_next == '0);
+
+  quota_reached :
+  cover property (|part_full[0]);
+endmodule
