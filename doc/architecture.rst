@@ -210,7 +210,7 @@ This closes the window in which two requests to one missing line would allocate 
 
 Tag errors are found at C.
 A single-bit error holds the pipeline for one cycle while the corrected row replaces the raw one, and the request continues with it.
-The bank then asks for a correction pass to rewrite the row, unless its correction slot already holds one.
+The tag write that every request makes on leaving D also rewrites the corrected ways and writes every uncorrectable way invalid with good check bits, so tag errors need no correction pass.
 
 Hit latency
 ~~~~~~~~~~~
@@ -271,11 +271,9 @@ Other sources keep going, so one partition at quota never blocks another partiti
    * - ``RSN_EB_FULL``
      - a write-back, clean or bypass write with no eviction buffer grant, or a fill pass whose victim register is still full
      - ``eb_free``
-   * - ``RSN_TAG_ECC``
-     - tag syndrome in the set while the correction slot holds another set
-     - ``correct_free``
 
 Fill passes and correction passes that are rejected keep their request and follow the same rule.
+``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight.
 
 Array hazards
 ~~~~~~~~~~~~~
@@ -417,7 +415,7 @@ Each data word is stored with 8 Hsiao check bits, and each tag entry (tag, valid
 Tags are compared on raw bits while the syndromes are computed, and the corrected row replaces the raw one only when a syndrome is nonzero.
 An uncorrectable tag entry is written invalid at D.
 Data is decoded at E.
-A correctable data word is returned corrected and, when the correction slot is free, queues a correction pass for the line.
+A correctable data word is returned corrected and queues a data correction pass for the line when one of the bank's two correction slots is free. When both are taken the pass is skipped, and the next read of that word asks again.
 A partial-word write into an uncorrectable word is stored with the good check bits XORed with 8'b0000_0011, so the word keeps reading as uncorrectable.
 An eviction or clean marks uncorrectable words in the entry's poison mask, and ``sbk_dnm`` clears their strobes.
 

@@ -259,8 +259,8 @@ Bursts that break other AXI4 rules (AxSIZE above 4, a WRAP of another length or 
 A burst is split into line requests, and each line request is performed as one indivisible step (see `Ordering and outcome`_).
 
 * INCR: one line request for each 64-byte line that the burst touches, in beat order.
-* WRAP: one line request for each run of consecutive beats within one line, in beat order.
-  A WRAP burst whose wrap window is larger than a line and whose start address is not line aligned ends in the line where it started, and that returning run is a line request of its own.
+* WRAP: one line request for each 64-byte line that the burst touches, in the order of each line's first beat.
+  A WRAP burst whose wrap window is larger than a line and whose start address is not line aligned ends in the line where it started, and those last beats belong to the first line request, so its line is looked up once.
 * FIXED: one line request for every beat.
 
 The bytes of a beat are its active byte lanes as AXI4 defines them for the beat's address and size.
@@ -306,7 +306,8 @@ Exclusive accesses
 
 The exclusive monitor holds 16 reservations, each a (port, AXI ID, line address).
 It is shared by all ports and is checked and updated when a line request is performed.
-Requests performed in several banks in the same cycle update it in bank index order.
+Line requests performed in several banks in the same cycle are all checked against the monitor as it stood before that cycle, and they update it in bank index order.
+A successful exclusive write clears the reservation that its (port, ID) holds after the updates of the lower-numbered banks in that cycle.
 
 * An exclusive read (ARLOCK=1) whose bytes all lie in one line sets the reservation of its (port, ID) to that line, replacing that pair's previous reservation, and returns EXOKAY on every beat that has no error.
   When all 16 reservations belong to other pairs, the one set longest ago is replaced.
@@ -806,7 +807,7 @@ Tag errors
 ~~~~~~~~~~
 
 A request whose set holds a tag entry with a single-bit error is corrected in flight, takes one cycle longer and continues with the corrected set.
-A correction pass rewrites the set when the bank's correction slot is free.
+The tag write that the request makes when it is performed also writes the corrected entry back.
 A stuck bit therefore costs one cycle on each access to its set and never blocks the set.
 An uncorrectable tag entry is invalidated when a request meets it, and that request is answered SLVERR without being performed.
 A fill or engine pass that meets one invalidates it and goes on with that way invalid.
