@@ -1,0 +1,140 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "apb_master.h"
+#include "axi_master.h"
+#include "mem_slave.h"
+#include "sbk_model.h"
+#include "scoreboard.h"
+#include "tb_env.h"
+
+class Vsbk_llc;
+class VerilatedContext;
+
+#ifndef SBK_NUM_BANKS
+#define SBK_NUM_BANKS 4
+#endif
+#ifndef SBK_NUM_WAYS
+#define SBK_NUM_WAYS 16
+#endif
+#ifndef SBK_MSHRS_PER_BANK
+#define SBK_MSHRS_PER_BANK 16
+#endif
+#ifndef SBK_UMON_SAMPLED_SETS
+#define SBK_UMON_SAMPLED_SETS 32
+#endif
+#ifndef SBK_NUM_PARTITIONS
+#define SBK_NUM_PARTITIONS 16
+#endif
+
+namespace sbk {
+
+constexpr int kNumPorts = 5;
+
+struct Build {
+  int num_banks = SBK_NUM_BANKS;
+  int num_ways = SBK_NUM_WAYS;
+  int mshrs_per_bank = SBK_MSHRS_PER_BANK;
+  int umon_sampled_sets = SBK_UMON_SAMPLED_SETS;
+  int num_partitions = SBK_NUM_PARTITIONS;
+  std::string name() const;
+};
+
+class Harness {
+ public:
+  Harness(int argc, char** argv, uint64_t seed);
+  ~Harness();
+
+  Env env;
+  Build build;
+  ErrorInjector errors;
+  std::unique_ptr<MemSlave> mem;
+  std::unique_ptr<ApbMaster> apb;
+  std::array<std::unique_ptr<AxiMaster>, kNumPorts> ports;
+  std::unique_ptr<Scoreboard> sb;
+  std::unique_ptr<CacheModel> model;
+
+  // clock and reset
+  void tick();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  bool drain(uint64_t limit = 400000);
+  bool quiesce(uint64_t quiet = 64, uint64_t limit = 100000);
+  bool reset(int cycles = 8);
+  bool hung() const { return hung_; }
+  bool failed() const { return env.failures > 0; }
+  uint64_t init_done_cycle() const { return init_done_cycle_; }
+  uint64_t reset_release_cycle() const { return reset_release_cycle_; }
+  uint64_t first_ready_cycle() const { return first_ready_cycle_; }
+  uint64_t first_addr_ready_cycle() const { return first_addr_ready_cycle_; }
+  uint64_t watchdog = 20000;
+  // outputs in the first cycle of a reset are checked by the reset tests alone,
+  // so that one finding does not fail every test
+  bool check_first_reset_cycle = false;
+  std::string coverage_file;
+
+  // registers
+  uint32_t reg_read(uint32_t addr);
+  void reg_write(uint32_t addr, uint32_t data);
+  void reg_read_async(uint32_t addr, std::function<void(uint32_t, bool, uint64_t)> done);
+  void reg_write_async(uint32_t addr, uint32_t data);
+  void write_mask(int partition, uint32_t mask);  // shadow register and model
+  void commit_masks();
+
+  // traffic
+  TxnPtr make_read(int port, int id, int user, const AxiBurst& b, bool lock = false);
+  TxnPtr make_write(int port, int id, int user, const AxiBurst& b, bool lock = false);
+  void fill_write(AxiTxn& t, bool sparse);
+  void issue(const TxnPtr& t);
+  bool busy() const;
+  int outstanding() const;
+  uint64_t responses() const { return responses_; }
+
+  // checking in free order: the scoreboard for data, a plausibility rule for responses
+  bool check_data = true;
+  bool check_responses = true;
+
+  // checking in model order: one transaction at a time, data, responses and
+  // downstream traffic predicted by the model
+  bool exact_read(int port, int id, int user, const AxiBurst& b, bool lock = false, ReadResult* out = nullptr);
+  bool exact_write(int port, int id, int user, const AxiBurst& b, const std::vector<std::array<uint8_t, 16>>& data,
+                   const std::vector<uint16_t>& strobes, bool lock = false, WriteResult* out = nullptr);
+  bool exact_line_read(int port, int id, int user, uint64_t line, Outcome* outcome = nullptr);
+  bool exact_line_write(int port, int id, int user, uint64_t line, uint64_t strobe, Outcome* outcome = nullptr);
+  uint64_t exact_ops = 0;
+
+  uint64_t line_in(int bank, int set, uint64_t tag) const { return model->line_at(bank, set, tag); }
+  Vsbk_llc* dut() { return dut_; }
+  void set_reset_hook(std::function<void()> fn) { after_release_ = fn; }
+  bool compare_downstream(size_t log_mark, const std::string& what);
+  void print_result(const char* name, double value, const char* unit, const char* rule, bool pass);
+  std::string status_line() const;
+
+ private:
+  void write_done(AxiTxn& t);
+  void reset_checks();
+
+  VerilatedContext* ctx_ = nullptr;
+  Vsbk_llc* dut_ = nullptr;
+  uint64_t serial_ = 0;
+  uint64_t responses_ = 0;
+  uint64_t seen_responses_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t last_prune_ = 0;
+  bool hung_ = false;
+  bool was_in_reset_ = false;
+  bool sweep_ = false;
+  uint64_t init_done_cycle_ = 0;
+  uint64_t reset_release_cycle_ = 0;
+  uint64_t first_ready_cycle_ = 0;
+  uint64_t first_addr_ready_cycle_ = 0;
+  std::function<void()> after_release_;
+};
+
+}  // namespace sbk

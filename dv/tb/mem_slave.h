@@ -1,0 +1,131 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "axi_burst.h"
+#include "mem_image.h"
+#include "tb_env.h"
+
+class Vsbk_llc;
+
+namespace sbk {
+
+class ErrorInjector {
+ public:
+  void set_read_error(uint64_t line, int resp) { read_[line] = resp; }
+  void set_write_error(uint64_t line, int resp) { write_[line] = resp; }
+  void clear() {
+    read_.clear();
+    write_.clear();
+  }
+  int read_resp(uint64_t line) const {
+    auto it = read_.find(line);
+    return it == read_.end() ? kOkay : it->second;
+  }
+  int write_resp(uint64_t line) const {
+    auto it = write_.find(line);
+    return it == write_.end() ? kOkay : it->second;
+  }
+  bool any_error(uint64_t line) const { return read_.count(line) || write_.count(line); }
+
+ private:
+  std::map<uint64_t, int> read_, write_;
+};
+
+struct DownEvent {
+  enum Kind { kRead, kWrite } kind;
+  uint64_t line;
+  LineData data{};
+  uint64_t strobe = 0;
+  uint64_t cycle = 0;
+  int id = 0;
+};
+
+struct MemKnobs {
+  int read_latency_min = 20;
+  int read_latency_max = 20;
+  int write_latency_min = 10;
+  int write_latency_max = 10;
+  double ar_ready = 1.0;
+  double aw_ready = 1.0;
+  double w_ready = 1.0;
+  double r_idle = 0.0;
+  // reads take their data when the AR is accepted and writes land when their
+  // B is sent, so a read that overtakes a write to its line sees the old data
+  bool overtake = false;
+  bool interleave = false;      // R beats of different IDs may interleave
+  bool error_one_beat = false;  // an injected fill error shows on one beat only
+  bool exokay = false;          // fills answer EXOKAY instead of OKAY
+};
+
+class MemSlave {
+ public:
+  MemSlave(Env& env, ErrorInjector& errors, int num_banks, int mshrs_per_bank)
+      : env_(env), errors_(errors), num_banks_(num_banks), mshrs_per_bank_(mshrs_per_bank) {}
+
+  MemImage image;
+  MemKnobs knobs;
+  bool logging = true;
+  std::vector<DownEvent> log;
+  bool ready_checks = false;  // response readies must be high once the sweep is over
+
+  void drive(Vsbk_llc* dut);
+  void sample(Vsbk_llc* dut);
+  void reset();
+  bool idle() const { return reads_.empty() && writes_.empty(); }
+  uint64_t last_activity() const { return last_activity_; }
+  std::string describe() const;
+
+  // statistics
+  uint64_t r_busy = 0;
+  uint64_t ar_count = 0;
+  uint64_t aw_count = 0;
+  uint64_t overtakes = 0;
+  int max_reads_out = 0;
+  int max_writes_out = 0;
+
+ private:
+  struct Read {
+    uint64_t line;
+    int id;
+    uint64_t due;
+    bool have_data;
+    LineData data;
+    int resp;
+    int beat;
+    int error_beat;
+  };
+  struct Write {
+    bool have_addr = false;
+    uint64_t line = 0;
+    int id = 0;
+    int beats = 0;
+    LineData data{};
+    uint64_t strobe = 0;
+    bool complete = false;
+    uint64_t due = 0;
+    int resp = kOkay;
+  };
+  int latency(int lo, int hi) { return lo >= hi ? lo : int(env_.rand_range(uint64_t(lo), uint64_t(hi))); }
+  void complete_write(Write& w);
+  int pick_read();
+  int pick_write();
+
+  Env& env_;
+  ErrorInjector& errors_;
+  int num_banks_;
+  int mshrs_per_bank_;
+  std::deque<Read> reads_;
+  std::deque<Write> writes_;
+  int r_cur_ = -1;
+  bool r_valid_ = false;
+  int b_cur_ = -1;
+  bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;
+  uint64_t last_activity_ = 0;
+};
+
+}  // namespace sbk
