@@ -15,3 +15,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_sram_2p.sv" -match "*'unread_dat
 
 // The two-port model runs both ports on A_CLK, because every instance gives both one clock.
 lint_off -rule UNUSEDSIGNAL -file "*/macros/sbk_macro_2p_model.sv" -match "*'b_clk'*"
+
+// AxCACHE, AxPROT, AxQOS and WLAST are accepted and ignored, as the specification states, and the
+// master instance of the AXI interface has no user signal.
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'awcache'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'arcache'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'awprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'arprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'awqos'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'arqos'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'wlast'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'awuser'*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'aruser'*"

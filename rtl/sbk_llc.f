@@ -23,4 +23,34 @@ common/sbk_sram_2p.sv
 common/sbk_fifo.sv
 regs/sbk_mask.sv
 regs/sbk_regs.sv
+port/sbk_port_pkg.sv
+port/sbk_port_pick.sv
+port/sbk_port_skid.sv
+port/sbk_port_queue.sv
+port/sbk_port_ar.sv
+port/sbk_port_rrb.sv
+port/sbk_port_r.sv
+port/sbk_port_wcol.sv
+port/sbk_port_b.sv
+port/sbk_port.sv
+port/sbk_bank_arb.sv
+port/sbk_rsp_router.sv
+port/sbk_wbuf_mux.sv
+port/sbk_xmon.sv
+port/sbk_frontend.sv
+bank/sbk_bank_pkg.sv
+bank/sbk_repl.sv
+bank/sbk_mshr_entry.sv
+bank/sbk_mshr.sv
+bank/sbk_bank_init.sv
+bank/sbk_bank_corr.sv
+bank/sbk_bank_data.sv
+bank/sbk_bank_evt.sv
+bank/sbk_bank_rsp.sv
+bank/sbk_bank_ctl.sv
+bank/sbk_bank_pipe.sv
+bank/sbk_bank.sv
+evict/sbk_wb_if.sv
+evict/sbk_evict.sv
+evict/sbk_dnm.sv
 top/sbk_llc.sv

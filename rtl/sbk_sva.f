@@ -1,5 +1,20 @@
+checkers/sbk_bank_arb_sva.sv
+checkers/sbk_bank_sva.sv
+checkers/sbk_dnm_sva.sv
+checkers/sbk_evict_sva.sv
 checkers/sbk_fifo_sva.sv
+checkers/sbk_handshake_sva.sv
+checkers/sbk_mshr_sva.sv
+checkers/sbk_port_b_sva.sv
+checkers/sbk_port_queue_sva.sv
+checkers/sbk_port_rrb_sva.sv
+checkers/sbk_port_sva.sv
+checkers/sbk_regs_sva.sv
+checkers/sbk_rsp_router_sva.sv
 checkers/sbk_sram_1p_sva.sv
 checkers/sbk_sram_2p_sva.sv
+checkers/sbk_xmon_sva.sv
+checkers/sbk_bank_bind.sv
 checkers/sbk_common_bind.sv
-checkers/sbk_regs_sva.sv
+checkers/sbk_evict_bind.sv
+checkers/sbk_frontend_bind.sv
