@@ -1,0 +1,139 @@
+module sbk_bank_tb;
+  import sbk_pkg::*;
+  import sbk_bank_tb_pkg::*;
+  import sbk_bank_tb_env_pkg::*;
+  import sbk_bank_tb_test_pkg::*;
+
+  parameter int unsigned NUM_BANKS = 4;
+  parameter int unsigned BANK_INDEX = 2;
+  parameter int unsigned NUM_WAYS = 16;
+  parameter int unsigned MSHRS_PER_BANK = 16;
+  parameter int unsigned NUM_PARTITIONS = 16;
+  // cycles from the issue into stage A to the first cycle of rsp.valid for an uncontended read hit
+  parameter int unsigned HIT_RSP_LATENCY = 6;
+  parameter int unsigned CYCLE_LIMIT = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  sbk_bank_req_if req ();
+  sbk_bank_stat_if stat ();
+  sbk_queue_if fill_q ();
+  sbk_queue_if correct_q ();
+  sbk_wbuf_if wbuf ();
+  sbk_xmon_if xmon ();
+  sbk_rsp_if rsp ();
+  sbk_fill_if fill ();
+  sbk_eb_if eb ();
+  sbk_cfg_if cfg ();
+  sbk_evt_if evt ();
+  sbk_bank_tb_ctl_if ctl (.clk(clk));
+
+  assign cfg.mask = ctl.mask;
+  assign cfg.quota = ctl.quota;
+  assign cfg.weight = ctl.weight;
+
+  sbk_bank #(
+      .BANK_INDEX    (BANK_INDEX),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (req),
+      .stat     (stat),
+      .fill_q   (fill_q),
+      .correct_q(correct_q),
+      .wbuf     (wbuf),
+      .xmon     (xmon),
+      .rsp      (rsp),
+      .fill     (fill),
+      .eb       (eb),
+      .cfg      (cfg),
+      .evt      (evt)
+  );
+
+  sbk_bank_tb_env u_env (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (req),
+      .stat     (stat),
+      .fill_q   (fill_q),
+      .correct_q(correct_q),
+      .wbuf     (wbuf),
+      .xmon     (xmon),
+      .rsp      (rsp),
+      .fill     (fill),
+      .eb       (eb),
+      .evt      (evt),
+      .weight   (ctl.weight)
+  );
+
+  initial begin
+    string test;
+    int unsigned seed;
+    int waited;
+    bank_env env;
+    bank_tests tests;
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($test$plusargs("verbose")) verbose = 1;
+    rng_seed(longint'(seed));
+    model = new(NUM_BANKS, BANK_INDEX, NUM_WAYS, MSHRS_PER_BANK, NUM_PARTITIONS);
+    env = new(NUM_BANKS, BANK_INDEX);
+    u_env.env = env;
+    tests = new(ctl, env, NUM_WAYS, MSHRS_PER_BANK, HIT_RSP_LATENCY);
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      ctl.mask[p] = MAX_WAYS'((32'h1 << NUM_WAYS) - 1);
+      ctl.quota[p] = (MSHR_W + 1)'(MSHRS_PER_BANK);
+    end
+    for (int i = 0; i <= NUM_PORTS; i++) ctl.weight[i] = WEIGHT_W'(1);
+    $display("bank testbench: test %s seed %0d, %0d banks (index %0d), %0d ways, %0d MSHRs", test, seed, NUM_BANKS,
+             BANK_INDEX, NUM_WAYS, MSHRS_PER_BANK);
+
+    rst_n = 1'b0;
+    repeat (6) @(negedge clk);
+    rst_n = 1'b1;
+    waited = 0;
+    while (!stat.init_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 5000) $fatal(1, "bank testbench: reset sweep did not finish within 5000 cycles");
+    end
+    note($sformatf("reset sweep done after %0d cycles", waited));
+
+    tests.run(test);
+
+    model.end_check();
+    if (env.perf_hits != model.cnt_hit || env.perf_misses != model.cnt_miss || env.perf_installs != model.cnt_install ||
+        env.perf_evicts != model.cnt_evict || env.perf_writebacks != model.cnt_writeback)
+      fail($sformatf("counter events: hit %0d miss %0d install %0d evict %0d writeback %0d, expected %0d %0d %0d %0d %0d",
+                     env.perf_hits, env.perf_misses, env.perf_installs, env.perf_evicts, env.perf_writebacks,
+                     model.cnt_hit, model.cnt_miss, model.cnt_install, model.cnt_evict, model.cnt_writeback));
+    model.report();
+    $display("bench: %0d issues, %0d accepts, %0d rejects, %0d responses, %0d fill reads, %0d write-backs, %0d forwards, %0d cycles",
+             env.n_issues, env.n_accepts, env.n_rejects, env.n_responses, env.n_fill_reads, env.n_writebacks,
+             env.n_forwards, cycle);
+    $display("bench: error events: data corrected %0d, data uncorrectable %0d, tag corrected %0d, tag uncorrectable %0d; correction passes %0d",
+             env.err_events[ERR_DATA_CORR], env.err_events[ERR_DATA_UNCORR], env.err_events[ERR_TAG_CORR],
+             env.err_events[ERR_TAG_UNCORR], env.n_correct_passes);
+    if (error_count != 0) $fatal(1, "bank testbench: test %s FAILED with %0d errors", test, error_count);
+    $display("PASS bank %s: %0d requests answered, %0d fill passes, %0d dirty evictions, %0d rejects checked", test,
+             env.n_responses, model.stat_installs + model.stat_bypass_fills, model.stat_evictions, model.stat_rejects);
+    $finish;
+  end
+
+  // the run stops once enough errors are in, or at the cycle limit
+  always @(negedge clk) begin
+    if (error_count >= error_limit) begin
+      if (u_env.env != null) u_env.env.dump();
+      $fatal(1, "bank testbench: stopped after %0d errors", error_count);
+    end
+    if (cycle > CYCLE_LIMIT) $fatal(1, "bank testbench: cycle limit %0d reached", CYCLE_LIMIT);
+  end
+
+endmodule

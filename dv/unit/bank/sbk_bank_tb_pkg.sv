@@ -1,0 +1,1135 @@
+package sbk_bank_tb_pkg;
+  import sbk_pkg::*;
+
+  typedef logic [LINE_ADDR_W-1:0] line_t;
+  typedef logic [LINE_W-1:0] data_t;
+  typedef logic [LINE_BYTES-1:0] strb_t;
+  typedef logic [WORDS_PER_LINE-1:0] poison_t;
+  typedef logic [BEATS_PER_LINE-1:0] beats_t;
+
+  localparam int unsigned RTAGS = 1 << RTAG_W;
+  localparam int unsigned NUM_QUEUE_SOURCES = NUM_PORTS + 1;
+
+  // cycles after its last response in which a retired MSHR may still be seen busy
+  localparam int RETIRE_SLACK = 6;
+
+  // request held by a source queue, with its write data
+  typedef struct packed {
+    sbk_req_t    req;
+    data_t       wdata;
+    strb_t       wstrb;
+    int unsigned uid;
+  } tb_req_t;
+
+  // what the bench saw at stage D in the cycle of a decision
+  typedef struct packed {
+    logic                     alloc;
+    sbk_eb_alloc_t            rec;
+    logic                     grant_valid;
+    logic [EB_W-1:0]          grant_idx;
+    logic                     claim;
+    logic [EB_W-1:0]          claim_idx;
+    logic [MSHR_W-1:0]        claim_mshr;
+    logic                     eb_hit;
+    logic [EB_W-1:0]          eb_idx;
+    logic                     eb_full;
+    logic                     xmon_hit;
+  } d_obs_t;
+
+  // run state
+  int unsigned cycle = 0;
+  int unsigned error_count = 0;
+  int unsigned error_limit = 30;
+  bit          verbose = 0;
+
+  function automatic void fail(string msg);
+    error_count++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void note(string msg);
+    $display("NOTE  @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void trace(string msg);
+    if (verbose) $display("TRACE @%0d: %s", cycle, msg);
+  endfunction
+
+  // xorshift64* so both simulators draw the same numbers
+  longint unsigned rng_state = 64'h2545F4914F6CDD1D;
+
+  function automatic void rng_seed(longint unsigned seed);
+    rng_state = seed ^ 64'h9E3779B97F4A7C15;
+    if (rng_state == 0) rng_state = 1;
+    repeat (4) void'(rng64());
+  endfunction
+
+  function automatic longint unsigned rng64();
+    longint unsigned x;
+    x = rng_state;
+    x ^= x >> 12;
+    x ^= x << 25;
+    x ^= x >> 27;
+    rng_state = x;
+    return x * 64'h2545F4914F6CDD1D;
+  endfunction
+
+  function automatic int unsigned rng_below(int unsigned n);
+    if (n == 0) return 0;
+    return int'(rng64() % longint'(n));
+  endfunction
+
+  function automatic bit rng_percent(int unsigned percent);
+    return rng_below(100) < percent;
+  endfunction
+
+  function automatic data_t rng_data();
+    data_t d;
+    for (int w = 0; w < WORDS_PER_LINE; w++) d[w*WORD_W+:WORD_W] = rng64();
+    return d;
+  endfunction
+
+  // contents of memory before anything was written back
+  function automatic data_t mem_init(line_t line);
+    data_t           d;
+    longint unsigned x;
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      x = (64'(line) << 3 | 64'(w)) * 64'h9E3779B97F4A7C15 + 64'h632BE59BD9B4E019;
+      x ^= x >> 29;
+      x *= 64'hBF58476D1CE4E5B9;
+      x ^= x >> 32;
+      d[w*WORD_W+:WORD_W] = x;
+    end
+    return d;
+  endfunction
+
+  function automatic data_t merge_bytes(data_t base, data_t update, strb_t strb);
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (strb[b]) base[b*8+:8] = update[b*8+:8];
+    end
+    return base;
+  endfunction
+
+  function automatic poison_t full_words(strb_t strb);
+    poison_t p;
+    for (int w = 0; w < WORDS_PER_LINE; w++) p[w] = &strb[w*8+:8];
+    return p;
+  endfunction
+
+  function automatic poison_t touched_words(strb_t strb);
+    poison_t p;
+    for (int w = 0; w < WORDS_PER_LINE; w++) p[w] = |strb[w*8+:8];
+    return p;
+  endfunction
+
+  function automatic beats_t beats_of(poison_t p);
+    beats_t b;
+    for (int i = 0; i < BEATS_PER_LINE; i++) b[i] = p[2*i] | p[2*i+1];
+    return b;
+  endfunction
+
+  function automatic data_t word_mask(poison_t p);
+    data_t m;
+    for (int w = 0; w < WORDS_PER_LINE; w++) m[w*WORD_W+:WORD_W] = {WORD_W{p[w]}};
+    return m;
+  endfunction
+
+  function automatic strb_t byte_mask_words(poison_t p);
+    strb_t s;
+    for (int w = 0; w < WORDS_PER_LINE; w++) s[w*8+:8] = {8{p[w]}};
+    return s;
+  endfunction
+
+  function automatic data_t byte_mask(strb_t s);
+    data_t m;
+    for (int b = 0; b < LINE_BYTES; b++) m[b*8+:8] = {8{s[b]}};
+    return m;
+  endfunction
+
+  function automatic string reason_name(reason_e r);
+    case (r)
+      RSN_NONE: return "NONE";
+      RSN_MSHR_FULL: return "MSHR_FULL";
+      RSN_QUOTA: return "QUOTA";
+      RSN_TARGETS_FULL: return "TARGETS_FULL";
+      RSN_LINE_BUSY: return "LINE_BUSY";
+      RSN_TAG_ECC: return "TAG_ECC";
+      RSN_EB_FULL: return "EB_FULL";
+      default: return "UNKNOWN";
+    endcase
+  endfunction
+
+  // level that lets a blocked source go again
+  function automatic logic wake_ok(reason_e reason, logic [MSHR_W-1:0] mshr, logic [PART_W-1:0] part,
+                                   sbk_wake_t wake);
+    case (reason)
+      RSN_MSHR_FULL: return wake.mshr_free;
+      RSN_QUOTA: return wake.quota_free[part];
+      RSN_TARGETS_FULL, RSN_LINE_BUSY: return !wake.mshr_busy[mshr];
+      RSN_EB_FULL: return wake.eb_free;
+      RSN_TAG_ECC: return wake.correct_free;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // memory as the downstream side keeps it: a poisoned word is never written, only marked, and a
+  // word loses its mark when a write covers all of its bytes with good data.
+  class mem_image;
+    data_t   data  [line_t];
+    poison_t poison[line_t];
+
+    function data_t read_data(line_t line);
+      if (data.exists(line)) return data[line];
+      return mem_init(line);
+    endfunction
+
+    function poison_t read_poison(line_t line);
+      if (poison.exists(line)) return poison[line];
+      return '0;
+    endfunction
+
+    function void write(line_t line, data_t wdata, strb_t strb, poison_t wpoison);
+      data_t   d;
+      poison_t p;
+      strb_t   s;
+      d = read_data(line);
+      p = read_poison(line);
+      s = strb;
+      for (int w = 0; w < WORDS_PER_LINE; w++) begin
+        if (wpoison[w] && |strb[w*8+:8]) begin
+          s[w*8+:8] = '0;
+          p[w] = 1'b1;
+        end else if (&strb[w*8+:8]) begin
+          p[w] = 1'b0;
+        end
+      end
+      d = merge_bytes(d, wdata, s);
+      data[line] = d;
+      poison[line] = p;
+    endfunction
+
+    function void set_poison(line_t line, poison_t p);
+      poison[line] = read_poison(line) | p;
+    endfunction
+  endclass
+
+  // one line of the modelled cache
+  typedef struct packed {
+    logic              valid;
+    logic              dirty;
+    logic              lock;
+    logic [PART_W-1:0] owner;
+    line_t             line;
+    data_t             data;
+    poison_t           poison;
+    logic [WAY_W-1:0]  rank;
+    logic [1:0]        tag_err;
+    poison_t           flip1;
+  } way_t;
+
+  typedef enum int {
+    M_ACTIVE,
+    M_RESPOND
+  } mshr_state_e;
+
+  class exp_c;
+    function new();
+      data = '0;
+      poison = '0;
+      resp = RESP_OKAY;
+    endfunction
+
+    int          key;
+    int unsigned uid;
+    bit          is_write;
+    bit          due;
+    bit          via_eb;
+    resp_e       resp;
+    data_t       data;
+    poison_t     poison;
+    int          accept_cycle;
+    int          mshr_ref;
+  endclass
+
+  class mshr_c;
+    function new();
+      base = '0;
+      base_poison = '0;
+      got = '0;
+      got_poison = '0;
+      wdata = '0;
+      wmask = '0;
+    endfunction
+
+    int          ref_id;
+    line_t       line;
+    int          part;
+    int          dut_idx = -1;
+    mshr_state_e state = M_ACTIVE;
+    bit          need_fill;
+    bit          ar_seen;
+    bit          claimed;
+    int          claim_eb = -1;
+    bit          wait_partial;
+    int          partial_eb = -1;
+    data_t       base;
+    poison_t     base_poison;
+    data_t       got;
+    poison_t     got_poison;
+    int          beats_seen;
+    bit          err;
+    bit          data_ready;
+    data_t       wdata;
+    strb_t       wmask;
+    int          ntargets;
+    bit          has_read;
+    int          tgt_key[$];
+    bit          tgt_write[$];
+    bit          tgt_excl[$];
+    int          rsp_left;
+    int          retire_after = -1;
+    int          alloc_cycle;
+    int          data_cycle = -1;
+  endclass
+
+  // expected contents of one eviction buffer entry, known when it is reserved
+  class eb_exp_c;
+    line_t       line;
+    eb_kind_e    kind;
+    data_t       data;
+    strb_t       strb;
+    poison_t     poison;
+    poison_t     poison_dc;
+  endclass
+
+  class bank_ref;
+    int      bank_bits;
+    int      bank_index;
+    int      num_ways;
+    int      num_mshrs;
+    int      num_parts;
+
+    way_t    ways   [SETS_PER_BANK][MAX_WAYS];
+    bit      tag_stuck[SETS_PER_BANK];
+    mshr_c   mshrs[$];
+    exp_c    pending[int];
+    mem_image backing;
+    eb_exp_c eb_expect[EB_ENTRIES];
+
+    logic [MAX_WAYS-1:0] mask[MAX_PARTS];
+    int      quota[MAX_PARTS];
+
+    int      next_ref = 1;
+    int      stat_hits, stat_misses, stat_merges, stat_installs, stat_evictions;
+    int      stat_bypass_fills, stat_bypass_writes, stat_rejects, stat_failed_excl;
+    int      stat_fill_errors, stat_forwards;
+    // counter events the bank owes, per the counter rules of the specification
+    int      cnt_hit, cnt_miss, cnt_install, cnt_evict, cnt_writeback;
+    int      reject_count[8];
+    // each install: set, way, line; read by the victim tests
+    int      install_set[$];
+    int      install_way[$];
+    line_t   install_line[$];
+    line_t   evicted_line[$];
+
+    function new(int num_banks, int bank_index, int num_ways, int num_mshrs, int num_parts);
+      this.bank_bits  = $clog2(num_banks);
+      this.bank_index = bank_index;
+      this.num_ways   = num_ways;
+      this.num_mshrs  = num_mshrs;
+      this.num_parts  = num_parts;
+      backing = new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int s = 0; s < SETS_PER_BANK; s++) begin
+        tag_stuck[s]  = 0;
+        for (int w = 0; w < MAX_WAYS; w++) begin
+          ways[s][w] = '0;
+          ways[s][w].rank = WAY_W'(w);
+        end
+      end
+      mshrs.delete();
+      pending.delete();
+      for (int i = 0; i < EB_ENTRIES; i++) eb_expect[i] = null;
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        mask[p]  = '1;
+        quota[p] = num_mshrs;
+      end
+    endfunction
+
+    // address helpers
+    function int set_of(line_t line);
+      return int'((line >> bank_bits) & 34'hFF);
+    endfunction
+
+    function line_t make_line(int unsigned tag, int set);
+      return (line_t'(tag) << (bank_bits + SET_W)) | (line_t'(set) << bank_bits) | line_t'(bank_index);
+    endfunction
+
+    function logic [MAX_WAYS-1:0] way_bits();
+      return MAX_WAYS'((32'h1 << num_ways) - 1);
+    endfunction
+
+    function int eff_quota(int part);
+      return (quota[part] == 0) ? 1 : quota[part];
+    endfunction
+
+    function int find_way(line_t line);
+      int s;
+      s = set_of(line);
+      for (int w = 0; w < num_ways; w++) begin
+        if (ways[s][w].valid && ways[s][w].line == line) return w;
+      end
+      return -1;
+    endfunction
+
+    function mshr_c find_active(line_t line);
+      foreach (mshrs[i]) begin
+        if (mshrs[i].state == M_ACTIVE && mshrs[i].line == line) return mshrs[i];
+      end
+      return null;
+    endfunction
+
+    function mshr_c find_idx(int idx, bit active_only);
+      foreach (mshrs[i]) begin
+        if (mshrs[i].dut_idx == idx && (!active_only || mshrs[i].state == M_ACTIVE)) begin
+          if (mshrs[i].retire_after < 0 || cycle <= mshrs[i].retire_after) return mshrs[i];
+        end
+      end
+      return null;
+    endfunction
+
+    function mshr_c find_ref(int ref_id);
+      foreach (mshrs[i]) if (mshrs[i].ref_id == ref_id) return mshrs[i];
+      return null;
+    endfunction
+
+    // an MSHR is surely held until its fill pass; it may still be held until shortly after its
+    // last response leaves the bank
+    function bit possibly_busy(mshr_c m);
+      return m.retire_after < 0 || cycle <= m.retire_after + RETIRE_SLACK;
+    endfunction
+
+    function int count_busy(int part, bit surely);
+      int n;
+      n = 0;
+      foreach (mshrs[i]) begin
+        if (part >= 0 && mshrs[i].part != part) continue;
+        if (surely ? (mshrs[i].state == M_ACTIVE) : possibly_busy(mshrs[i])) n++;
+      end
+      return n;
+    endfunction
+
+    function void bind_idx(mshr_c m, int idx, string where);
+      mshr_c other;
+      if (m.dut_idx == idx) return;
+      if (m.dut_idx >= 0) begin
+        fail($sformatf("%s: MSHR of line %h was index %0d, now %0d", where, m.line, m.dut_idx, idx));
+        return;
+      end
+      if (idx >= num_mshrs) fail($sformatf("%s: MSHR index %0d out of range", where, idx));
+      // an entry past its fill pass may free before its responses leave the bank's output queue
+      foreach (mshrs[i]) begin
+        other = mshrs[i];
+        if (other != m && other.dut_idx == idx && other.state == M_ACTIVE) begin
+          fail($sformatf("%s: MSHR index %0d given to line %h while line %h still waits for its fill pass", where,
+                         idx, m.line, other.line));
+        end
+      end
+      foreach (mshrs[i]) begin
+        if (mshrs[i] != m && mshrs[i].dut_idx == idx && mshrs[i].state != M_ACTIVE) mshrs[i].dut_idx = -2;
+      end
+      m.dut_idx = idx;
+    endfunction
+
+    function void garbage();
+      for (int i = mshrs.size() - 1; i >= 0; i--) begin
+        if (mshrs[i].retire_after >= 0 && cycle > mshrs[i].retire_after + 64) mshrs.delete(i);
+      end
+    endfunction
+
+    // true LRU, rank 0 most recent
+    function void touch(int s, int w);
+      logic [WAY_W-1:0] r;
+      r = ways[s][w].rank;
+      for (int x = 0; x < num_ways; x++) begin
+        if (ways[s][x].rank < r) ways[s][x].rank++;
+      end
+      ways[s][w].rank = '0;
+    endfunction
+
+    // victim of a fill pass, -1 for a bypass
+    function int choose_victim(int s, int part);
+      logic [MAX_WAYS-1:0] m;
+      int best;
+      m = mask[part] & way_bits();
+      if (m == '0) return -1;
+      for (int w = 0; w < num_ways; w++) begin
+        if (m[w] && !ways[s][w].valid) return w;
+      end
+      best = -1;
+      for (int w = 0; w < num_ways; w++) begin
+        if (m[w] && !ways[s][w].lock) begin
+          if (best < 0 || ways[s][w].rank > ways[s][best].rank) best = w;
+        end
+      end
+      return best;
+    endfunction
+
+    // a set with an uncorrectable tag entry; single-bit errors are corrected in flight
+    function bit set_tag_uncorrectable(int s);
+      for (int w = 0; w < num_ways; w++) if (ways[s][w].tag_err == 2) return 1;
+      return 0;
+    endfunction
+
+    function void drop_uncorrectable(int s, string where);
+      for (int w = 0; w < num_ways; w++) begin
+        if (ways[s][w].tag_err == 2) begin
+          note($sformatf("%s: way %0d of set %0d dropped for its uncorrectable tag (line %h)", where, w, s,
+                         ways[s][w].line));
+          ways[s][w].valid = 0;
+          ways[s][w].tag_err = 0;
+        end
+      end
+    endfunction
+
+    function bit mask_empty(int part);
+      return (mask[part] & way_bits()) == '0;
+    endfunction
+
+    // expectation helpers
+    function exp_c new_expect(tb_req_t t, bit is_write);
+      exp_c e;
+      int   key;
+      key = int'(t.req.port) * RTAGS + int'(t.req.rtag);
+      if (pending.exists(key)) fail($sformatf("port %0d rtag %0d accepted twice", t.req.port, t.req.rtag));
+      e = new();
+      e.key = key;
+      e.uid = t.uid;
+      e.is_write = is_write;
+      e.accept_cycle = cycle;
+      e.mshr_ref = -1;
+      pending[key] = e;
+      return e;
+    endfunction
+
+    function resp_e read_resp(bit excl, poison_t p);
+      if (&beats_of(p)) return RESP_SLVERR;
+      return excl ? RESP_EXOKAY : RESP_OKAY;
+    endfunction
+
+    function void expect_no_eb(d_obs_t o, string where);
+      if (o.alloc) fail($sformatf("%s: unexpected eviction buffer reservation for line %h", where, o.rec.line));
+      if (o.claim) fail($sformatf("%s: unexpected eviction buffer claim of entry %0d", where, o.claim_idx));
+    endfunction
+
+    function void reserve_eb(d_obs_t o, line_t line, eb_kind_e kind, bit full, data_t data, strb_t strb,
+                             poison_t poison, poison_t poison_dc, string where);
+      eb_exp_c x;
+      if (!o.alloc) begin
+        fail($sformatf("%s: no eviction buffer reservation for line %h", where, line));
+        return;
+      end
+      if (!o.grant_valid) fail($sformatf("%s: reservation without a granted entry", where));
+      if (o.rec.line != line) fail($sformatf("%s: reservation for line %h, expected %h", where, o.rec.line, line));
+      if (o.rec.kind != kind) fail($sformatf("%s: reservation kind %0d, expected %0d", where, o.rec.kind, kind));
+      if (o.rec.full != full) fail($sformatf("%s: reservation full=%0d, expected %0d", where, o.rec.full, full));
+      if (eb_expect[o.grant_idx] != null) fail($sformatf("%s: entry %0d reserved twice", where, o.grant_idx));
+      x = new();
+      x.line = line;
+      x.kind = kind;
+      x.data = data;
+      x.strb = strb;
+      x.poison = poison;
+      x.poison_dc = poison_dc;
+      eb_expect[o.grant_idx] = x;
+    endfunction
+
+    // port request accepted at D; returns 0 when it is answered without being performed
+    function bit port_accept(tb_req_t t, d_obs_t o);
+      sbk_req_t r;
+      int       s, w, key;
+      bit       is_write;
+      mshr_c    m;
+      exp_c     e;
+      string    where;
+      r = t.req;
+      s = set_of(r.line);
+      w = find_way(r.line);
+      m = find_active(r.line);
+      is_write = (r.op == OP_WRITE);
+      where = $sformatf("port %0d rtag %0d %s line %h", r.port, r.rtag, is_write ? "write" : "read", r.line);
+      trace($sformatf("D accept %s part %0d (way %0d, mshr %s)", where, r.part, w, m == null ? "none" : "active"));
+      if (r.op != OP_READ && r.op != OP_WRITE) begin
+        fail($sformatf("%s: unexpected opcode", where));
+        return 1;
+      end
+
+      // an uncorrectable tag entry in the set: dropped, and the request answered SLVERR unperformed
+      if (set_tag_uncorrectable(s)) begin
+        e = new_expect(t, is_write);
+        e.due = 1;
+        e.resp = RESP_SLVERR;
+        e.poison = '1;
+        expect_no_eb(o, where);
+        drop_uncorrectable(s, where);
+        return 0;
+      end
+
+      if (w >= 0) cnt_hit++;
+      else cnt_miss++;
+
+      // failed exclusive write: nothing is performed
+      if (is_write && r.excl && !o.xmon_hit) begin
+        e = new_expect(t, 1);
+        e.due = 1;
+        e.resp = RESP_OKAY;
+        expect_no_eb(o, where);
+        stat_failed_excl++;
+        return 1;
+      end
+
+      if (w >= 0) begin
+        stat_hits++;
+        expect_no_eb(o, where);
+        e = new_expect(t, is_write);
+        e.due = 1;
+        if (is_write) begin
+          ways[s][w].data = merge_bytes(ways[s][w].data, t.wdata, t.wstrb);
+          ways[s][w].poison &= ~full_words(t.wstrb);
+          ways[s][w].flip1 &= ~touched_words(t.wstrb);
+          ways[s][w].dirty = 1;
+          e.resp = r.excl ? RESP_EXOKAY : RESP_OKAY;
+        end else begin
+          e.data = ways[s][w].data;
+          e.poison = ways[s][w].poison;
+          e.resp = read_resp(r.excl, e.poison);
+        end
+        touch(s, w);
+        return 1;
+      end
+
+      if (m != null) begin
+        stat_merges++;
+        expect_no_eb(o, where);
+        if (m.ntargets >= MAX_TARGETS) fail($sformatf("%s: merged into a full target list", where));
+        if (is_write && m.has_read) fail($sformatf("%s: write merged behind a read target", where));
+        e = new_expect(t, is_write);
+        e.mshr_ref = m.ref_id;
+        m.ntargets++;
+        m.tgt_key.push_back(e.key);
+        m.tgt_write.push_back(is_write);
+        m.tgt_excl.push_back(r.excl);
+        m.rsp_left++;
+        if (is_write) begin
+          m.wdata = merge_bytes(m.wdata, t.wdata, t.wstrb);
+          m.wmask |= t.wstrb;
+        end else begin
+          m.has_read = 1;
+        end
+        return 1;
+      end
+
+      // write miss under an empty mask goes downstream on its own
+      if (is_write && mask_empty(r.part)) begin
+        stat_bypass_writes++;
+        if (o.claim) fail($sformatf("%s: bypass write claimed entry %0d", where, o.claim_idx));
+        reserve_eb(o, r.line, EB_BYPASS, &t.wstrb, t.wdata, t.wstrb, '0, '0, where);
+        if (o.alloc) begin
+          if (o.rec.target_valid != 8'h01 || o.rec.targets[0].port != r.port || o.rec.targets[0].rtag != r.rtag)
+            fail($sformatf("%s: bypass targets %b port %0d rtag %0d", where, o.rec.target_valid,
+                           o.rec.targets[0].port, o.rec.targets[0].rtag));
+        end
+        backing.write(r.line, t.wdata, t.wstrb, '0);
+        e = new_expect(t, 1);
+        e.due = 1;
+        e.via_eb = 1;
+        e.resp = RESP_OKAY;
+        return 1;
+      end
+
+      // primary miss
+      stat_misses++;
+      if (count_busy(-1, 1) >= num_mshrs) fail($sformatf("%s: MSHR allocated while all %0d are held", where, num_mshrs));
+      if (count_busy(int'(r.part), 1) >= eff_quota(int'(r.part)))
+        fail($sformatf("%s: MSHR allocated with partition %0d at its quota %0d", where, r.part, eff_quota(int'(r.part))));
+      if (o.alloc) fail($sformatf("%s: primary miss reserved an eviction buffer entry", where));
+      m = new();
+      m.ref_id = next_ref++;
+      m.line = r.line;
+      m.part = int'(r.part);
+      m.alloc_cycle = cycle;
+      m.need_fill = !(is_write && (&t.wstrb));
+      m.base = backing.read_data(r.line);
+      m.base_poison = backing.read_poison(r.line);
+      if (o.eb_hit && o.eb_full) begin
+        if (o.claim) begin
+          if (o.claim_idx != o.eb_idx) fail($sformatf("%s: claimed entry %0d, newest is %0d", where, o.claim_idx, o.eb_idx));
+          m.claimed = 1;
+          m.claim_eb = int'(o.claim_idx);
+          bind_idx(m, int'(o.claim_mshr), where);
+        end else if (m.need_fill) begin
+          fail($sformatf("%s: full eviction buffer entry %0d not claimed", where, o.eb_idx));
+        end
+      end else begin
+        if (o.claim) fail($sformatf("%s: claim of entry %0d without a full newest entry", where, o.claim_idx));
+        if (o.eb_hit) begin
+          m.wait_partial = 1;
+          m.partial_eb = int'(o.eb_idx);
+        end
+      end
+      if (!m.need_fill && !m.claimed) begin
+        m.data_ready = 1;
+        m.data_cycle = cycle;
+      end
+      e = new_expect(t, is_write);
+      e.mshr_ref = m.ref_id;
+      m.ntargets = 1;
+      m.tgt_key.push_back(e.key);
+      m.tgt_write.push_back(is_write);
+      m.tgt_excl.push_back(r.excl);
+      m.rsp_left = 1;
+      if (is_write) begin
+        m.wdata = t.wdata;
+        m.wmask = t.wstrb;
+      end else begin
+        m.has_read = 1;
+      end
+      mshrs.push_back(m);
+      return 1;
+    endfunction
+
+    // port request rejected at D: the reason must hold in the model
+    function void port_reject(tb_req_t t, reason_e reason, int idx, d_obs_t o);
+      sbk_req_t r;
+      int       s, w;
+      bit       is_write, allocating, ok;
+      mshr_c    m;
+      r = t.req;
+      s = set_of(r.line);
+      w = find_way(r.line);
+      m = find_active(r.line);
+      is_write = (r.op == OP_WRITE);
+      stat_rejects++;
+      reject_count[reason]++;
+      expect_no_eb(o, "rejected request");
+      allocating = (w < 0) && (m == null) && !(is_write && mask_empty(r.part)) && !(is_write && r.excl && !o.xmon_hit);
+      case (reason)
+        RSN_MSHR_FULL: ok = allocating && count_busy(-1, 0) >= num_mshrs;
+        RSN_QUOTA: ok = allocating && count_busy(int'(r.part), 0) >= eff_quota(int'(r.part));
+        RSN_TARGETS_FULL: ok = (m != null) && m.ntargets >= MAX_TARGETS;
+        RSN_LINE_BUSY: ok = (m != null) && ((is_write && m.has_read) || m.data_ready);
+        RSN_EB_FULL: ok = (w < 0) && (m == null) && is_write && mask_empty(r.part);
+        default: ok = 0;
+      endcase
+      if ((reason == RSN_TARGETS_FULL || reason == RSN_LINE_BUSY) && m != null) begin
+        if (m.dut_idx < 0) bind_idx(m, idx, "reject");
+        else if (m.dut_idx != idx)
+          fail($sformatf("reject %s names MSHR %0d, line %h is in MSHR %0d", reason_name(reason), idx, r.line, m.dut_idx));
+      end
+      if (!ok) begin
+        fail($sformatf("port %0d rtag %0d %s line %h rejected %s, which does not hold (way %0d, mshr %s, targets %0d, busy %0d/%0d, part %0d busy %0d quota %0d)",
+                       r.port, r.rtag, is_write ? "write" : "read", r.line, reason_name(reason), w,
+                       m == null ? "none" : "active", m == null ? 0 : m.ntargets, count_busy(-1, 0),
+                       num_mshrs, r.part, count_busy(int'(r.part), 0), eff_quota(int'(r.part))));
+      end else begin
+        trace($sformatf("D reject port %0d rtag %0d line %h %s", r.port, r.rtag, r.line, reason_name(reason)));
+      end
+    endfunction
+
+    function mshr_c fill_entry(sbk_req_t fr, string where);
+      mshr_c m;
+      m = find_idx(int'(fr.mshr), 1);
+      if (m == null) begin
+        m = find_active(fr.line);
+        if (m != null) bind_idx(m, int'(fr.mshr), where);
+      end
+      if (m == null) m = find_idx(int'(fr.mshr), 0);
+      if (m == null) begin
+        fail($sformatf("%s: no MSHR for index %0d line %h", where, fr.mshr, fr.line));
+        return null;
+      end
+      if (m.line != fr.line) fail($sformatf("%s: pass line %h, MSHR %0d holds line %h", where, fr.line, fr.mshr, m.line));
+      return m;
+    endfunction
+
+    function void final_line(mshr_c m, output data_t d, output poison_t p);
+      data_t   base;
+      poison_t bp;
+      base = m.need_fill ? m.base : '0;
+      bp = m.need_fill ? m.base_poison : '0;
+      d = merge_bytes(base, m.wdata, m.wmask);
+      p = bp & ~full_words(m.wmask);
+    endfunction
+
+    function void respond_all(mshr_c m, data_t d, poison_t p, bit failed, bit writes_via_eb);
+      exp_c e;
+      for (int i = 0; i < m.tgt_key.size(); i++) begin
+        e = pending[m.tgt_key[i]];
+        if (e == null) continue;
+        e.due = 1;
+        if (failed) begin
+          e.resp = RESP_SLVERR;
+          e.poison = '1;
+        end else if (m.tgt_write[i]) begin
+          e.resp = m.tgt_excl[i] ? RESP_EXOKAY : RESP_OKAY;
+          if (writes_via_eb) begin
+            e.via_eb = 1;
+            e.resp = RESP_OKAY;
+            m.rsp_left--;
+          end
+        end else begin
+          e.data = d;
+          e.poison = p;
+          e.resp = read_resp(m.tgt_excl[i], p);
+        end
+      end
+      if (m.rsp_left == 0) m.retire_after = cycle;
+    endfunction
+
+    // fill pass accepted at D
+    function void fill_accept(sbk_req_t fr, d_obs_t o);
+      mshr_c   m;
+      int      s, v;
+      data_t   d;
+      poison_t p;
+      way_t    old;
+      string   where;
+      where = $sformatf("fill pass MSHR %0d line %h", fr.mshr, fr.line);
+      trace($sformatf("%s: request part %0d", where, fr.part));
+      m = fill_entry(fr, where);
+      if (m == null) return;
+      if (m.state != M_ACTIVE) begin
+        if (!m.err) fail($sformatf("%s: second fill pass", where));
+        expect_no_eb(o, where);
+        return;
+      end
+      if (!m.data_ready) fail($sformatf("%s: pass before the line data arrived", where));
+      if (o.claim) fail($sformatf("%s: claim at a fill pass", where));
+      s = set_of(m.line);
+      final_line(m, d, p);
+      drop_uncorrectable(s, where);
+      v = choose_victim(s, m.part);
+      m.state = M_RESPOND;
+      if (v < 0) begin
+        stat_bypass_fills++;
+        trace($sformatf("%s: bypass", where));
+        if (m.wmask != '0) begin
+          reserve_eb(o, m.line, EB_BYPASS, &m.wmask, d, m.wmask, '0,
+                     m.base_poison & touched_words(m.wmask) & ~full_words(m.wmask), where);
+          if (o.alloc) check_targets(m, o.rec, where);
+          backing.write(m.line, d, m.wmask, '0);
+        end else begin
+          expect_no_eb(o, where);
+        end
+        respond_all(m, d, p, 0, 1);
+        return;
+      end
+      old = ways[s][v];
+      if (find_way(m.line) >= 0) fail($sformatf("%s: line already present in way %0d", where, find_way(m.line)));
+      cnt_install++;
+      if (old.valid) cnt_evict++;
+      if (old.valid && old.dirty) begin
+        cnt_writeback++;
+        reserve_eb(o, old.line, EB_VICTIM, 1, old.data, '1, old.poison, '0, where);
+        backing.write(old.line, old.data, '1, old.poison);
+        stat_evictions++;
+      end else begin
+        expect_no_eb(o, where);
+      end
+      if (old.valid) evicted_line.push_back(old.line);
+      if (verbose) begin
+        trace($sformatf("%s: way %0d, valid %0d dirty %0d line %h", where, v, old.valid, old.dirty, old.line));
+        dump_set(s);
+      end
+      ways[s][v].valid = 1;
+      ways[s][v].dirty = (m.wmask != '0);
+      ways[s][v].lock = 0;
+      ways[s][v].owner = PART_W'(m.part);
+      ways[s][v].line = m.line;
+      ways[s][v].data = d;
+      ways[s][v].poison = p;
+      ways[s][v].tag_err = '0;
+      ways[s][v].flip1 = '0;
+      touch(s, v);
+      stat_installs++;
+      install_set.push_back(s);
+      install_way.push_back(v);
+      install_line.push_back(m.line);
+      respond_all(m, d, p, 0, 0);
+    endfunction
+
+    function void check_targets(mshr_c m, sbk_eb_alloc_t rec, string where);
+      int n;
+      n = 0;
+      for (int i = 0; i < m.tgt_key.size(); i++) begin
+        if (!m.tgt_write[i]) continue;
+        if (!rec.target_valid[n] || int'(rec.targets[n].port) * RTAGS + int'(rec.targets[n].rtag) != m.tgt_key[i])
+          fail($sformatf("%s: bypass target %0d is port %0d rtag %0d valid %0d", where, n, rec.targets[n].port,
+                         rec.targets[n].rtag, rec.target_valid[n]));
+        n++;
+      end
+      for (int i = n; i < MAX_TARGETS; i++) begin
+        if (rec.target_valid[i]) fail($sformatf("%s: extra bypass target %0d", where, i));
+      end
+    endfunction
+
+    function void fill_reject(sbk_req_t fr, reason_e reason, d_obs_t o);
+      mshr_c m;
+      int    s, v;
+      bit    ok;
+      m = fill_entry(fr, "fill pass reject");
+      stat_rejects++;
+      reject_count[reason]++;
+      expect_no_eb(o, "rejected fill pass");
+      if (m == null) return;
+      s = set_of(m.line);
+      v = choose_victim(s, m.part);
+      case (reason)
+        RSN_EB_FULL: ok = (v < 0) ? (m.wmask != '0) : (ways[s][v].valid && ways[s][v].dirty);
+        RSN_TAG_ECC: ok = set_tag_uncorrectable(s);
+        default: ok = 0;
+      endcase
+      if (!ok) fail($sformatf("fill pass MSHR %0d line %h rejected %s, which does not hold", fr.mshr, m.line,
+                              reason_name(reason)));
+    endfunction
+
+    // correction pass: the set's tag entries are rewritten, an uncorrectable entry is dropped
+    function void correct_accept(sbk_req_t cr, d_obs_t o);
+      int s;
+      s = set_of(cr.line);
+      expect_no_eb(o, "correction pass");
+      drop_uncorrectable(s, "correction pass");
+      for (int w = 0; w < num_ways; w++) ways[s][w].tag_err = 0;
+      if (find_way(cr.line) >= 0) ways[s][find_way(cr.line)].flip1 = '0;
+    endfunction
+
+    function void fill_ar(line_t line, int idx);
+      mshr_c m;
+      m = find_active(line);
+      if (m == null) begin
+        fail($sformatf("fill read of line %h with no miss outstanding", line));
+        return;
+      end
+      if (m.ar_seen) fail($sformatf("second fill read of line %h", line));
+      if (!m.need_fill) fail($sformatf("fill read of line %h after a full-line write miss", line));
+      if (m.claimed) fail($sformatf("fill read of line %h after it claimed eviction buffer entry %0d", line, m.claim_eb));
+      bind_idx(m, idx, "fill read");
+      m.ar_seen = 1;
+    endfunction
+
+    function void fill_beat(int idx, int beat, logic [AXI_DATA_W-1:0] data, bit err, logic [1:0] poison, bit last);
+      mshr_c m;
+      m = null;
+      foreach (mshrs[i]) begin
+        if (mshrs[i].dut_idx == idx && mshrs[i].state == M_ACTIVE && mshrs[i].ar_seen && !mshrs[i].data_ready)
+          m = mshrs[i];
+      end
+      if (m == null) begin
+        fail($sformatf("fill beat for MSHR %0d with no read outstanding", idx));
+        return;
+      end
+      m.got[beat*AXI_DATA_W+:AXI_DATA_W] = data;
+      m.got_poison[2*beat+:2] = poison;
+      m.err |= err;
+      m.beats_seen++;
+      if (!last) return;
+      m.data_ready = 1;
+      m.data_cycle = cycle;
+      if (m.err) begin
+        stat_fill_errors++;
+        m.state = M_RESPOND;
+        respond_all(m, '0, '1, 1, 0);
+        return;
+      end
+      if (m.got_poison != m.base_poison)
+        fail($sformatf("fill of line %h: poison %b, newest copy has %b", m.line, m.got_poison, m.base_poison));
+      if ((m.got & ~word_mask(m.base_poison)) != (m.base & ~word_mask(m.base_poison)))
+        fail($sformatf("fill of line %h returned data older than its newest copy (read overtook a write-back)", m.line));
+    endfunction
+
+    function void forward(int idx, data_t data, poison_t poison);
+      mshr_c m;
+      m = null;
+      foreach (mshrs[i]) begin
+        if (mshrs[i].dut_idx == idx && mshrs[i].state == M_ACTIVE && mshrs[i].claimed && !mshrs[i].data_ready)
+          m = mshrs[i];
+      end
+      if (m == null) begin
+        fail($sformatf("forward to MSHR %0d with no claim outstanding", idx));
+        return;
+      end
+      stat_forwards++;
+      m.got = data;
+      m.got_poison = poison;
+      m.data_ready = 1;
+      m.data_cycle = cycle;
+      if (poison != m.base_poison || (data & ~word_mask(poison)) != (m.base & ~word_mask(poison)))
+        fail($sformatf("forward of line %h differs from its newest copy", m.line));
+    endfunction
+
+    function void eb_data(int idx, data_t data, strb_t strb, poison_t poison);
+      eb_exp_c x;
+      data_t   care;
+      x = eb_expect[idx];
+      if (x == null) begin
+        fail($sformatf("eviction buffer data for entry %0d, which expects none", idx));
+        return;
+      end
+      eb_expect[idx] = null;
+      // the strobes of a poisoned word may be cleared by the bank or by the master
+      if ((strb & ~strb_t'(byte_mask_words(x.poison | x.poison_dc))) != (x.strb & ~strb_t'(byte_mask_words(x.poison | x.poison_dc))))
+        fail($sformatf("entry %0d line %h: strobes %h, expected %h", idx, x.line, strb, x.strb));
+      if ((poison & ~x.poison_dc) != (x.poison & ~x.poison_dc))
+        fail($sformatf("entry %0d line %h: poison %b, expected %b", idx, x.line, poison, x.poison));
+      care = byte_mask(x.strb) & ~word_mask(x.poison | x.poison_dc);
+      if ((data & care) != (x.data & care)) begin
+        for (int w = 0; w < WORDS_PER_LINE; w++) begin
+          if ((data[w*64+:64] & care[w*64+:64]) != (x.data[w*64+:64] & care[w*64+:64]))
+            fail($sformatf("entry %0d line %h word %0d: %h, expected %h", idx, x.line, w, data[w*64+:64],
+                           x.data[w*64+:64]));
+        end
+      end
+    endfunction
+
+    function void eb_complete(int port, int rtag, resp_e resp);
+      int   key;
+      exp_c e;
+      key = port * RTAGS + rtag;
+      if (!pending.exists(key)) begin
+        fail($sformatf("bypass completion for port %0d rtag %0d, which is not outstanding", port, rtag));
+        return;
+      end
+      e = pending[key];
+      if (!e.via_eb || !e.due) fail($sformatf("port %0d rtag %0d completed by the eviction buffer, not expected there", port, rtag));
+      pending.delete(key);
+    endfunction
+
+    // whole-line response from the bank
+    function int response(sbk_rsp_t r);
+      int      key;
+      exp_c    e;
+      mshr_c   m;
+      data_t   care;
+      beats_t  be;
+      key = int'(r.port) * RTAGS + int'(r.rtag);
+      if (!pending.exists(key)) begin
+        fail($sformatf("response port %0d rtag %0d not outstanding", r.port, r.rtag));
+        return -1;
+      end
+      e = pending[key];
+      if (!e.due) begin
+        fail($sformatf("response port %0d rtag %0d before its line was installed", r.port, r.rtag));
+      end
+      if (e.via_eb) fail($sformatf("response port %0d rtag %0d from the bank, expected from the eviction buffer", r.port, r.rtag));
+      if (r.is_write != e.is_write) fail($sformatf("response port %0d rtag %0d is_write %0d, expected %0d", r.port, r.rtag, r.is_write, e.is_write));
+      if (r.resp != e.resp) fail($sformatf("response port %0d rtag %0d resp %0d, expected %0d", r.port, r.rtag, r.resp, e.resp));
+      if (!e.is_write) begin
+        be = (e.resp == RESP_SLVERR) ? '1 : beats_of(e.poison);
+        if (r.beat_err != be) fail($sformatf("response port %0d rtag %0d beat_err %b, expected %b", r.port, r.rtag, r.beat_err, be));
+        if (e.resp != RESP_SLVERR) begin
+          care = ~word_mask(e.poison);
+          for (int w = 0; w < WORDS_PER_LINE; w++) begin
+            if ((r.data[w*64+:64] & care[w*64+:64]) != (e.data[w*64+:64] & care[w*64+:64]))
+              fail($sformatf("response port %0d rtag %0d word %0d: %h, expected %h", r.port, r.rtag, w,
+                             r.data[w*64+:64], e.data[w*64+:64]));
+          end
+        end
+      end
+      if (e.mshr_ref >= 0) begin
+        m = find_ref(e.mshr_ref);
+        if (m != null) begin
+          m.rsp_left--;
+          if (m.rsp_left == 0 && m.state == M_RESPOND) m.retire_after = cycle;
+        end
+      end
+      pending.delete(key);
+      return e.accept_cycle;
+    endfunction
+
+    function void end_check();
+      exp_c e;
+      foreach (pending[k]) begin
+        e = pending[k];
+        fail($sformatf("port %0d rtag %0d never answered (%s, accepted @%0d, due %0d)", k / RTAGS, k % RTAGS,
+                       e.is_write ? "write" : "read", e.accept_cycle, e.due));
+      end
+      foreach (mshrs[i]) begin
+        if (mshrs[i].state == M_ACTIVE)
+          fail($sformatf("MSHR for line %h never made its fill pass (data %0d)", mshrs[i].line, mshrs[i].data_ready));
+      end
+      for (int i = 0; i < EB_ENTRIES; i++) begin
+        if (eb_expect[i] != null) fail($sformatf("eviction buffer entry %0d never got its data", i));
+      end
+    endfunction
+
+    // fault injection bookkeeping
+    function void inject_tag(int s, int w, int kind);
+      ways[s][w].tag_err = 2'(kind);
+    endfunction
+
+    function void inject_data(int s, int w, int word, int nbits);
+      if (!ways[s][w].valid) return;
+      if (nbits >= 2) ways[s][w].poison[word] = 1'b1;
+      else ways[s][w].flip1[word] = 1'b1;
+    endfunction
+
+    // a fault can be placed only on a word or tag entry that holds none yet
+    function bit data_fault_free(int s, int w, int word);
+      return ways[s][w].valid && !ways[s][w].poison[word] && !ways[s][w].flip1[word];
+    endfunction
+
+    function bit tag_fault_free(int s);
+      for (int w = 0; w < num_ways; w++) if (ways[s][w].tag_err != 0) return 0;
+      return 1;
+    endfunction
+
+    function void dump_set(int s);
+      string txt;
+      txt = "";
+      for (int w = 0; w < num_ways; w++)
+        txt = {txt, $sformatf(" %0d:%s%s%0d", w, ways[s][w].valid ? "" : "-", ways[s][w].dirty ? "*" : "", ways[s][w].rank)};
+      $display("      set %0d ways (way:rank, - invalid, * dirty)%s", s, txt);
+    endfunction
+
+    function void report();
+      $display("model: hits %0d misses %0d merges %0d installs %0d dirty evictions %0d bypass fills %0d bypass writes %0d",
+               stat_hits, stat_misses, stat_merges, stat_installs, stat_evictions, stat_bypass_fills, stat_bypass_writes);
+      $display("model: forwards %0d fill errors %0d failed exclusive %0d rejects %0d (mshr %0d quota %0d targets %0d busy %0d tag %0d eb %0d)",
+               stat_forwards, stat_fill_errors, stat_failed_excl, stat_rejects, reject_count[RSN_MSHR_FULL],
+               reject_count[RSN_QUOTA], reject_count[RSN_TARGETS_FULL], reject_count[RSN_LINE_BUSY],
+               reject_count[RSN_TAG_ECC], reject_count[RSN_EB_FULL]);
+    endfunction
+  endclass
+
+  // the one model of the run, shared by the neighbour models and the tests
+  bank_ref model;
+
+  // RAM wrappers of the design, registered by the bound probes at time zero
+  string ram_path[$];
+  int    ram_depth[$];
+  int    ram_width[$];
+
+  // stored-bit faults, carried out by the probe of RAM ram on the next falling edge
+  typedef enum int {
+    RAM_FLIP,
+    RAM_STICK,
+    RAM_UNSTICK,
+    RAM_READ
+  } ram_op_e;
+
+  typedef struct packed {
+    ram_op_e op;
+    int      ram;
+    int      row;
+    int      bit_index;
+    int      value;
+  } ram_req_t;
+
+  ram_req_t ram_q[$];
+  logic [1023:0] ram_row;
+  bit ram_row_valid;
+
+endpackage

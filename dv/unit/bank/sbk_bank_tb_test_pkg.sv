@@ -1,0 +1,1079 @@
+package sbk_bank_tb_test_pkg;
+  import sbk_pkg::*;
+  import sbk_bank_tb_pkg::*;
+  import sbk_bank_tb_env_pkg::*;
+
+  class bank_tests;
+    virtual sbk_bank_tb_ctl_if ctl;
+    bank_env env;
+    int num_ways;
+    int mshrs_per_bank;
+    int hit_rsp_latency;
+    bit touched[line_t];
+
+    function new(virtual sbk_bank_tb_ctl_if ctl, bank_env env, int num_ways, int mshrs, int hit_latency);
+      this.ctl = ctl;
+      this.env = env;
+      this.num_ways = num_ways;
+      mshrs_per_bank = mshrs;
+      hit_rsp_latency = hit_latency;
+    endfunction
+
+    // helpers
+
+
+    function line_t ln(int unsigned tag, int set);
+      return model.make_line(tag, set);
+    endfunction
+
+    function logic [MAX_WAYS-1:0] all_ways();
+      return MAX_WAYS'((32'h1 << num_ways) - 1);
+    endfunction
+
+    task tick(int n = 1);
+      repeat (n) @(negedge ctl.clk);
+    endtask
+
+    task issue(input int p, input op_e op, input line_t line, input int part, input int id, input bit excl,
+                         input data_t wdata, input strb_t wstrb, output int unsigned uid);
+      int guard;
+      guard = 0;
+      touched[line] = 1;
+      forever begin
+        uid = env.push(p, op, line, part, id, excl, wdata, wstrb);
+        if (uid != 0) break;
+        tick();
+        guard++;
+        if (guard > 20000) begin
+          fail($sformatf("port %0d had no room for 20000 cycles", p));
+          break;
+        end
+      end
+    endtask
+
+    task rd(input int p, input line_t line, input int part = 0, input int id = 0, input bit excl = 0);
+      int unsigned uid;
+      issue(p, OP_READ, line, part, id, excl, '0, '0, uid);
+    endtask
+
+    task wr(input int p, input line_t line, input data_t d, input strb_t s, input int part = 0,
+                      input int id = 0, input bit excl = 0);
+      int unsigned uid;
+      issue(p, OP_WRITE, line, part, id, excl, d, s, uid);
+    endtask
+
+    // everything answered and the pipeline empty for a while
+    task wait_idle(int limit = 20000);
+      int quiet, waited;
+      quiet = 0;
+      waited = 0;
+      while (quiet < 12) begin
+        tick();
+        waited++;
+        if (env.outstanding() == 0 && env.pipeline_idle() && !env.pin.fill_q_valid && !env.pin.correct_q_valid) quiet++;
+        else quiet = 0;
+        if (waited > limit) begin
+          fail($sformatf("not idle after %0d cycles (%0d outstanding)", limit, env.outstanding()));
+          env.dump();
+          return;
+        end
+      end
+    endtask
+
+    // stop issuing and let the pipeline drain, so a configuration change meets no pass in flight
+    task quiesce();
+      int quiet, waited;
+      env.hold_req = 1;
+      quiet = 0;
+      waited = 0;
+      while (quiet < 10) begin
+        tick();
+        waited++;
+        if (env.pipeline_idle()) quiet++;
+        else quiet = 0;
+        if (waited > 5000) begin
+          fail("pipeline did not drain while held");
+          break;
+        end
+      end
+    endtask
+
+    task resume();
+      env.hold_req = 0;
+      tick();
+    endtask
+
+    task set_mask(int part, logic [MAX_WAYS-1:0] m);
+      quiesce();
+      ctl.mask[part] = m;
+      model.mask[part] = m;
+      trace($sformatf("mask of partition %0d set to %h", part, m));
+      tick(2);
+      resume();
+    endtask
+
+    task set_quota(int part, int q);
+      quiesce();
+      ctl.quota[part] = (MSHR_W + 1)'(q);
+      model.quota[part] = q;
+      tick(2);
+      resume();
+    endtask
+
+    function strb_t rand_strb(int full_pct);
+      strb_t s;
+      int k;
+      k = rng_below(100);
+      if (k < full_pct) return '1;
+      if (k < full_pct + 30) begin
+        s = '0;
+        for (int w = 0; w < WORDS_PER_LINE; w++) if (rng_percent(40)) s[w*8+:8] = 8'hFF;
+        if (s == '0) s[7:0] = 8'hFF;
+        return s;
+      end
+      if (k < full_pct + 60) begin
+        s = '0;
+        s[rng_below(LINE_BYTES)] = 1'b1;
+        return s;
+      end
+      s = strb_t'(rng64()) & strb_t'(rng64());
+      if (s == '0) s[rng_below(LINE_BYTES)] = 1'b1;
+      return s;
+    endfunction
+
+    function data_t byte_at(int b, logic [7:0] v);
+      data_t d;
+      d = '0;
+      d[b*8+:8] = v;
+      return d;
+    endfunction
+
+    function strb_t strb_at(int b);
+      strb_t s;
+      s = '0;
+      s[b] = 1'b1;
+      return s;
+    endfunction
+
+    // every line the test touched is read back; the model predicts each result
+    task readback();
+      int p;
+      p = 0;
+      foreach (touched[line]) begin
+        rd(p, line, 0, 7);
+        p = (p + 1) % NUM_PORTS;
+      end
+      wait_idle();
+    endtask
+
+    function int dlog_find(int src, line_t line, bit accept, int from);
+      for (int i = from; i < env.dlog_cycle.size(); i++) begin
+        if (env.dlog_src[i] == src && env.dlog_line[i] == line && env.dlog_accept[i] == accept) return i;
+      end
+      return -1;
+    endfunction
+
+    function int ilog_find(int src, line_t line, int from);
+      for (int i = from; i < env.ilog_cycle.size(); i++) begin
+        if (env.ilog_src[i] == src && env.ilog_line[i] == line) return i;
+      end
+      return -1;
+    endfunction
+
+    // tests
+
+    task test_smoke();
+      data_t d;
+      for (int i = 0; i < 6; i++) begin
+        rd(i % NUM_PORTS, ln(i + 1, i));
+      end
+      wait_idle();
+      for (int i = 0; i < 6; i++) begin
+        rd((i + 1) % NUM_PORTS, ln(i + 1, i));
+        d = rng_data();
+        wr(i % NUM_PORTS, ln(i + 1, i), d, rand_strb(20));
+        wr((i + 2) % NUM_PORTS, ln(i + 40, i), rng_data(), '1);
+        wr((i + 3) % NUM_PORTS, ln(i + 80, i), rng_data(), strb_at(i));
+      end
+      wait_idle();
+      readback();
+    endtask
+
+    // DR-1: two reads of one missing line in consecutive cycles
+    task test_dr1();
+      line_t l;
+      int unsigned u0, u1;
+      int consecutive;
+      consecutive = 0;
+      for (int rep = 0; rep < 16; rep++) begin
+        l = ln(200 + rep, 3 + rep);
+        env.fill_lat_min = (rep % 2) ? 60 : 4;
+        env.fill_lat_max = (rep % 2) ? 80 : 6;
+        case (rep % 8)
+          0, 4: begin
+            issue(0, OP_READ, l, 0, 1, 0, '0, '0, u0);
+            issue(1, OP_READ, l, 0, 1, 0, '0, '0, u1);
+          end
+          1, 5: begin
+            issue(2, OP_READ, l, 0, 1, 0, '0, '0, u0);
+            issue(2, OP_READ, l, 0, 2, 0, '0, '0, u1);
+          end
+          2: begin
+            issue(0, OP_READ, l, 0, 1, 0, '0, '0, u0);
+            issue(1, OP_WRITE, l, 0, 1, 0, rng_data(), rand_strb(0), u1);
+          end
+          3: begin
+            issue(3, OP_WRITE, l, 0, 1, 0, rng_data(), rand_strb(0), u0);
+            issue(3, OP_READ, l, 0, 2, 0, '0, '0, u1);
+          end
+          6: begin
+            issue(0, OP_WRITE, l, 0, 1, 0, rng_data(), rand_strb(0), u0);
+            issue(4, OP_WRITE, l, 0, 1, 0, rng_data(), rand_strb(0), u1);
+          end
+          default: begin
+            issue(4, OP_WRITE, l, 0, 1, 0, rng_data(), '1, u0);
+            issue(4, OP_READ, l, 0, 3, 0, '0, '0, u1);
+          end
+        endcase
+        wait_idle();
+        if (env.issue_cycle.exists(u0) && env.issue_cycle.exists(u1) &&
+            env.issue_cycle[u1] == env.issue_cycle[u0] + 1)
+          consecutive++;
+        else
+          note($sformatf("DR-1 repetition %0d: issues not in consecutive cycles", rep));
+      end
+      if (consecutive < 12) fail($sformatf("DR-1: only %0d of 16 pairs issued in consecutive cycles", consecutive));
+      readback();
+    endtask
+
+    // DR-2: a read of the victim line one cycle behind the pass that evicts it, and entry reuse
+    // with the buffer full
+    task test_dr2();
+      line_t v, x;
+      int behind[int];
+      int fi, pi;
+      set_mask(1, 16'h0001);
+      env.eb_b_lat_min = 150;
+      env.eb_b_lat_max = 200;
+      env.fill_lat_min = 4;
+      env.fill_lat_max = 8;
+      for (int rep = 0; rep < 12; rep++) begin
+        v = ln(300 + rep, 30 + rep);
+        x = ln(400 + rep, 30 + rep);
+        wr(0, v, rng_data(), '1, 1);
+        wait_idle();
+        env.port_gate[1] = 1;
+        env.gate_on_fill[1] = rep % 4;
+        rd(1, v, 0, 1);
+        rd(0, x, 1);
+        wait_idle();
+        fi = dlog_find(int'(SRC_FILL), x, 1, 0);
+        pi = dlog_find(1, v, 1, 0);
+        if (fi >= 0 && pi >= 0) begin
+          behind[int'(env.dlog_cycle[pi]) - int'(env.dlog_cycle[fi])]++;
+        end
+      end
+      foreach (behind[k]) note($sformatf("DR-2: victim read reached D %0d cycles after the evicting pass %0d times", k, behind[k]));
+      if (!behind.exists(1)) fail("DR-2: no victim read reached D one cycle behind the evicting pass");
+
+      // entry reuse under a full buffer
+      env.eb_b_lat_min = 2;
+      env.eb_b_lat_max = 12;
+      env.hold_b = 1;
+      for (int i = 0; i < EB_ENTRIES + 4; i++) begin
+        wr(i % NUM_PORTS, ln(500 + i, 60 + i), rng_data(), '1, 1);
+      end
+      for (int i = 0; i < EB_ENTRIES + 4; i++) begin
+        wr(i % NUM_PORTS, ln(600 + i, 60 + i), rng_data(), '1, 1);
+      end
+      tick(400);
+      for (int i = 0; i < EB_ENTRIES + 4; i++) begin
+        wr((i + 1) % NUM_PORTS, ln(700 + i, 60 + i), rng_data(), '1, 1);
+        rd((i + 2) % NUM_PORTS, ln(500 + i, 60 + i), 0, 2);
+      end
+      tick(200);
+      env.hold_b = 0;
+      for (int r = 0; r < 3; r++) begin
+        for (int i = 0; i < EB_ENTRIES + 4; i++) begin
+          rd((i + 3) % NUM_PORTS, ln(600 + i, 60 + i), 0, 3);
+          rd((i + 4) % NUM_PORTS, ln(500 + i, 60 + i), 0, 4);
+        end
+        tick(3);
+      end
+      wait_idle();
+      if (model.reject_count[RSN_EB_FULL] == 0) fail("DR-2: the buffer never filled (no EB_FULL reject)");
+      readback();
+    endtask
+
+    // DR-3: stores that read and rewrite a word, and what may meet them
+    task test_dr3();
+      line_t l, m;
+      int set, behind[int];
+      int si, fi;
+      // back-to-back byte stores to one word, then a read right behind them
+      for (int rep = 0; rep < 8; rep++) begin
+        l = ln(800 + rep, 100 + rep);
+        rd(0, l);
+        wait_idle();
+        wr(0, l, byte_at(rep, 8'h11 + 8'(rep)), strb_at(rep), 0, 1);
+        wr(rep % 2 ? 1 : 0, l, byte_at(rep + 1, 8'h22), strb_at(rep + 1), 0, 2);
+        if (rep % 4 == 0) wr(2, l, byte_at(rep + 2, 8'h33), strb_at(rep + 2), 0, 3);
+        if (rep % 4 == 1) wr(2, l, {8{64'hA5A5_0000_1111_2222}}, 64'h0000_0000_0000_00FF, 0, 3);
+        rd(3, l, 0, 4);
+        rd(0, l, 0, 5);
+        wait_idle();
+      end
+
+      // a byte store then a fill pass that evicts that way under a one-way mask
+      set_mask(2, 16'h0008);
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      for (int k = 0; k < 14; k++) begin
+        set = 120 + k;
+        l = ln(900 + k, set);
+        m = ln(950 + k, set);
+        rd(0, l, 2);
+        wait_idle();
+        env.hold_fill = 1;
+        rd(1, m, 2);
+        while (model.find_active(m) == null || !model.find_active(m).ar_seen) tick();
+        env.port_gate[0] = 1;
+        env.clear_logs();
+        wr(0, l, byte_at(k, 8'h5A), strb_at(k), 0, 1);
+        tick(2);
+        if (k < 7) begin
+          env.port_gate[0] = 0;
+          tick(k);
+          env.hold_fill = 0;
+        end else begin
+          env.hold_fill = 0;
+          tick(k - 7);
+          env.port_gate[0] = 0;
+        end
+        wait_idle();
+        si = ilog_find(0, l, 0);
+        fi = ilog_find(int'(SRC_FILL), m, 0);
+        if (si >= 0 && fi >= 0) behind[int'(env.ilog_cycle[fi]) - int'(env.ilog_cycle[si])]++;
+        rd(2, l, 0);
+        wait_idle();
+      end
+      foreach (behind[k]) note($sformatf("DR-3: fill pass issued %0d cycles after the byte store %0d times", k, behind[k]));
+      if (!behind.exists(1)) fail("DR-3: no fill pass issued one cycle after the byte store");
+      readback();
+    endtask
+
+    // DR-4: more than eight stores and more than eight reads to one missing line
+    task test_dr4();
+      line_t l;
+      env.fill_lat_min = 150;
+      env.fill_lat_max = 160;
+      l = ln(1000, 7);
+      for (int i = 0; i < 12; i++) wr(i % NUM_PORTS, l, rng_data(), rand_strb(0), 0, i % 4);
+      wait_idle();
+      l = ln(1001, 7);
+      for (int i = 0; i < 12; i++) rd(i % NUM_PORTS, l, 0, i % 4);
+      wait_idle();
+      l = ln(1002, 7);
+      for (int i = 0; i < 10; i++) wr(i % NUM_PORTS, l, rng_data(), rand_strb(0), 0, i % 4);
+      for (int i = 0; i < 10; i++) rd(i % NUM_PORTS, l, 0, 4 + i % 4);
+      wait_idle();
+      l = ln(1003, 8);
+      for (int i = 0; i < 20; i++) begin
+        if (i % 3 == 2) wr(i % NUM_PORTS, l, rng_data(), rand_strb(10), 0, i % 4);
+        else rd(i % NUM_PORTS, l, 0, i % 4);
+      end
+      wait_idle();
+      if (model.reject_count[RSN_TARGETS_FULL] == 0) fail("DR-4: no request met a full target list");
+      readback();
+    endtask
+
+    // DR-5: quota of one, with the release near the check of the next miss
+    task test_dr5();
+      line_t a, b;
+      int q_before;
+      set_quota(3, 1);
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      q_before = model.reject_count[RSN_QUOTA];
+      for (int k = 0; k < 40; k++) begin
+        a = ln(1100 + k, 140 + (k % 8));
+        b = ln(1200 + k, 150 + (k % 8));
+        env.hold_fill = 1;
+        rd(0, a, 3);
+        while (model.find_active(a) == null || !model.find_active(a).ar_seen) tick();
+        env.port_gate[1] = 1;
+        rd(1, b, 3, 1);
+        tick(2);
+        env.hold_fill = 0;
+        tick(k);
+        env.port_gate[1] = 0;
+        wait_idle();
+      end
+      if (model.reject_count[RSN_QUOTA] == q_before) fail("DR-5: no miss met the quota");
+      // random traffic at quota one
+      for (int p = 0; p < 4; p++) set_quota(p, 1);
+      rand_traffic(1500, 4, num_ways + 4, 40, 0, 20, 4, 0);
+      for (int p = 0; p < 4; p++) set_quota(p, mshrs_per_bank);
+      readback();
+    endtask
+
+    // stored-bit faults through the RAM probes
+
+    int tag_ram = -1;
+    int data_ram = -1;
+    int tag_entry_w;
+    int word_offset[WORDS_PER_LINE];
+    bit word_offset_known;
+
+    function bit find_rams();
+      foreach (ram_path[i]) begin
+        if (ram_depth[i] == SETS_PER_BANK && ram_width[i] != 0 && ram_width[i] % num_ways == 0 &&
+            ram_width[i] / num_ways >= 38 && ram_width[i] / num_ways <= 40)
+          tag_ram = i;
+        if ((ram_depth[i] == SETS_PER_BANK * num_ways || ram_depth[i] == SETS_PER_BANK * MAX_WAYS) &&
+            ram_width[i] == WORDS_PER_LINE * CODEWORD_W)
+          data_ram = i;
+      end
+      if (tag_ram < 0 || data_ram < 0) begin
+        fail($sformatf("RAM probes found no tag array (%0d) or data array (%0d) among %0d wrappers", tag_ram, data_ram,
+                       ram_path.size()));
+        return 0;
+      end
+      tag_entry_w = ram_width[tag_ram] / num_ways;
+      note($sformatf("tag array %s (%0d-bit entries), data array %s", ram_path[tag_ram], tag_entry_w,
+                     ram_path[data_ram]));
+      return 1;
+    endfunction
+
+    function int data_row(int set, int way);
+      return (ram_depth[data_ram] == SETS_PER_BANK * num_ways) ? set * num_ways + way : set * MAX_WAYS + way;
+    endfunction
+
+    task ram_read(int ram, int row, output logic [1023:0] value);
+      ram_row_valid = 0;
+      ram_q.push_back('{RAM_READ, ram, row, 0, 0});
+      repeat (3) begin
+        tick();
+        if (ram_row_valid) break;
+      end
+      if (!ram_row_valid) fail($sformatf("RAM probe %0d did not answer a read", ram));
+      value = ram_row;
+    endtask
+
+    // the data bits of each word are found in the row of a resident line by their value
+    task learn_word_offsets(line_t line);
+      logic [1023:0] row;
+      int s, w;
+      bit ok;
+      s = model.set_of(line);
+      w = model.find_way(line);
+      if (w < 0) begin
+        fail($sformatf("line %h is not resident for the layout check", line));
+        return;
+      end
+      ram_read(data_ram, data_row(s, w), row);
+      for (int layout = 0; layout < 3; layout++) begin
+        ok = 1;
+        for (int i = 0; i < WORDS_PER_LINE; i++) begin
+          word_offset[i] = (layout == 0) ? i * CODEWORD_W : (layout == 1) ? i * WORD_W : i * CODEWORD_W + DATA_ECC_W;
+          if (row[word_offset[i]+:WORD_W] != model.ways[s][w].data[i*WORD_W+:WORD_W]) ok = 0;
+        end
+        if (ok) begin
+          word_offset_known = 1;
+          note($sformatf("data row layout: word i at bit %0d x i", word_offset[1]));
+          return;
+        end
+      end
+      fail($sformatf("data words of line %h not found in data row %0d", line, data_row(s, w)));
+    endtask
+
+    // flip bits of one resident word: one bit is corrected, two are uncorrectable
+    task flip_data(line_t line, int word, int nbits);
+      int s, w;
+      s = model.set_of(line);
+      w = model.find_way(line);
+      if (w < 0 || !word_offset_known) begin
+        fail($sformatf("data fault for line %h cannot be placed", line));
+        return;
+      end
+      for (int b = 0; b < nbits; b++)
+        ram_q.push_back('{RAM_FLIP, data_ram, data_row(s, w), word_offset[word] + 7 + b * 19, 0});
+      model.inject_data(s, w, word, nbits);
+      tick(2);
+    endtask
+
+    task flip_tag(int set, int way, int nbits);
+      for (int b = 0; b < nbits; b++) ram_q.push_back('{RAM_FLIP, tag_ram, set, way * tag_entry_w + 2 + b * 11, 0});
+      model.inject_tag(set, way, nbits >= 2 ? 2 : 1);
+      tick(2);
+    endtask
+
+    // DR-6: a single-bit tag error in a set with a fill pending in every MSHR
+    task test_dr6();
+      line_t l[MAX_MSHRS];
+      logic [1023:0] row_before, row_after;
+      int set;
+      set = 77;
+      if (!find_rams()) return;
+      rd(0, ln(1300, set));
+      wait_idle();
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      env.hold_fill = 1;
+      for (int i = 0; i < mshrs_per_bank; i++) begin
+        l[i] = ln(1310 + i, set);
+        rd(i % NUM_PORTS, l[i], i % 4);
+      end
+      for (int i = 0; i < mshrs_per_bank; i++) begin
+        while (model.find_active(l[i]) == null || !model.find_active(l[i]).ar_seen) tick();
+      end
+      quiesce();
+      ram_read(tag_ram, set, row_before);
+      flip_tag(set, 0, 1);
+      resume();
+      env.hold_fill = 0;
+      for (int i = 0; i < 6; i++) rd(i % NUM_PORTS, ln(1300, set), 0, 5);
+      wait_idle();
+      // the flipped entry must have been rewritten
+      quiesce();
+      ram_read(tag_ram, set, row_after);
+      resume();
+      if (((row_after ^ row_before) & ((1024'(1) << tag_entry_w) - 1)) != '0)
+        fail($sformatf("DR-6: tag entry of way 0 in set %0d still differs from the one written (bits %h)", set,
+                       (row_after ^ row_before) & ((1024'(1) << tag_entry_w) - 1)));
+      if (env.err_events[ERR_TAG_CORR] == 0) fail("DR-6: the corrected tag entry was not logged");
+      readback();
+    endtask
+
+    // a stuck tag bit: the set keeps working
+    task test_tag_stuck();
+      logic [1023:0] row;
+      int set, bit_index;
+      set = 91;
+      if (!find_rams()) return;
+      for (int i = 0; i < 4; i++) rd(i, ln(1400 + i, set));
+      wait_idle();
+      quiesce();
+      ram_read(tag_ram, set, row);
+      bit_index = tag_entry_w + 5;
+      ram_q.push_back('{RAM_STICK, tag_ram, set, bit_index, int'(!row[bit_index])});
+      tick(2);
+      resume();
+      for (int i = 0; i < 300; i++) begin
+        if (rng_percent(50)) rd(rng_below(NUM_PORTS), ln(1400 + rng_below(num_ways + 4), set), rng_below(4));
+        else wr(rng_below(NUM_PORTS), ln(1400 + rng_below(num_ways + 4), set), rng_data(), rand_strb(30), rng_below(4));
+        tick(rng_below(4));
+      end
+      wait_idle();
+      readback();
+      quiesce();
+      ram_q.push_back('{RAM_UNSTICK, tag_ram, 0, 0, 0});
+      tick(2);
+      resume();
+    endtask
+
+    // an uncorrectable tag entry: the request that meets it is answered SLVERR, the line is lost
+    task test_tag_uncorrectable();
+      int set;
+      if (!find_rams()) return;
+      for (int k = 0; k < 4; k++) begin
+        set = 180 + k;
+        for (int w = 0; w < 4; w++) begin
+          wr(0, ln(3400 + w, set), rng_data(), '1);
+          wait_idle();
+        end
+        quiesce();
+        flip_tag(set, k, 2);
+        resume();
+        if (k < 2) rd(1, ln(3400 + (k + 1) % 4, set));
+        else wr(1, ln(3400 + (k + 1) % 4, set), rng_data(), rand_strb(0));
+        wait_idle();
+        for (int w = 0; w < 4; w++) rd(2, ln(3400 + w, set));
+        wait_idle();
+      end
+      if (env.err_events[ERR_TAG_UNCORR] != 4)
+        fail($sformatf("%0d uncorrectable tag entries logged, 4 were planted", env.err_events[ERR_TAG_UNCORR]));
+    endtask
+
+    // data words: corrected single errors, poisoned double errors, writes into them, eviction
+    task test_ecc_data();
+      line_t l;
+      int set;
+      if (!find_rams()) return;
+      set_mask(1, 16'h0001);
+      for (int k = 0; k < 8; k++) begin
+        set = 190 + k;
+        l = ln(3500 + k, set);
+        wr(0, l, rng_data(), '1, 1);
+        wait_idle();
+        if (!word_offset_known) learn_word_offsets(l);
+        quiesce();
+        flip_data(l, k, 1);
+        if (k % 2 == 1) flip_data(l, (k + 3) % WORDS_PER_LINE, 2);
+        resume();
+        rd(1, l);
+        wait_idle();
+        // a byte write into the corrected word right behind the read that found it
+        rd(2, l);
+        wr(3, l, byte_at(k * 8 + 1, 8'hC3), strb_at(k * 8 + 1));
+        rd(4, l);
+        wait_idle();
+        // a partial write keeps the poison, a full word write clears it
+        if (k % 4 == 1) wr(0, l, byte_at(((k + 3) % 8) * 8, 8'h3C), strb_at(((k + 3) % 8) * 8));
+        else wr(0, l, rng_data(), 64'hFF << (((k + 3) % 8) * 8));
+        rd(1, l);
+        wait_idle();
+        // eviction of the line: its poisoned word goes out marked
+        wr(2, ln(3600 + k, set), rng_data(), '1, 1);
+        wait_idle();
+        rd(3, l);
+        wait_idle();
+      end
+      if (env.n_correct_passes == 0) fail("no correction pass followed a corrected data word");
+      if (env.err_events[ERR_DATA_CORR] == 0) fail("no corrected data word was logged");
+      if (env.err_events[ERR_DATA_UNCORR] == 0) fail("no uncorrectable data word was logged");
+      readback();
+    endtask
+
+    // random traffic with stored-bit faults dropped in while the pipeline is held
+    task test_rand_ecc();
+      int sets[$];
+      if (!find_rams()) return;
+      random_knobs();
+      for (int i = 0; i < 3; i++) sets.push_back(rng_below(SETS_PER_BANK));
+      for (int round = 0; round < 12; round++) begin
+        rand_traffic_sets(sets, 300, num_ways + 4, 45, 25, 4);
+        quiesce();
+        for (int f = 0; f < 3; f++) begin
+          int s, w;
+          s = sets[rng_below(sets.size())];
+          w = rng_below(num_ways);
+          if (!model.ways[s][w].valid) continue;
+          if (!word_offset_known) learn_word_offsets(model.ways[s][w].line);
+          if (rng_percent(75)) begin
+            int word;
+            word = rng_below(WORDS_PER_LINE);
+            if (model.data_fault_free(s, w, word)) flip_data(model.ways[s][w].line, word, rng_percent(65) ? 1 : 2);
+          end else if (model.tag_fault_free(s)) begin
+            flip_tag(s, w, 1);
+          end
+        end
+        resume();
+      end
+      wait_idle(60000);
+      readback();
+    endtask
+
+    // DR-10: dirty evictions back to back while the victim register drains slowly
+    task test_dr10();
+      set_mask(1, 16'h0003);
+      env.eb_data_ready_pct = 6;
+      env.eb_grant_pct = 70;
+      env.fill_lat_min = 2;
+      env.fill_lat_max = 10;
+      for (int i = 0; i < 240; i++) begin
+        wr(i % NUM_PORTS, ln(1500 + i / 8, 170 + i % 8), rng_data(), (i % 3 == 0) ? '1 : rand_strb(0), 1);
+      end
+      tick(800);
+      env.eb_data_ready_pct = 100;
+      wait_idle(60000);
+      if (model.reject_count[RSN_EB_FULL] == 0) fail("DR-10: no pass met a full victim register or buffer");
+      readback();
+    endtask
+
+    // DR-11: from a random initial state, the first victims of a set are its ways in index order
+    task test_dr11();
+      line_t first[MAX_WAYS];
+      int set, way, seen;
+      for (int s = 0; s < 4; s++) begin
+        set = 200 + s * 7;
+        for (int w = 0; w < num_ways; w++) begin
+          first[w] = ln(1600 + w, set);
+          wr(w % NUM_PORTS, first[w], rng_data(), '1, 0);
+          wait_idle();
+        end
+        // a one-way mask shows which line sits in that way: its eviction names it
+        for (int k = 0; k < 4; k++) begin
+          way = (s * 5 + k * 3) % num_ways;
+          set_mask(1, MAX_WAYS'(1) << way);
+          seen = model.evicted_line.size();
+          wr(k % NUM_PORTS, ln(1700 + s * 8 + k, set), rng_data(), '1, 1);
+          wait_idle();
+          if (model.evicted_line.size() != seen + 1 || model.evicted_line[seen] != first[way])
+            fail($sformatf("DR-11: set %0d way %0d should have held line %h", set, way, first[way]));
+          first[way] = ln(1700 + s * 8 + k, set);
+        end
+        set_mask(1, all_ways());
+        for (int k = 0; k < num_ways + 2; k++) begin
+          rd(k % NUM_PORTS, ln(1800 + s * 32 + k, set), 0);
+          wait_idle();
+        end
+      end
+      readback();
+    endtask
+
+    // true LRU: hits reorder the ways, and the oldest way of the mask is evicted
+    task test_lru();
+      line_t l[MAX_WAYS];
+      int set;
+      // hits spaced apart
+      set = 10;
+      for (int w = 0; w < num_ways; w++) begin
+        l[w] = ln(2100 + w, set);
+        wr(0, l[w], rng_data(), '1);
+        wait_idle();
+      end
+      rd(1, l[0]);
+      wait_idle();
+      wr(2, ln(2200, set), rng_data(), '1);
+      wait_idle();
+      // hits in consecutive cycles
+      set = 11;
+      for (int w = 0; w < num_ways; w++) begin
+        l[w] = ln(2300 + w, set);
+        wr(0, l[w], rng_data(), '1);
+        wait_idle();
+      end
+      for (int w = 0; w < 4; w++) rd(w, l[w]);
+      wait_idle();
+      wr(2, ln(2400, set), rng_data(), '1);
+      wait_idle();
+      wr(2, ln(2401, set), rng_data(), '1);
+      wait_idle();
+      // runs of hits in consecutive cycles from several ports, then misses that show the order
+      for (int n = 2; n <= 8; n++) begin
+        set = 30 + n;
+        for (int w = 0; w < num_ways; w++) begin
+          l[w] = ln(2700 + w, set);
+          wr(0, l[w], rng_data(), '1);
+          wait_idle();
+        end
+        for (int i = 0; i < n; i++) rd(i % NUM_PORTS, l[(i * 5 + n) % num_ways]);
+        wait_idle();
+        for (int i = 0; i < 3; i++) begin
+          wr(0, ln(2800 + i, set), rng_data(), '1);
+          wait_idle();
+        end
+      end
+      // a hit a few cycles before the fill pass that chooses the victim
+      for (int k = 0; k < 10; k++) begin
+        set = 12 + k;
+        for (int w = 0; w < num_ways; w++) begin
+          l[w] = ln(2500 + w, set);
+          wr(0, l[w], rng_data(), '1);
+          wait_idle();
+        end
+        env.fill_lat_min = 0;
+        env.fill_lat_max = 0;
+        env.hold_fill = 1;
+        rd(1, ln(2600, set));
+        while (model.find_active(ln(2600, set)) == null || !model.find_active(ln(2600, set)).ar_seen) tick();
+        env.port_gate[0] = 1;
+        rd(0, l[0]);
+        tick(2);
+        env.hold_fill = 0;
+        tick(k);
+        env.port_gate[0] = 0;
+        wait_idle();
+      end
+      // a run of hits that the fill pass of the same set meets in the pipeline
+      for (int k = 0; k < 12; k++) begin
+        set = 50 + k;
+        for (int w = 0; w < num_ways; w++) begin
+          l[w] = ln(2900 + w, set);
+          wr(0, l[w], rng_data(), '1);
+          wait_idle();
+        end
+        env.fill_lat_min = 0;
+        env.fill_lat_max = 0;
+        env.hold_fill = 1;
+        rd(1, ln(3000, set));
+        while (model.find_active(ln(3000, set)) == null || !model.find_active(ln(3000, set)).ar_seen) tick();
+        for (int p = 0; p < NUM_PORTS; p++) env.port_gate[p] = 1;
+        for (int i = 0; i < 6; i++) rd(i % NUM_PORTS, l[(i * 2 + 1) % num_ways]);
+        tick(2);
+        env.hold_fill = 0;
+        tick(k);
+        for (int p = 0; p < NUM_PORTS; p++) env.port_gate[p] = 0;
+        wait_idle();
+        for (int i = 0; i < 3; i++) begin
+          wr(0, ln(3100 + i, set), rng_data(), '1);
+          wait_idle();
+        end
+      end
+      readback();
+    endtask
+
+    // a miss followed by hits to the same set from every port, one per cycle
+    task test_lru_run();
+      line_t l[MAX_WAYS];
+      int set;
+      set = 10;
+      for (int w = 0; w < num_ways; w++) begin
+        l[w] = ln(2100 + w, set);
+        wr(0, l[w], rng_data(), '1);
+        wait_idle();
+      end
+      rd(1, l[0]);
+      wait_idle();
+      wr(2, ln(2200, set), rng_data(), '1);
+      wait_idle();
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      rd(0, ln(2150, set + 1));
+      wait_idle();
+      for (int w = 0; w < num_ways; w++) rd(w % NUM_PORTS, l[w]);
+      rd(num_ways % NUM_PORTS, ln(2200, set));
+      wait_idle();
+      for (int i = 0; i < num_ways; i++) begin
+        wr(0, ln(2300 + i, set), rng_data(), '1);
+        wait_idle();
+      end
+    endtask
+
+    // a hit and then a miss to the same set a few cycles apart; the miss evicts the oldest way
+    task test_lru_hazard();
+      line_t l[MAX_WAYS];
+      int set;
+      for (int gap = 0; gap < 6; gap++) begin
+        set = 70 + gap;
+        for (int w = 0; w < num_ways; w++) begin
+          l[w] = ln(3200 + w, set);
+          wr(0, l[w], rng_data(), '1);
+          wait_idle();
+        end
+        env.port_gate[1] = 1;
+        rd(0, l[0]);
+        rd(1, ln(3300, set));
+        tick(gap);
+        env.port_gate[1] = 0;
+        wait_idle();
+        wr(2, ln(3301, set), rng_data(), '1);
+        wait_idle();
+      end
+    endtask
+
+    // empty masks: writes go downstream, fills are not installed, and the buffer keeps lines in order
+    task test_bypass();
+      line_t x, y;
+      set_mask(5, '0);
+      set_mask(6, 16'h0001);
+      // a write miss and a read miss under the empty mask
+      for (int i = 0; i < 4; i++) begin
+        wr(i, ln(3700 + i, 20), rng_data(), rand_strb(i == 0 ? 100 : 0), 5);
+        rd(i + 1, ln(3710 + i, 20), 5);
+      end
+      wait_idle();
+      // writes merged into a miss whose mask is emptied before its fill pass
+      set_mask(7, 16'h0001);
+      env.fill_lat_min = 150;
+      env.fill_lat_max = 160;
+      for (int i = 0; i < 4; i++) wr(i, ln(3720, 21), rng_data(), rand_strb(0), 7, i);
+      tick(40);
+      set_mask(7, '0);
+      wait_idle();
+      rd(0, ln(3720, 21), 0);
+      wait_idle();
+      // full victim X1 waiting for its B, then a partial bypass write X2, then a read
+      env.fill_lat_min = 4;
+      env.fill_lat_max = 8;
+      env.eb_b_lat_min = 200;
+      env.eb_b_lat_max = 220;
+      x = ln(3730, 22);
+      y = ln(3731, 22);
+      wr(0, x, rng_data(), '1, 6);
+      wait_idle();
+      wr(0, y, rng_data(), '1, 6);
+      tick(30);
+      wr(1, x, byte_at(9, 8'h99), strb_at(9), 5);
+      tick(5);
+      rd(2, x, 0);
+      wait_idle();
+      // a full-line bypass write is forwarded to a later miss
+      wr(3, ln(3740, 23), rng_data(), '1, 5);
+      tick(10);
+      rd(4, ln(3740, 23), 0);
+      wait_idle();
+      // a line refetched, rewritten and evicted again before the first write-back returns
+      x = ln(3750, 24);
+      y = ln(3751, 24);
+      wr(0, x, rng_data(), '1, 6);
+      wait_idle();
+      wr(0, y, rng_data(), '1, 6);
+      tick(30);
+      wr(1, x, rng_data(), rand_strb(0), 6);
+      tick(40);
+      wr(0, y, rng_data(), '1, 6);
+      tick(30);
+      rd(2, x, 0);
+      wait_idle();
+      env.eb_b_lat_min = 4;
+      env.eb_b_lat_max = 24;
+      readback();
+    endtask
+
+    // hit latency at the bank boundary
+    task test_hit_latency();
+      int unsigned uid;
+      int lat;
+      line_t l;
+      for (int i = 0; i < 8; i++) begin
+        l = ln(1900 + i, 33 + i);
+        rd(i % NUM_PORTS, l);
+        wait_idle();
+        issue(i % NUM_PORTS, OP_READ, l, 0, 0, 0, '0, '0, uid);
+        wait_idle();
+        if (!env.issue_cycle.exists(uid) || !env.first_valid_cycle.exists(uid)) begin
+          fail("hit latency: read hit not seen");
+          continue;
+        end
+        lat = int'(env.first_valid_cycle[uid]) - int'(env.issue_cycle[uid]);
+        if (lat != hit_rsp_latency)
+          fail($sformatf("hit latency: response valid %0d cycles after issue into A, specified %0d", lat, hit_rsp_latency));
+        else note($sformatf("hit latency %0d cycles from A to the response", lat));
+      end
+      // five ports hitting back to back
+      for (int r = 0; r < 40; r++) for (int p = 0; p < NUM_PORTS; p++) rd(p, ln(1900 + (r + p) % 8, 33 + (r + p) % 8));
+      wait_idle();
+    endtask
+
+    // exclusive pairs and their failures
+    task test_excl();
+      line_t l;
+      for (int i = 0; i < 30; i++) begin
+        l = ln(2000 + i % 6, 50 + i % 3);
+        rd(i % NUM_PORTS, l, 0, i % 3, 1);
+        if (i % 4 == 1) wr((i + 1) % NUM_PORTS, l, rng_data(), rand_strb(30), 0, 0);
+        wr(i % NUM_PORTS, l, rng_data(), rand_strb(30), 0, i % 3, 1);
+        wait_idle();
+      end
+      readback();
+    endtask
+
+    // random traffic on a few sets
+    task rand_traffic(int n, int nsets, int ntags, int write_pct, int excl_pct, int full_pct, int parts,
+                      int mask_every);
+      int sets[$];
+      int s;
+      for (int i = 0; i < nsets; i++) begin
+        do s = rng_below(SETS_PER_BANK); while (s inside {sets});
+        sets.push_back(s);
+      end
+      for (int i = 0; i < 3; i++) begin
+        line_t l;
+        s = sets[rng_below(nsets)];
+        l = ln(1 + rng_below(ntags) + 5000 * (s % 3), s);
+        env.phys.set_poison(l, poison_t'(1 << rng_below(WORDS_PER_LINE)));
+        model.backing.set_poison(l, env.phys.read_poison(l));
+      end
+      for (int done = 0; done < n; done += (mask_every != 0) ? mask_every : n) begin
+        if (mask_every != 0 && done != 0) begin
+          logic [MAX_WAYS-1:0] m;
+          case (rng_below(6))
+            0: m = '0;
+            1: m = MAX_WAYS'(1) << rng_below(num_ways);
+            2: m = all_ways();
+            default: m = MAX_WAYS'(rng64()) & all_ways();
+          endcase
+          set_mask(rng_below(parts), m);
+        end
+        rand_burst(sets, (mask_every != 0) ? mask_every : n, ntags, write_pct, excl_pct, full_pct, parts);
+      end
+      wait_idle(60000);
+    endtask
+
+    task rand_traffic_sets(int sets[$], int n, int ntags, int write_pct, int full_pct, int parts);
+      rand_burst(sets, n, ntags, write_pct, 0, full_pct, parts);
+      wait_idle(60000);
+    endtask
+
+    // n requests on the given sets, from random ports and partitions
+    task rand_burst(int sets[$], int n, int ntags, int write_pct, int excl_pct, int full_pct, int parts);
+      int s, p, part, tag;
+      line_t l;
+      bit is_write, excl;
+      for (int i = 0; i < n; i++) begin
+        s = sets[rng_below(sets.size())];
+        tag = 1 + rng_below(ntags);
+        l = ln(tag + 5000 * (s % 3), s);
+        if (env.line_quarantined(l)) continue;
+        p = rng_below(NUM_PORTS);
+        part = rng_below(parts);
+        is_write = rng_percent(write_pct);
+        excl = rng_percent(excl_pct);
+        if (is_write) wr(p, l, rng_data(), rand_strb(full_pct), part, rng_below(4), excl);
+        else rd(p, l, part, rng_below(4), excl);
+        if (rng_percent(40)) tick(rng_below(3));
+      end
+    endtask
+
+    task random_knobs();
+      env.rsp_ready_pct = rng_percent(30) ? 5 + rng_below(25) : 50 + rng_below(51);
+      env.ar_ready_pct = rng_percent(30) ? 5 + rng_below(25) : 40 + rng_below(61);
+      env.fill_interleave_pct = rng_below(80);
+      env.fill_lat_min = 2 + rng_below(10);
+      env.fill_lat_max = env.fill_lat_min + rng_below(60);
+      env.fill_gap_pct = rng_below(30);
+      env.eb_data_ready_pct = 30 + rng_below(71);
+      env.eb_grant_pct = 60 + rng_below(41);
+      env.eb_b_lat_min = 2 + rng_below(10);
+      env.eb_b_lat_max = env.eb_b_lat_min + rng_below(80);
+      env.port_stall_pct = rng_below(30);
+    endtask
+
+    task test_rand(int flavour);
+      random_knobs();
+      case (flavour)
+        0: rand_traffic(4000, 3, num_ways + 6, 45, 0, 20, 4, 0);
+        1: begin
+          env.fill_err_pct = 8;
+          rand_traffic(4000, 2, num_ways + 3, 50, 0, 25, 4, 400);
+        end
+        2: rand_traffic(3000, 4, num_ways * 2, 50, 10, 20, 4, 250);
+        4: begin
+          // one way per partition: victim choice does not depend on the ranks
+          for (int p = 0; p < 4; p++) set_mask(p, MAX_WAYS'(1) << (p * 2 + rng_below(2)));
+          rand_traffic(4000, 3, 12, 50, 5, 25, 4, 0);
+        end
+        default: begin
+          for (int p = 0; p < 4; p++) set_quota(p, 1 + rng_below(2));
+          rand_traffic(3000, 2, num_ways + 4, 40, 0, 30, 4, 500);
+        end
+      endcase
+      env.fill_err_pct = 0;
+      readback();
+    endtask
+
+    task run(string test);
+      case (test)
+        "smoke": test_smoke();
+        "dr1": test_dr1();
+        "dr2": test_dr2();
+        "dr3": test_dr3();
+        "dr4": test_dr4();
+        "dr5": test_dr5();
+        "dr6": test_dr6();
+        "tag_stuck": test_tag_stuck();
+        "dr10": test_dr10();
+        "dr11": test_dr11();
+        "hit_latency": test_hit_latency();
+        "lru": test_lru();
+        "lru_run": test_lru_run();
+        "lru_hazard": test_lru_hazard();
+        "bypass": test_bypass();
+        "tag_uncorrectable": test_tag_uncorrectable();
+        "ecc_data": test_ecc_data();
+        "rand_ecc": test_rand_ecc();
+        "excl": test_excl();
+        "rand_mix": test_rand(0);
+        "rand_errors": test_rand(1);
+        "rand_masks": test_rand(2);
+        "rand_quota": test_rand(3);
+        "rand_oneway": test_rand(4);
+        default: fail($sformatf("unknown test %s", test));
+      endcase
+      wait_idle();
+    endtask
+  endclass
+
+endpackage
