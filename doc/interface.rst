@@ -307,7 +307,13 @@ Exclusive accesses
 The exclusive monitor holds 16 reservations, each a (port, AXI ID, line address).
 It is shared by all ports and is checked and updated when a line request is performed.
 Line requests performed in several banks in the same cycle are all checked against the monitor as it stood before that cycle, and they update it in bank index order.
-A successful exclusive write clears the reservation that its (port, ID) holds after the updates of the lower-numbered banks in that cycle.
+With one exclusive access per cycle this is the plain serial rule, and the following only settles the rare cycle with several:
+
+* A performed write clears the reservations of the line held by other pairs, and a successful exclusive write also clears its own pair's reservation, as the lower-numbered banks of the cycle left them.
+* An exclusive read renews the entry that its (port, ID) held before the cycle, or the one that a lower-numbered bank gave that pair in the cycle.
+  Otherwise it takes the next entry of the cycle's replacement order: free entries by index, then reservations from the one set longest ago, fixed before the cycle.
+  That order skips the entries whose (port, ID) has an exclusive read in any bank in the cycle and the entries already taken in the cycle, so an entry freed by a write is not reused in the same cycle.
+* Entries set in the cycle become the most recently set, in bank index order.
 
 * An exclusive read (ARLOCK=1) whose bytes all lie in one line sets the reservation of its (port, ID) to that line, replacing that pair's previous reservation, and returns EXOKAY on every beat that has no error.
   When all 16 reservations belong to other pairs, the one set longest ago is replaced.

@@ -1,0 +1,106 @@
+module sbk_bank_arb
+  import sbk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // port queues of this bank
+    input  logic     [NUM_PORTS-1:0] port_valid,
+    input  sbk_req_t [NUM_PORTS-1:0] port_req,
+    output logic     [NUM_PORTS-1:0] port_issue,
+
+    // engine input and the bank's own requesters
+    sbk_queue_if.arb engine_q,
+    sbk_queue_if.arb fill_q,
+    sbk_queue_if.arb correct_q,
+
+    input logic [NUM_PORTS:0][WEIGHT_W-1:0] weight,
+
+    sbk_bank_req_if.arb bank_req
+);
+
+  localparam int unsigned SHARED = NUM_PORTS + 1;
+  localparam int unsigned SHARED_W = $clog2(SHARED);
+  localparam logic [SHARED_W-1:0] LAST_SHARED = SHARED_W'(SHARED - 1);
+
+  logic     [  SHARED-1:0]               shared_valid;
+  sbk_req_t [  SHARED-1:0]               shared_req;
+  logic     [  SHARED-1:0][WEIGHT_W-1:0] share;
+  logic     [SHARED_W-1:0]               turn;
+  logic     [WEIGHT_W-1:0]               used;
+  logic     [SHARED_W-1:0]               next_start;
+  logic                                  next_found;
+  logic     [SHARED_W-1:0]               next_index;
+  logic                                  stay;
+  logic     [SHARED_W-1:0]               shared_index;
+  logic                                  take;
+  logic                                  shared_take;
+
+  assign shared_valid = {engine_q.valid, port_valid};
+  assign shared_req   = {engine_q.req, port_req};
+
+  // a weight of zero counts as one
+  always_comb begin
+    for (int source = 0; source < SHARED; source++) begin
+      share[source] = (weight[source] == '0) ? WEIGHT_W'(1) : weight[source];
+    end
+  end
+
+  // The source holding the turn keeps it for as many grants as its weight, then the turn moves
+  // to the next valid source in index order.
+  assign stay = shared_valid[turn] && used < share[turn];
+  assign next_start = (turn == LAST_SHARED) ? '0 : turn + 1'b1;
+
+  sbk_port_pick #(
+      .WIDTH(SHARED)
+  ) u_pick (
+      .request(shared_valid),
+      .start  (next_start),
+      .found  (next_found),
+      .index  (next_index)
+  );
+
+  assign shared_index = stay ? turn : next_index;
+
+  // correction passes, then fill passes, then the shared sources
+  always_comb begin
+    bank_req.valid = 1'b1;
+    if (correct_q.valid) begin
+      bank_req.src = SRC_CORRECT;
+      bank_req.req = correct_q.req;
+    end else if (fill_q.valid) begin
+      bank_req.src = SRC_FILL;
+      bank_req.req = fill_q.req;
+    end else begin
+      bank_req.valid = next_found;
+      bank_req.src   = SRC_W'(shared_index);
+      bank_req.req   = shared_req[shared_index];
+    end
+  end
+
+  assign take = bank_req.valid && bank_req.ready;
+  assign shared_take = take && !correct_q.valid && !fill_q.valid;
+  assign correct_q.issue = take && correct_q.valid;
+  assign fill_q.issue = take && !correct_q.valid && fill_q.valid;
+  assign engine_q.issue = shared_take && shared_index == SHARED_W'(SRC_ENGINE);
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_issue[port] = shared_take && shared_index == SHARED_W'(port);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn <= '0;
+      used <= '0;
+    end else if (shared_take) begin
+      if (stay) begin
+        used <= used + 1'b1;
+      end else begin
+        turn <= next_index;
+        used <= WEIGHT_W'(1);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+module sbk_port_b
+  import sbk_pkg::*;
+  import sbk_port_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // tag for a new write burst
+    output logic              tag_avail,
+    output logic [WTAG_W-1:0] tag_index,
+
+    // beats taken by the write collector
+    input logic              beat_done,
+    input logic              beat_first,
+    input logic              beat_line,
+    input logic              beat_last,
+    input logic [WTAG_W-1:0] beat_tag,
+    input logic [S_ID_W-1:0] burst_id,
+    input logic              burst_excl,
+    input logic              burst_err,
+
+    // line write completions
+    input logic               done_valid,
+    input logic  [WTAG_W-1:0] done_tag,
+    input resp_e              done_resp,
+
+    // toward the B output register
+    output logic    b_valid,
+    input  logic    b_ready,
+    output b_beat_t b
+);
+
+  logic [WRITE_TAGS-1:0]                   valid;
+  logic [WRITE_TAGS-1:0][      S_ID_W-1:0] id;
+  logic [WRITE_TAGS-1:0]                   excl;
+  logic [WRITE_TAGS-1:0]                   err;
+  logic [WRITE_TAGS-1:0]                   all_exokay;
+  logic [WRITE_TAGS-1:0][LINE_COUNT_W-1:0] count;
+  logic [WRITE_TAGS-1:0]                   all_sent;
+  logic [WRITE_TAGS-1:0]                   dep_valid;
+  logic [WRITE_TAGS-1:0][      WTAG_W-1:0] dep_tag;
+  logic [   NUM_IDS-1:0]                   tail_valid;
+  logic [   NUM_IDS-1:0][      WTAG_W-1:0] tail_tag;
+  logic [    WTAG_W-1:0]                   start_ptr;
+
+  logic [WRITE_TAGS-1:0]                   eligible;
+  logic                                    pick_found;
+  logic [    WTAG_W-1:0]                   pick_index;
+  logic                                    send;
+  logic                                    alloc;
+  logic                                    done_err;
+
+  // lowest free tag
+  always_comb begin
+    tag_index = '0;
+    for (int tag = WRITE_TAGS - 1; tag >= 0; tag--) begin
+      if (!valid[tag]) tag_index = WTAG_W'(tag);
+    end
+  end
+  assign tag_avail = !(&valid);
+
+  // A burst answers once all its lines are done and the burst before it with the same ID has
+  // answered.
+  always_comb begin
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      eligible[tag] = valid[tag] && all_sent[tag] && count[tag] == '0 && !dep_valid[tag];
+    end
+  end
+
+  sbk_port_pick #(
+      .WIDTH(WRITE_TAGS)
+  ) u_pick (
+      .request(eligible),
+      .start  (start_ptr),
+      .found  (pick_found),
+      .index  (pick_index)
+  );
+
+  assign send = pick_found && b_ready;
+  assign b_valid = send;
+  assign b.id = id[pick_index];
+  assign b.resp = err[pick_index] ? RESP_SLVERR
+      : (excl[pick_index] && all_exokay[pick_index]) ? RESP_EXOKAY : RESP_OKAY;
+
+  assign alloc = beat_done && beat_first;
+  assign done_err = done_resp == RESP_SLVERR || done_resp == RESP_DECERR;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid      <= '0;
+      dep_valid  <= '0;
+      tail_valid <= '0;
+      start_ptr  <= '0;
+    end else begin
+      if (send) begin
+        valid[pick_index] <= 1'b0;
+        start_ptr <= pick_index + 1'b1;
+        for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+          if (dep_tag[tag] == pick_index) dep_valid[tag] <= 1'b0;
+        end
+        if (tail_tag[id[pick_index]] == pick_index) begin
+          tail_valid[id[pick_index]] <= 1'b0;
+        end
+      end
+      if (alloc) begin
+        valid[tag_index] <= 1'b1;
+        dep_valid[tag_index] <= tail_valid[burst_id] && !(send && tail_tag[burst_id] == pick_index);
+        tail_valid[burst_id] <= 1'b1;
+      end
+    end
+  end
+
+  // line accounting
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      if (alloc && tag_index == WTAG_W'(tag)) begin
+        id[tag]         <= burst_id;
+        excl[tag]       <= burst_excl;
+        err[tag]        <= burst_err;
+        all_exokay[tag] <= 1'b1;
+        count[tag]      <= LINE_COUNT_W'(beat_line);
+        all_sent[tag]   <= beat_last;
+        dep_tag[tag]    <= tail_tag[burst_id];
+      end else begin
+        if (beat_done && beat_tag == WTAG_W'(tag)) begin
+          all_sent[tag] <= all_sent[tag] || beat_last;
+        end
+        count[tag] <= count[tag]
+            + LINE_COUNT_W'(beat_line && beat_tag == WTAG_W'(tag))
+            - LINE_COUNT_W'(done_valid && done_tag == WTAG_W'(tag));
+        if (done_valid && done_tag == WTAG_W'(tag)) begin
+          err[tag]        <= err[tag] || done_err;
+          all_exokay[tag] <= all_exokay[tag] && done_resp == RESP_EXOKAY;
+        end
+      end
+    end
+    if (alloc) begin
+      tail_tag[burst_id] <= tag_index;
+    end
+  end
+
+endmodule
