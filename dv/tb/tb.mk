@@ -20,11 +20,14 @@ TB_VFLAGS += --coverage-line --coverage-user
 tb_coverage_arg = +coverage=coverage-$(1).dat
 endif
 
-# builds: the default, 4 MSHRs per bank, 8 partitions
-TB_BUILDS := default m4 p8
+# builds: the default, 4 MSHRs per bank, 8 partitions, every parameter at its minimum, and
+# the largest sampled-set count
+TB_BUILDS := default m4 p8 min max
 TB_PARAMS_default :=
 TB_PARAMS_m4 := MSHRS_PER_BANK=4
 TB_PARAMS_p8 := NUM_PARTITIONS=8
+TB_PARAMS_min := NUM_BANKS=1 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
+TB_PARAMS_max := UMON_SAMPLED_SETS=64
 
 # Tests run in parallel and share a build, so the build runs under a lock,
 # checks again inside it whether it is still out of date, and replaces the
@@ -57,12 +60,13 @@ TESTS += top_model
 test-top_model: $(TB_BUILD)/model_test
 	$(TB_BUILD)/model_test
 
-# name, build, seed; every run starts from a random initial state
+# name, build, seed and, where it differs from the name, the test it runs; every run starts
+# from a random initial state
 define tb_test
 TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(TB_BUILD)/$(2)/sbk_tb
-	cd $(TB_BUILD)/$(2) && ./sbk_tb +test=$(1) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) \
+	cd $(TB_BUILD)/$(2) && ./sbk_tb +test=$(or $(4),$(1)) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) \
 	  $(call tb_coverage_arg,$(1))
 endef
 
@@ -91,6 +95,10 @@ TB_TESTS := \
   top_dr5_quota_one_random:m4:22 \
   top_dr9_miss_bandwidth_m4:m4:23 \
   top_part_range:p8:24 \
-  top_regs_p8:p8:25
+  top_regs_p8:p8:25 \
+  top_smoke_min:min:26:top_smoke \
+  top_directed_min:min:27:top_directed \
+  top_random_min:min:28:top_random \
+  top_smoke_max:max:29:top_smoke
 tb_field = $(word $(2),$(subst :, ,$(1)))
-$(foreach t,$(TB_TESTS),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3))))
+$(foreach t,$(TB_TESTS),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4))))
