@@ -364,7 +364,7 @@ The slave ports never return DECERR.
      - ECC_UNCORR_TAG (4)
    * - correctable tag entry in the set of a request
      - none, one cycle later
-     - the set is rewritten when a correction pass is free
+     - the corrected entry is written back by the request's own tag write
      - ECC_CORR_TAG (3)
    * - partial-word write into a poisoned word
      - SLVERR on B

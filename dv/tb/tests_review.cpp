@@ -145,7 +145,7 @@ static void configure_busy_traffic(Harness& h, std::vector<TrafficMix>& mixes, c
     if (exclusives) {
       mix.exclusive_pair = 0.03;
       mix.exclusive_shared = 0.01;
-      for (int i = 0; i < 15; i++) mix.exclusive_lines.push_back(h.line_in(i % h.build.num_banks, 200 + i / 4, 0x300));
+      for (int i = 0; i < 15; i++) mix.exclusive_lines.push_back(h.line_in(i % h.build.num_banks, 200 + i, 0x300));
     }
     mixes.push_back(mix);
   }

@@ -1,0 +1,723 @@
+Sabik-LLC verification
+======================
+
+Sabik-LLC is verified at two levels.
+A C++ harness drives the whole block (``sbk_llc``) at its pins and checks it against a transaction-level reference model.
+SystemVerilog testbenches of their own check the units with the most state: the port front end, the bank with its MSHRs, the eviction buffer with the downstream master, the register block and the shared leaves.
+The reference model and the benches' own models are written from the interface specification, so no expected value is taken from the RTL.
+The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
+
+Every test is a make target (``make test-NAME``), and ``make test`` runs them all.
+Unless a test is marked as run alone, it passed in one ``make test`` run (110 passed, 0 failed).
+A test run alone was added after that run and was run once with ``make test-NAME``.
+
+Testbenches
+-----------
+
+Top-level harness
+~~~~~~~~~~~~~~~~~
+
+The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ model and drives every port from C++ once per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Part
+     - Source
+     - Role
+   * - AXI4 masters (five)
+     - ``axi_master.cpp``
+     - Issue bursts with random address and W gaps and random R and B backpressure. They check RLAST, that R bursts are not interleaved, and that R and B arrive only for an outstanding ID and in order within it.
+   * - APB4 master
+     - ``apb_master.cpp``
+     - Register reads and writes with byte strobes.
+   * - Memory model
+     - ``mem_slave.cpp``
+     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR, and EXOKAY answers. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
+   * - Reference model
+     - ``dv/model/sbk_model.cpp``
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor and error log, and checks that no line sits in two ways.
+   * - Scoreboard
+     - ``scoreboard.cpp``
+     - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat.
+   * - Traffic
+     - ``traffic.cpp``
+     - Random bursts over a pool of lines per port, with partition IDs, write share, burst shapes and exclusive pairs per port.
+   * - Tests
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``
+     - Registered by name and chosen with ``+test=NAME``.
+
+A test checks in one of two modes.
+In model order the harness issues one transaction at a time and compares data, responses and the downstream traffic with the prediction of the model.
+Under concurrent traffic the scoreboard checks data, and responses are checked by rules that hold in any order: SLVERR for a partition ID at or above ``NUM_PARTITIONS``, EXOKAY for an exclusive read within one line, OKAY otherwise, with SLVERR also allowed where a fill error was injected.
+
+Every run starts from random state, with the seed of the test.
+The harness resets the block, checks that no ready or valid output is high during reset and the sweep, and waits for STATUS.INIT_DONE.
+A cycle watchdog fails the run after 20,000 cycles without a response while transactions are outstanding, and a run that ends with transactions outstanding fails.
+``top_model`` checks the reference model alone against cases worked out by hand from the specification.
+
+.. list-table:: Harness builds
+   :header-rows: 1
+
+   * - Build
+     - Parameters
+   * - ``default``
+     - the default build
+   * - ``m4``
+     - ``MSHRS_PER_BANK`` = 4
+   * - ``p8``
+     - ``NUM_PARTITIONS`` = 8
+   * - ``min``
+     - ``NUM_BANKS`` = 1, ``NUM_WAYS`` = 8, ``MSHRS_PER_BANK`` = 4, ``UMON_SAMPLED_SETS`` = 16, ``NUM_PARTITIONS`` = 8
+   * - ``max``
+     - ``UMON_SAMPLED_SETS`` = 64
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Each unit testbench runs in the simulator with the unit's checkers bound, and several tests start the unit's registers from random values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Folder
+     - Unit under test
+     - Testbench
+   * - ``dv/unit/frontend``
+     - ``sbk_frontend`` (five ports, bank arbiters, response router, exclusive monitor)
+     - AXI4 masters with their own burst model, and a bank model with stages T to D, random ready, rejects with every reason, wake levels held low for random times, out-of-order completion and errors by address. Every R and B beat is checked, and written memory is compared and read back. ``tb_xmon`` drives ``sbk_xmon`` alone with checks and updates from every bank in one cycle.
+   * - ``dv/unit/bank``
+     - ``sbk_bank`` with its MSHRs
+     - A model of the bank (tags, LRU ranks, MSHRs, reject reasons) that predicts every response, eviction and counter event, models of the port queues with the reject and wake rules, of the eviction buffer and of memory, and probes that flip or stick bits in the tag and data arrays. Builds are the default bank of four and a small one (one bank, 8 ways, 4 MSHRs).
+   * - ``dv/unit/bank_smoke``
+     - ``sbk_bank``
+     - A directed bench with its own memory model and eviction buffer model.
+   * - ``dv/unit/evict``
+     - ``sbk_evict`` and ``sbk_dnm``
+     - Models of the banks' reservations, claims and MSHRs and of an AXI memory. It checks every lookup against the newest entry of its line, every release, forward and write-back (order, strobes, poison), the poison table, error events and the final memory.
+   * - ``dv/unit/regs``
+     - ``sbk_regs`` and ``sbk_mask``
+     - A register model built from the register table through ``sbk_regs_pkg``, with the access rules, the error log and the interrupt outputs.
+   * - ``dv/unit/common``
+     - SECDED codecs, RAM wrappers, FIFO
+     - Code checks against the construction rule, array models, a queue model and one proof.
+
+Tests
+-----
+
+A seed sets the stimulus and, where the test starts from random state, the initial register values.
+
+Top level
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_model``
+     - none
+     - none
+     - the reference model alone against worked cases
+   * - ``top_smoke``
+     - default
+     - 1
+     - read miss, write hit and read back on one port
+   * - ``top_directed``
+     - default
+     - 2
+     - every way of a set filled and hit, partial write hits, evictions with write-backs, partial and full-line write misses, every burst type within a line, a four-way mask, bypass reads and writes under an empty mask, a hit in another partition's way, in model order
+   * - ``top_bursts``
+     - default
+     - 3
+     - 400 random INCR, WRAP and FIXED bursts of every length and size, unaligned and narrow, with sparse strobes, and the 256-beat and 16-beat WRAP extremes, in model order
+   * - ``top_exclusive``
+     - default
+     - 4
+     - exclusive pairs and their failures, a reservation kept across eviction of a clean and a dirty line, bursts over two lines, 17 pairs replacing the oldest, two ports racing with exactly one success
+   * - ``top_regs``
+     - default
+     - 5
+     - reset values, read-back, byte strobes, unlisted offsets, COMMIT copying every shadow mask, no interrupt without a cause
+   * - ``top_errors``
+     - default
+     - 6
+     - SLVERR and DECERR on fills, errors on a write-back and a bypass write, ERR_INFO, ERR_ADDR, ERR_UNCORR_CNT, IRQ_STATUS, ``irq_err`` and ERR_CLEAR
+   * - ``top_random``
+     - default
+     - 7
+     - random traffic on five ports with backpressure everywhere, reordering memory, injected fill errors, exclusive pairs, a two-way and an empty mask
+   * - ``top_mask_commit``
+     - default
+     - 8
+     - a commit while a fill is outstanding to a set whose ways change owner, then random traffic with a commit every 1,500 cycles and MASK_ACTIVE read after each
+   * - ``top_isolation``
+     - default
+     - 9
+     - isolation target (see `Measurements`_)
+   * - ``top_dr1_two_reads_same_line``
+     - default
+     - 10
+     - two reads of one missing line 0 to 6 cycles apart, one fill
+   * - ``top_dr2_read_behind_eviction``
+     - default
+     - 11
+     - a read of a dirty victim around the pass that evicts it, with an overtaking memory
+   * - ``top_dr3_store_then_fill_one_way``
+     - default
+     - 12
+     - byte stores to one word from four ports beside a fill under a one-way mask
+   * - ``top_dr4_target_overflow``
+     - default
+     - 13
+     - up to 20 stores and 20 reads to one missing line, one fill
+   * - ``top_dr10_all_banks_evict``
+     - default
+     - 14
+     - dirty evictions in every bank with slow write responses, at least 12 writes outstanding
+   * - ``top_dr11_random_initial_state``
+     - default
+     - 15
+     - first fills and first victims of a set from random state against the model
+   * - ``top_dr12_bypass_write_after_victim``
+     - default
+     - 16
+     - a bypass write behind a full victim entry, and a read that must return its bytes
+   * - ``top_reset_traffic``
+     - default
+     - 17
+     - four resets at random points of busy traffic, then traffic again
+   * - ``top_reset_access``
+     - default
+     - 18
+     - transfers presented from the first cycle after reset on every port; the first address handshake comes in the first cycle a ready rises, and an exclusive write after reset fails with OKAY
+   * - ``top_perf_hit_latency``
+     - default
+     - 19
+     - hit latency target
+   * - ``top_perf_hit_bw``
+     - default
+     - 20
+     - hit bandwidth target
+   * - ``top_dr9_miss_bandwidth``
+     - default
+     - 21
+     - miss bandwidth target
+   * - ``top_dr5_quota_one_random``
+     - m4
+     - 22
+     - random traffic at MSHR quota 1 under the watchdog
+   * - ``top_dr9_miss_bandwidth_m4``
+     - m4
+     - 23
+     - miss bandwidth at 4 MSHRs per bank, reported
+   * - ``top_part_range``
+     - p8
+     - 24
+     - partition IDs 8 to 15 on reads, writes and exclusive accesses: SLVERR, zero read data, error log, PART_ERR and ``irq_err``
+   * - ``top_regs_p8``
+     - p8
+     - 25
+     - ``top_regs`` with 8 partitions
+   * - ``top_smoke_min``
+     - min
+     - 26
+     - ``top_smoke``, run alone
+   * - ``top_directed_min``
+     - min
+     - 27
+     - ``top_directed``, run alone
+   * - ``top_random_min``
+     - min
+     - 28
+     - ``top_random``, run alone, fails (see `Known failures`_)
+   * - ``top_smoke_max``
+     - max
+     - 29
+     - ``top_smoke``, run alone
+
+Bank
+~~~~
+
+The bank tests run at the default build unless the name ends in ``_small``.
+Every test ends by reading back every line it touched and by comparing the bank's counter events with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``bank_basic``
+     - 1
+     - reads, then reads and writes of random strobes to six sets
+   * - ``bank_dr1``
+     - 1
+     - DR-1 pairs of reads and writes to one missing line in consecutive cycles
+   * - ``bank_dr2``, ``bank_dr2_small``
+     - 1, 2
+     - DR-2 victim read one cycle behind the evicting pass, and entry reuse with a full buffer (``_small`` run alone)
+   * - ``bank_dr3``
+     - 1
+     - DR-3 byte stores to one word, a full-word store behind them, a fill pass one cycle after a byte store
+   * - ``bank_dr4``
+     - 1
+     - DR-4 target-list overflow with reads, writes and both
+   * - ``bank_dr5``, ``bank_dr5_small``
+     - 1, 2
+     - DR-5 quota release around the next miss's check, then random traffic at quota 1
+   * - ``bank_dr6``
+     - 1
+     - DR-6 tag bit flip with every MSHR's fill pending, small build
+   * - ``bank_tag_stuck``
+     - 1
+     - DR-14 stuck tag bit under 300 random requests to its set
+   * - ``bank_tag_uncorrectable``
+     - 1
+     - double-bit tag errors met by reads and writes: SLVERR, entry invalidated, four events logged
+   * - ``bank_ecc_data``
+     - 1
+     - single and double data errors, correction passes, byte writes into corrected and poisoned words, eviction with poison
+   * - ``bank_dr10``
+     - 1
+     - DR-10 dirty evictions with a slowly draining victim register
+   * - ``bank_dr11``, ``bank_dr11_small``
+     - 1, 2
+     - DR-11 first victims of four sets from random register contents (random start seeds 11 and 12)
+   * - ``bank_hit_latency``
+     - 1
+     - response 6 cycles after stage A for an uncontended hit, then five ports hitting back to back
+   * - ``bank_excl``
+     - 1
+     - exclusive pairs, some broken by another write
+   * - ``bank_lru``, ``bank_lru_small``
+     - 1, 2
+     - LRU order after spaced and back-to-back hits, and hits that meet the fill pass choosing the victim (``_small`` run alone)
+   * - ``bank_lru_run``
+     - 1
+     - a miss followed by hits to its set from every port in consecutive cycles
+   * - ``bank_lru_hazard``
+     - 1
+     - a hit and a miss to one set 0 to 5 cycles apart
+   * - ``bank_bypass``, ``bank_bypass_small``
+     - 1, 2
+     - empty-mask writes and reads, a mask emptied before a fill pass with merged writes, DR-12 cases (``_small`` run alone)
+   * - ``bank_rand_mix``, ``bank_rand_mix_small``
+     - 1, 3
+     - random reads and writes on three sets, random backpressure and latency
+   * - ``bank_rand_errors``
+     - 4
+     - random traffic with 8% fill errors and mask changes
+   * - ``bank_rand_masks``
+     - 5
+     - random traffic with exclusives and a mask change every 250 requests
+   * - ``bank_rand_quota_small``
+     - 6
+     - random traffic with quotas of 1 and 2 and mask changes
+   * - ``bank_rand_oneway``
+     - 8
+     - random traffic with a one-way mask per partition
+   * - ``bank_rand_ecc``, ``bank_rand_ecc_small``
+     - 7, 9
+     - random traffic with tag and data bit flips between rounds
+   * - ``bank_verilator``
+     - 1
+     - the bench built by Verilator, running ``smoke``, ``dr1`` and ``dr4``
+   * - ``bank_smoke``, ``bank_smoke_small``
+     - 1
+     - the directed bench in ``dv/unit/bank_smoke``: reset sweep, miss and hit latency, partial writes, merged reads and writes, dirty evictions, bypass write, fill error, single tag and data errors, response backpressure (random start seeds 21 and 22)
+
+Eviction buffer and downstream master
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The evict tests run at four banks unless the name says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 56
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``evict_forward``
+     - 1
+     - forward from a full entry with its data, and from a reserved one
+   * - ``evict_partial``
+     - 1
+     - a partial entry holds the fill read until its B
+   * - ``evict_newest``
+     - 1
+     - four entries of one line: the lookup sees the newest, write-backs go oldest first
+   * - ``evict_reuse``, ``evict_reuse_one_bank``
+     - 1, 5
+     - DR-13 claims 0 to 5 cycles after the B while every bank takes new entries
+   * - ``evict_full``, ``evict_full_one_bank``, ``evict_full_two_banks``
+     - 1, 6, 8
+     - every bank evicts into the last free entries in one cycle, no grant while full
+   * - ``evict_errors``
+     - 1
+     - fill errors to every bank, write-back and bypass write errors
+   * - ``evict_poison``
+     - 1
+     - poison table made, matched on fill, cleared by a full-word write, overflow on the ninth line
+   * - ``evict_random``
+     - 1
+     - random reservations, claims and fills
+   * - ``evict_random_poison``, ``evict_random_errors``
+     - 2, 3
+     - random traffic with poisoned words, or with fill and write errors
+   * - ``evict_random_stress``, ``evict_random_stress_one_bank``, ``evict_random_stress_two_banks``
+     - 4, 7, 9
+     - random traffic on three lines per bank with slow ready on every channel
+   * - ``evict_reset``, ``evict_reset_one_bank``
+     - 10, 12
+     - six resets in random traffic, outputs low in every reset cycle, traffic from the first cycle after
+   * - ``evict_random_start``
+     - 11
+     - ``evict_random`` from random register contents
+
+Port front end
+~~~~~~~~~~~~~~
+
+The front-end tests run at four banks with 12 partitions, so that IDs 12 to 15 are out of range, unless the name says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``frontend_latency``
+     - 1
+     - first R beat 8 cycles after AR on each port
+   * - ``frontend_reads``, ``frontend_writes``, ``frontend_mixed``
+     - 1, 2, 3
+     - random INCR, WRAP and FIXED bursts of 1 to 256 beats and 1 to 16 bytes, unaligned, with backpressure, out-of-order completion, error lines and partition errors
+   * - ``frontend_rejects``
+     - 4
+     - 35% rejects with every reason, no issue while blocked, the rejected request replayed first
+   * - ``frontend_rrb_full``, ``frontend_rrb_short``, ``frontend_rrb_wrap``
+     - 5, 19, 20
+     - a full read return buffer with R held, bursts larger than it, and a WRAP read returning to its first line behind slow lines
+   * - ``frontend_exclusive``
+     - 6
+     - reservations, clears by other writes, pairs moving, FIXED bursts, 17 pairs
+   * - ``frontend_wrr``, ``frontend_priority``
+     - 7, 8
+     - grant shares against the weights, correction and fill ahead of the ports
+   * - ``frontend_bandwidth``
+     - 9
+     - five ports of 64-byte reads with an ideal bank model, at least 3.2 beats per cycle at four banks
+   * - ``frontend_reset``, ``frontend_reset_two_banks``
+     - 10, 16
+     - reset in mid-traffic, AR taken in the first cycle after the sweep, from random register contents
+   * - ``frontend_random_start``
+     - 11
+     - ``frontend_mixed`` from random register contents
+   * - ``frontend_mixed_one_bank``, ``frontend_rejects_one_bank``, ``frontend_exclusive_one_bank``
+     - 12, 13, 14
+     - one bank, 16 partitions
+   * - ``frontend_mixed_two_banks``
+     - 15
+     - two banks, 8 partitions
+   * - ``frontend_all_seed_17``
+     - 17
+     - every front-end test in one run
+   * - ``frontend_xmon``, ``frontend_xmon_two_banks``
+     - 1, 2
+     - the exclusive monitor alone with same-cycle checks and updates from every bank
+
+Registers and shared leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``regs_reset_values``
+     - 31
+     - every listed register and a sample of unlisted offsets after reset
+   * - ``regs_random_access``
+     - 32
+     - random reads and writes with byte strobes against the register model
+   * - ``regs_commit_race``
+     - 33
+     - a software commit and an engine commit in the same cycle, or alone
+   * - ``regs_error_log``
+     - 34
+     - error events alone, with accesses, clears and interrupt enables, and several in one cycle
+   * - ``regs_reset_mid_traffic``
+     - 35
+     - reset in mid-traffic and an access in the first cycle after it
+   * - ``regs_minima``
+     - 36
+     - every register test at the smallest build
+   * - ``secded64``, ``secded_tag``
+     - 1
+     - the data and tag codes against their construction rule, every single error corrected and double error detected
+   * - ``secded_formal``
+     - none
+     - proof over every data value that single errors are corrected and double errors and poison detected
+   * - ``sram_1p``, ``sram_2p``
+     - 1
+     - the RAM wrappers against an array model at several shapes (random start seeds 11 and 12)
+   * - ``fifo``
+     - 1
+     - the FIFO against a queue model with a reset in mid-traffic (random start seed 13)
+
+Cover points
+------------
+
+Each cover point below is a situation that the plan requires a test to create.
+A test reaches a point when its sequence builds the situation, and the table says when the test also fails without it.
+No coverage run collects these points yet, so reaching a point has not been measured.
+
+Features
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Cover point
+     - Situation
+     - Reached by
+   * - ``cp_read_hit``, ``cp_write_hit``
+     - read and write hits
+     - ``top_directed`` (outcome required)
+   * - ``cp_miss_fill``, ``cp_write_miss_full``
+     - partial write miss with a fill, full-line write miss without one
+     - ``top_directed`` (outcome required)
+   * - ``cp_dirty_eviction``
+     - dirty victim written back
+     - ``top_directed`` (required)
+   * - ``cp_bypass``
+     - read and write under an empty mask
+     - ``top_directed`` (outcome required), ``bank_bypass``
+   * - ``cp_hit_other_way``
+     - hit in a way outside the requester's mask
+     - ``top_directed`` (outcome required)
+   * - ``cp_merge_targets_full``
+     - secondary reads and writes past eight targets
+     - ``bank_dr4`` (required), ``top_dr4_target_overflow``
+   * - ``cp_quota_reject``
+     - primary miss at its partition's quota
+     - ``bank_dr5`` (required), ``top_dr5_quota_one_random``
+   * - ``cp_mshr_full``
+     - primary miss with every MSHR in use
+     - ``bank_dr6`` builds it, not counted
+   * - ``cp_eb_forward``, ``cp_eb_partial_wait``, ``cp_eb_newest``
+     - forward from a full entry, fill held by a partial entry, lookup of the newest of several entries
+     - ``evict_forward``, ``evict_partial``, ``evict_newest`` (all required)
+   * - ``cp_eb_full``
+     - no free eviction buffer entry
+     - ``evict_full``, ``bank_dr2`` (required)
+   * - ``cp_fill_error``, ``cp_write_error``
+     - SLVERR or DECERR on a fill, on a write-back and on a bypass write
+     - ``top_errors`` (logged values required), ``evict_errors``
+   * - ``cp_exclusive``
+     - exclusive success, failure, pair over two lines, 17 pairs, two-port race
+     - ``top_exclusive`` (responses required)
+   * - ``cp_partition_error``
+     - partition ID at or above ``NUM_PARTITIONS``
+     - ``top_part_range`` (required), ``frontend_mixed``
+   * - ``cp_mask_commit_traffic``
+     - mask commits under traffic
+     - ``top_mask_commit`` (at least 5 required)
+   * - ``cp_tag_single``, ``cp_tag_double``, ``cp_tag_stuck``
+     - tag errors corrected in flight, invalidated, and stuck
+     - ``bank_dr6``, ``bank_tag_uncorrectable`` (required), ``bank_tag_stuck``
+   * - ``cp_data_single``, ``cp_data_poison``
+     - data word corrected with a correction pass, data word poisoned
+     - ``bank_ecc_data`` (required)
+   * - ``cp_poison_full``
+     - poison table full
+     - ``evict_poison`` (required)
+   * - ``cp_reset_traffic``
+     - reset in mid-traffic
+     - ``top_reset_traffic``, ``frontend_reset``, ``evict_reset`` (required), ``regs_reset_mid_traffic``
+   * - ``cp_reset_first_access``
+     - access in the first cycle after the sweep
+     - ``top_reset_access`` (required), ``frontend_reset`` (required), ``regs_reset_mid_traffic``
+   * - ``cp_rrb_full``
+     - read return buffer full with R held
+     - ``frontend_rrb_full`` (required)
+   * - ``cp_wrr_weights``
+     - grant shares at unequal weights
+     - ``frontend_wrr`` (required)
+   * - ``cp_engine_request``
+     - lock, maintenance or scrub request in a bank
+     - not built
+   * - ``cp_monitor_update``, ``cp_epoch``
+     - directory update, epoch halving
+     - not built
+   * - ``cp_reallocation``
+     - automatic reallocation under traffic
+     - not built
+   * - ``cp_preload``, ``cp_release``, ``cp_suspend``
+     - lock engine commands
+     - not built
+   * - ``cp_maintenance``
+     - clean, invalidate and clean-and-invalidate by range, set and way, partition
+     - not built
+   * - ``cp_scrub``
+     - patrol scrub finding and correcting an error
+     - not built
+   * - ``cp_counters``
+     - OCC, HIT, MISS and WB counts against the model
+     - not built
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Cover point
+     - Situation
+     - Reached by
+   * - ``cc_commit_fill_in_flight``
+     - mask commit while a fill is in flight to a way that changes owner
+     - ``top_mask_commit`` (commit before the fill ends required, victim checked by the model), ``bank_bypass`` (mask emptied before the fill pass)
+   * - ``cc_lock_other_way``
+     - lock request for a line held in another partition's way
+     - not built
+   * - ``cc_all_ways_locked``
+     - a partition whose ways are all locked
+     - not built (no line can be locked yet)
+   * - ``cc_release_vs_miss``
+     - release sweep racing with misses to the same sets
+     - not built
+   * - ``cc_exclusive_after_eviction``
+     - exclusive write after its line was evicted
+     - ``top_exclusive`` (clean and dirty line, EXOKAY required)
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+Each case of the design review is a cover point named after its row (``dr1`` to ``dr16``).
+The design review lists the tests that reach each one.
+``dr1`` to ``dr6`` and ``dr8`` to ``dr14`` are reached, ``dr6`` and ``dr8`` only in unit tests, and the relocation case of ``dr3`` is not built.
+``dr7``, ``dr15`` and ``dr16`` are not built.
+
+Invariants
+~~~~~~~~~~
+
+The four correctness invariants of the block are checked in simulation by assertions and models, and are not proved yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Checked by
+   * - a line address is present in at most one way
+     - bank checker (one copy per line in the set row at D, one MSHR per line), bound at the top level and in the bank benches
+   * - a fill never evicts a locked line or a way outside the requester's mask
+     - bank checker (victim inside the mask and unlocked). Locked lines do not occur yet.
+   * - every accepted transaction gets one response, in order within its ID
+     - harness AXI masters and watchdog, front-end checkers
+   * - data read equals the last data written
+     - scoreboard and reference model
+
+Measurements
+------------
+
+Each target is measured by one top-level test at the default build.
+The figures below were taken from runs of ``make test-NAME``, which runs the test with the same seed and build as ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 38 11 11
+
+   * - Target
+     - Test
+     - Condition
+     - Result
+     - Required
+   * - hit latency
+     - ``top_perf_hit_latency``
+     - 16 resident lines over four banks read from each of the five ports, the block idle before each read, R ready, first R beat counted from the AR handshake
+     - 8 cycles, best and worst of 80 hits
+     - at most 8
+   * - hit bandwidth
+     - ``top_perf_hit_bw``
+     - 1,024 resident lines, five ports with at least two 64-byte reads queued and up to 32 outstanding each, every R ready, 20,000 cycles after 1,000 of warm-up
+     - 5.000 beats per cycle, no downstream read
+     - at least 3.2
+   * - miss bandwidth
+     - ``top_dr9_miss_bandwidth``
+     - port 0 streams 64-byte reads of new lines with up to 64 outstanding, memory latency 60 cycles, downstream always ready, 20,000 cycles after 2,000 of warm-up
+     - R busy in 100.0% of cycles, at most 24 fills outstanding
+     - at least 90%
+   * - miss bandwidth at 4 MSHRs per bank
+     - ``top_dr9_miss_bandwidth_m4``
+     - as above at the ``m4`` build
+     - 90.2%, reported
+     - none (the target is the default build's)
+   * - isolation
+     - ``top_isolation``
+     - Partition 0 owns 4 ways and partitions 1 to 4 own 3 each. Partition 0 reads its 512 lines (4 per set in 32 sets of each bank) twice, then reads and writes them while the others stream 40 lines per set, half of them writes. Downstream reads of partition 0's lines are counted after the warm-up.
+     - 0 extra misses, 7,521 fills for the other partitions
+     - 0
+   * - reallocation stall
+     - none
+     - needs the allocation engine
+     - not measured
+     - 0 stall cycles
+
+Known failures
+--------------
+
+``top_random_min`` fails when run alone at the ``min`` build, and is listed in ``dv/known_issues.txt``.
+Its exclusive writes that should be uncontended return OKAY, because at one bank the test's pool of exclusive lines folds every four lines into one, so ports share a line and clear each other's reservations.
+This is a fault of the test.
+The run then stops on a front-end checker assertion (``payload_held`` on the partition error event of port 1).
+At 8 partitions the traffic of ``top_random`` carries the out-of-range partition IDs 8 and 9 on busy ports, which no other top-level test does.
+The cause of the assertion has not been found.
+
+Not run yet
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Reason
+   * - ``make coverage`` (90% of lines and branches, cover points)
+     - No target yet. The harness can be built by Verilator with line coverage (``TB_VERILATE=verilator TB_COVERAGE=1``), but no coverage figure has been collected, and the cover points above are not counted.
+   * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
+     - No properties written yet. The only proof run is ``secded_formal``.
+   * - utility monitors, allocation engine, lock and preload engine, maintenance engine, scrubber, per-partition counters and epochs
+     - Not built. The reference model does not predict monitor counters, way counts, locking or counters yet.
+   * - top-level fault injection (DR-6 and DR-8 at the top, write during a data correction)
+     - The harness cannot flip bits in the arrays. These cases run in the bank and evict benches only.
+   * - top level at two banks
+     - No harness build has two banks. Two banks run in the front-end and evict benches and in lint.
+   * - ``make mutants`` in CI
+     - 30 faults are drawn in ``dv/mutants/mutants.csv``, but no unit's rows are in the CI list yet.
+   * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
+     - Part of ``make pnr``, which does not exist yet.
+   * - layout (``make pnr``: routing, DRC, slack at both corners, equivalence of the routed netlist)
+     - No target yet.
+
+Known weaknesses
+----------------
+
+* The scoreboard checks bytes one by one, so a read that returns a mix of two writes within one line request is not caught under concurrent traffic. Tests in model order catch it.
+* ``top_dr1_two_reads_same_line`` and ``top_dr2_read_behind_eviction`` sweep the offset between the two requests but do not check that the pipeline saw the critical offset. The bank tests for those cases do.
+* ``bank_dr5`` sweeps the release over 40 cycles around the check but does not confirm that one of them fell in the cycle of the check.
+* ``bank_ecc_data`` does not check that its byte write met the data correction pass.
+* The bank arbiter's engine source is driven only by the front-end bench, because the top level ties it idle.
