@@ -305,7 +305,13 @@ The data array has one port and reads or writes a whole line (8 words with check
    * - correction pass (data)
      - 1 read, 1 write
 
+Every data array input comes from registers.
+The address and way are chosen at the C to D transfer (the hit way, the victim of a fill pass, or the way of a correction), so the read at D is issued before the accept decision and is simply unused when D rejects.
+Writes are issued at M (full-word write hits and fill installs) or at E (merges and corrections), never at D.
+A fill pass whose set received a tag or LRU write as it entered D, or whose partition's mask changed, holds one cycle at D and chooses its victim again from the row as it stands at D.
+
 D holds when the data array is booked.
+A hit, fill or correction at D right behind a full-word write hit holds one cycle, because that write uses the array at M.
 An operation whose write depends on its own read (a partial-word write, a data correction, a relocation) holds its set from D until that write is issued, and a younger request to the same set waits at D until then.
 No read, merge or victim choice sees the line between the read and the write.
 

@@ -52,6 +52,9 @@ module sbk_bank
   logic         [MSHRS_PER_BANK-1:0]                  d_match;
   logic         [        LINE_W-1:0]                  d_wdata;
   logic         [    LINE_BYTES-1:0]                  d_wstrb;
+  logic         [         WAY_W-1:0]                  d_way;
+  logic                                               d_bypass;
+  logic                                               d_respec;
   // stage status for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                               hold_c;
@@ -61,6 +64,7 @@ module sbk_bank
 
   // decisions at D
   logic                                               hold_d;
+  logic                                               ram_read;
   sbk_dres_t                                          dres;
   logic         [   NUM_SOURCES-1:0]                  kill;
   logic                                               tag_write;
@@ -152,6 +156,7 @@ module sbk_bank
       .init_done        (init_done),
       .mshr_line        (mshr_lines),
       .mshr_visible     (mshr_visible),
+      .cfg_mask         (cfg.mask),
       .wbuf_port        (wbuf.rd_port),
       .wbuf_slot        (wbuf.rd_slot),
       .wbuf_data        (wbuf.rd_data),
@@ -166,6 +171,9 @@ module sbk_bank
       .d_match          (d_match),
       .d_wdata          (d_wdata),
       .d_wstrb          (d_wstrb),
+      .d_way            (d_way),
+      .d_bypass         (d_bypass),
+      .d_respec         (d_respec),
       .hold_d           (hold_d),
       .kill             (kill),
       .tag_write        (tag_write),
@@ -197,6 +205,9 @@ module sbk_bank
       .d_match          (d_match),
       .d_wdata          (d_wdata),
       .d_wstrb          (d_wstrb),
+      .d_way            (d_way),
+      .d_bypass         (d_bypass),
+      .d_respec         (d_respec),
       .cfg_mask         (cfg.mask),
       .mshr_visible     (mshr_visible),
       .mshr_has_read    (mshr_has_read),
@@ -234,6 +245,7 @@ module sbk_bank
       .rsp_count        (pipe_rsp_count),
       .rsp_inflight     (rsp_inflight),
       .hold_d           (hold_d),
+      .ram_read         (ram_read),
       .dres             (dres),
       .kill             (kill),
       .tag_write        (tag_write),
@@ -353,6 +365,9 @@ module sbk_bank
       .data_victim (data_victim),
       .data_eb_idx (data_eb_idx),
       .data_rsp    (data_rsp),
+      .read_valid  (ram_read),
+      .read_set    (data_set),
+      .read_way    (d_way),
       .book_now    (book_now),
       .book_next   (book_next),
       .hold_m      (hold_m),

@@ -21,6 +21,9 @@ module sbk_bank_ctl
     input logic       [MSHRS_PER_BANK-1:0]             d_match,
     input logic       [        LINE_W-1:0]             d_wdata,
     input logic       [    LINE_BYTES-1:0]             d_wstrb,
+    input logic       [         WAY_W-1:0]             d_way,
+    input logic                                        d_bypass,
+    input logic                                        d_respec,
 
     // active way masks
     input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
@@ -72,6 +75,7 @@ module sbk_bank_ctl
 
     // outcome at D
     output logic                        hold_d,
+    output logic                        ram_read,
     output sbk_dres_t                   dres,
     output logic      [NUM_SOURCES-1:0] kill,
 
@@ -171,7 +175,7 @@ module sbk_bank_ctl
   assign hit_any        = |d_hit;
   assign bad_any        = |d_bad;
   assign corr_any       = |d_corr;
-  assign hit_way        = lowest_way(d_hit);
+  assign hit_way        = d_way;
   assign hit_index      = hit_way[WAY_IDX_W-1:0];
   assign hit_dirty      = d_row[hit_index].dirty;
 
@@ -193,12 +197,16 @@ module sbk_bank_ctl
   logic hold_rsp;
   logic leave;
 
+  // full-word write hits and installs write at M
   assign need_now  = (is_port && hit_any && !bad_any) || is_fill || is_correct;
-  assign need_next = is_fill;
+  assign need_next = is_fill || (is_write && hit_any && !bad_any && !partial_write);
   assign hold_book = (need_now && book_now) || (need_next && book_next);
   assign hold_set  = (hold_m && hold_m_set == d_set) || (hold_e && hold_e_set == d_set);
   assign hold_rsp  = is_port && 32'(rsp_count) + 32'(rsp_inflight) + 1 > RSP_FIFO_DEPTH;
-  assign hold_d    = d_valid && (hold_book || hold_set || hold_rsp);
+  assign hold_d    = d_valid && (hold_book || hold_set || hold_rsp || d_respec);
+
+  // the data RAM read at D is side-effect free, so it does not wait for the decision
+  assign ram_read  = d_valid && need_now;
   assign leave     = d_valid && !hold_d;
 
   // victim choice and rank update
@@ -208,7 +216,11 @@ module sbk_bank_ctl
   logic [TAG_MAX_W-1:0]             victim_tag;
   logic [   PART_W-1:0]             victim_owner;
   logic                             victim_dirty;
-  logic [    WAY_W-1:0]             touch_way;
+  // the victim was chosen ahead of D, only the touch is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             repl_unused_bypass;
+  logic [    WAY_W-1:0]             repl_unused_victim;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ NUM_WAYS-1:0][RANK_W-1:0] touched_ranks;
   logic [ NUM_WAYS-1:0]             row_valid;
   logic [ NUM_WAYS-1:0]             row_lock;
@@ -227,17 +239,18 @@ module sbk_bank_ctl
       .lock         (row_lock),
       .ranks        (d_ranks),
       .mask         (mask),
-      .bypass       (repl_bypass),
-      .victim_way   (victim_way),
-      .touch_way    (touch_way),
+      .bypass       (repl_unused_bypass),
+      .victim_way   (repl_unused_victim),
+      .touch_way    (d_way),
       .touched_ranks(touched_ranks)
   );
 
+  assign repl_bypass  = d_bypass;
+  assign victim_way   = d_way;
   assign victim_index = victim_way[WAY_IDX_W-1:0];
   assign victim_tag   = d_row[victim_index].tag;
   assign victim_owner = d_row[victim_index].owner;
   assign victim_dirty = row_valid[victim_index] && d_row[victim_index].dirty;
-  assign touch_way    = is_fill ? victim_way : hit_way;
 
   // the decision
   logic                      accept;
@@ -245,7 +258,8 @@ module sbk_bank_ctl
   logic       [  MSHR_W-1:0] reason_mshr;
   logic       [NUM_WAYS-1:0] decided_ways;
   tag_entry_t [NUM_WAYS-1:0] new_row;
-  logic                      touch;
+  logic                      touch_hit;
+  logic                      dirty_hit;
   logic                      count_hit;
   logic                      count_miss;
   logic                      install;
@@ -254,12 +268,8 @@ module sbk_bank_ctl
     accept            = 1'b0;
     reason            = RSN_NONE;
     reason_mshr       = '0;
-    decided_ways      = '0;
-    tag_write_install = '0;
-    touch             = 1'b0;
     count_hit         = 1'b0;
     count_miss        = 1'b0;
-    install           = 1'b0;
 
     mshr_alloc        = 1'b0;
     mshr_merge        = 1'b0;
@@ -280,11 +290,6 @@ module sbk_bank_ctl
     data_victim       = 1'b0;
     data_rsp          = '0;
 
-    // uncorrectable entries are dropped by every pass that meets them
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      new_row[way] = d_bad[way] ? '0 : d_row[way];
-    end
-
     eb_alloc_rec.line = req.line;
     eb_alloc_rec.part = req.part;
 
@@ -303,7 +308,6 @@ module sbk_bank_ctl
           end else if (hit_any) begin
             accept         = 1'b1;
             count_hit      = 1'b1;
-            touch          = 1'b1;
             data_op        = DOP_READ;
             data_rsp.valid = 1'b1;
           end else if (match_any) begin
@@ -341,13 +345,8 @@ module sbk_bank_ctl
           end else if (hit_any) begin
             accept         = 1'b1;
             count_hit      = 1'b1;
-            touch          = 1'b1;
             data_op        = partial_write ? DOP_RMW : DOP_WRITE;
             data_rsp.valid = 1'b1;
-            if (!hit_dirty) begin
-              decided_ways[hit_index]  = 1'b1;
-              new_row[hit_index].dirty = 1'b1;
-            end
           end else if (match_any) begin
             if (mshr_has_read[match_index]) begin
               reason      = RSN_LINE_BUSY;
@@ -419,21 +418,12 @@ module sbk_bank_ctl
           end else if (victim_dirty && !eb_ready) begin
             reason = RSN_EB_FULL;
           end else begin
-            accept                          = 1'b1;
-            install                         = 1'b1;
-            touch                           = 1'b1;
-            mshr_pass                       = 1'b1;
-            data_op                         = DOP_FILL;
-            data_way                        = victim_way;
-            data_poison                     = pass_poison;
-            data_victim                     = victim_dirty;
-            decided_ways[victim_index]      = 1'b1;
-            tag_write_install[victim_index] = 1'b1;
-            new_row[victim_index].tag       = line_tag(req.line, BANK_BITS);
-            new_row[victim_index].valid     = 1'b1;
-            new_row[victim_index].dirty     = pass_has_write;
-            new_row[victim_index].lock      = 1'b0;
-            new_row[victim_index].owner     = req.part;
+            accept      = 1'b1;
+            mshr_pass   = 1'b1;
+            data_op     = DOP_FILL;
+            data_way    = victim_way;
+            data_poison = pass_poison;
+            data_victim = victim_dirty;
             if (victim_dirty) begin
               eb_alloc          = 1'b1;
               eb_alloc_rec.line = data_line;
@@ -456,6 +446,35 @@ module sbk_bank_ctl
           accept = 1'b1;
         end
       endcase
+    end
+  end
+
+  // Tag and LRU writes come from the few terms that decide a hit or an install, not from the
+  // whole decision, because they are forwarded into the rows of T, C and D.
+  assign touch_hit = leave && is_port && !bad_any && hit_any
+      && !(is_write && req.excl && !xmon_hit);
+  assign dirty_hit = touch_hit && is_write && !hit_dirty;
+  assign install = leave && is_fill && !repl_bypass && !(victim_dirty && !eb_ready);
+
+  always_comb begin
+    decided_ways      = '0;
+    tag_write_install = '0;
+    // uncorrectable entries are dropped by every pass that meets them
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      new_row[way] = d_bad[way] ? '0 : d_row[way];
+    end
+    if (dirty_hit) begin
+      decided_ways[hit_index]  = 1'b1;
+      new_row[hit_index].dirty = 1'b1;
+    end
+    if (install) begin
+      decided_ways[victim_index]      = 1'b1;
+      tag_write_install[victim_index] = 1'b1;
+      new_row[victim_index].tag       = line_tag(req.line, BANK_BITS);
+      new_row[victim_index].valid     = 1'b1;
+      new_row[victim_index].dirty     = pass_has_write;
+      new_row[victim_index].lock      = 1'b0;
+      new_row[victim_index].owner     = req.part;
     end
   end
 
@@ -488,7 +507,7 @@ module sbk_bank_ctl
   assign tag_write            = |tag_write_ways;
   assign tag_write_row        = new_row;
 
-  assign lru_write            = accept && touch;
+  assign lru_write            = touch_hit || install;
   assign lru_write_ranks      = touched_ranks;
 
   // data stages

@@ -22,6 +22,11 @@ module sbk_bank_data
     input logic      [          EB_W-1:0] data_eb_idx,
     input rsp_info_t                      data_rsp,
 
+    // read at D, from registers ahead of the decision
+    input logic             read_valid,
+    input logic [SET_W-1:0] read_set,
+    input logic [WAY_W-1:0] read_way,
+
     // bookings and set holds seen by D
     output logic             book_now,
     output logic             book_next,
@@ -68,6 +73,9 @@ module sbk_bank_data
   } data_stage_t;
 
   logic                          m_valid_q;
+  logic                          m_write_q;
+  logic                          m_rewrite_q;
+  logic                          e_rewrite_q;
   data_stage_t                   m_q;
   logic                          e_valid_q;
   // the install poison mask is used at M only
@@ -92,11 +100,17 @@ module sbk_bank_data
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_valid_q <= 1'b0;
-      e_valid_q <= 1'b0;
+      m_valid_q   <= 1'b0;
+      e_valid_q   <= 1'b0;
+      m_write_q   <= 1'b0;
+      m_rewrite_q <= 1'b0;
+      e_rewrite_q <= 1'b0;
     end else begin
-      m_valid_q <= data_valid;
-      e_valid_q <= m_valid_q;
+      m_valid_q   <= data_valid;
+      e_valid_q   <= m_valid_q;
+      m_write_q   <= data_valid && (data_op == DOP_FILL || data_op == DOP_WRITE);
+      m_rewrite_q <= data_valid && (data_op == DOP_RMW || data_op == DOP_CORRECT);
+      e_rewrite_q <= m_rewrite_q;
     end
   end
 
@@ -108,20 +122,12 @@ module sbk_bank_data
     end
   end
 
-  // bookings
-  logic m_install;
-  logic m_rewrite;
-  logic e_rewrite;
-
-  assign m_install    = m_valid_q && m_q.op == DOP_FILL;
-  assign m_rewrite    = m_valid_q && (m_q.op == DOP_RMW || m_q.op == DOP_CORRECT);
-  assign e_rewrite    = e_valid_q && (e_q.op == DOP_RMW || e_q.op == DOP_CORRECT);
-
-  assign book_now     = m_install || e_rewrite;
-  assign book_next    = m_rewrite;
-  assign hold_m       = m_rewrite;
+  // bookings: installs and full-word writes at M, rewrites at E
+  assign book_now     = m_write_q || e_rewrite_q;
+  assign book_next    = m_rewrite_q;
+  assign hold_m       = m_rewrite_q;
   assign hold_m_set   = m_q.set;
-  assign hold_e       = e_rewrite;
+  assign hold_e       = e_rewrite_q;
   assign hold_e_set   = e_q.set;
   assign rsp_inflight = 2'(m_valid_q && m_q.rsp.valid) + 2'(e_valid_q && e_q.rsp.valid);
 
@@ -161,8 +167,6 @@ module sbk_bank_data
   assign e_poisoned = e_is_rmw ? (e_double & ~full_words(e_q.wstrb)) : '0;
 
   // one data RAM access per cycle, kept apart by the bookings made at D
-  logic                        d_read;
-  logic                        d_write;
   logic                        ram_req;
   logic                        ram_write;
   logic      [DATA_ADDR_W-1:0] ram_addr;
@@ -172,32 +176,26 @@ module sbk_bank_data
   logic      [LINE_CODE_W-1:0] ram_wdata;
   logic      [LINE_CODE_W-1:0] ram_mask;
 
-  assign d_read = data_valid && (data_op == DOP_READ || data_op == DOP_RMW
-      || data_op == DOP_CORRECT || (data_op == DOP_FILL && data_victim));
-  assign d_write = data_valid && data_op == DOP_WRITE;
-
+  // Every RAM input comes from registers through one multiplexer. The read at D may belong to
+  // a request that is held or rejected, and its data is then never used.
   always_comb begin
-    ram_req         = 1'b1;
-    ram_write       = 1'b1;
-    ram_addr        = row_of(data_set, data_way[WAY_BITS-1:0]);
-    ram_words       = data_wdata;
-    ram_word_mask   = full_words(data_wstrb);
-    ram_word_poison = '0;
-    if (e_rewrite) begin
+    ram_write = e_rewrite_q || m_write_q;
+    ram_req   = ram_write || read_valid;
+    if (e_rewrite_q) begin
       ram_addr        = row_of(e_q.set, e_q.way[WAY_BITS-1:0]);
       ram_words       = e_merged;
       ram_word_mask   = e_written;
       ram_word_poison = e_poisoned;
-    end else if (m_install) begin
+    end else if (m_write_q) begin
       ram_addr        = row_of(m_q.set, m_q.way[WAY_BITS-1:0]);
       ram_words       = m_q.wdata;
-      ram_word_mask   = '1;
+      ram_word_mask   = m_q.op == DOP_FILL ? '1 : full_words(m_q.wstrb);
       ram_word_poison = m_q.poison;
-    end else if (d_read) begin
-      ram_write = 1'b0;
-    end else if (!d_write) begin
-      ram_req   = 1'b0;
-      ram_write = 1'b0;
+    end else begin
+      ram_addr        = row_of(read_set, read_way[WAY_BITS-1:0]);
+      ram_words       = m_q.wdata;
+      ram_word_mask   = '0;
+      ram_word_poison = '0;
     end
   end
 

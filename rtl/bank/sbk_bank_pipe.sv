@@ -25,6 +25,9 @@ module sbk_bank_pipe
     input logic [MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] mshr_line,
     input logic [MSHRS_PER_BANK-1:0]                  mshr_visible,
 
+    // active way masks, for the victim chosen ahead of D
+    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
+
     // write buffer read at C
     output logic [    PORT_W-1:0] wbuf_port,
     output logic [   WSLOT_W-1:0] wbuf_slot,
@@ -42,6 +45,9 @@ module sbk_bank_pipe
     output logic       [MSHRS_PER_BANK-1:0]             d_match,
     output logic       [        LINE_W-1:0]             d_wdata,
     output logic       [    LINE_BYTES-1:0]             d_wstrb,
+    output logic       [         WAY_W-1:0]             d_way,
+    output logic                                        d_bypass,
+    output logic                                        d_respec,
 
     // decisions at D
     input logic                                     hold_d,
@@ -378,6 +384,114 @@ module sbk_bank_pipe
       c_req_q <= '0;
     end else if (!hold_c) begin
       c_req_q <= t_req_q;
+    end
+  end
+
+  // The data RAM way of the request entering D is chosen here, so that the RAM address comes
+  // from registers: the hit way, the victim or the way of a correction. A request behind the
+  // fill pass of its own line takes the way that pass installs. A tag or LRU write decided for
+  // the set of a fill pass on its way into D, or a change of the mask under it, can change the
+  // victim; D then holds one cycle and the victim is chosen again from the D row.
+  logic                      respec_q;
+  logic       [NUM_WAYS-1:0] d_mask_q;
+  logic                      respec_from_d;
+  logic                      way_load;
+  logic                      d_mask_changed;
+  logic                      c_behind_fill;
+  logic                      c_reway;
+  req_class_e                way_cls;
+  logic       [  PART_W-1:0] way_part;
+  logic       [   WAY_W-1:0] way_given;
+  logic       [NUM_WAYS-1:0] way_hit;
+  logic       [NUM_WAYS-1:0] way_valid;
+  logic       [NUM_WAYS-1:0] way_lock;
+  ranks_t                    way_ranks;
+  logic       [NUM_WAYS-1:0] way_mask;
+  logic                      way_bypass;
+  logic       [   WAY_W-1:0] way_victim;
+  logic       [   WAY_W-1:0] way_hit_index;
+  logic       [   WAY_W-1:0] way_next;
+  // only the victim choice of the replacement unit is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ranks_t                    way_touched;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign respec_from_d = respec_q && d_valid_q;
+  assign way_load = !hold_c || respec_from_d;
+  assign d_mask_changed = cfg_mask[d_req_q.req.part][NUM_WAYS-1:0] != d_mask_q;
+  assign d_respec = d_valid_q && (respec_q || (d_req_q.cls == CLS_FILL && d_mask_changed));
+
+  assign c_behind_fill  = d_valid_q && d_req_q.cls == CLS_FILL
+      && d_req_q.req.line == c_req_q.req.line;
+  assign c_reway = c_req_q.cls == CLS_FILL && (dec_tag_c || dec_lru_c);
+
+  always_comb begin
+    if (respec_from_d) begin
+      way_cls   = d_req_q.cls;
+      way_part  = d_req_q.req.part;
+      way_given = d_req_q.req.way;
+      way_hit   = d_hit;
+      way_ranks = d_ranks;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        way_valid[way] = d_row[way].valid && !d_bad[way];
+        way_lock[way]  = d_row[way].lock && !d_bad[way];
+      end
+    end else begin
+      way_cls   = c_req_q.cls;
+      way_part  = c_req_q.req.part;
+      way_given = c_req_q.req.way;
+      way_hit   = c_hit;
+      way_ranks = c_ranks_q;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        way_valid[way] = c_row_q[way].valid && !c_bad_q[way];
+        way_lock[way]  = c_row_q[way].lock && !c_bad_q[way];
+      end
+    end
+    way_mask = cfg_mask[way_part][NUM_WAYS-1:0];
+  end
+
+  sbk_repl #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_way_repl (
+      .valid        (way_valid),
+      .lock         (way_lock),
+      .ranks        (way_ranks),
+      .mask         (way_mask),
+      .bypass       (way_bypass),
+      .victim_way   (way_victim),
+      .touch_way    ('0),
+      .touched_ranks(way_touched)
+  );
+
+  always_comb begin
+    way_hit_index = '0;
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      if (way_hit[way]) way_hit_index = WAY_W'(way);
+    end
+    case (way_cls)
+      CLS_FILL:    way_next = way_victim;
+      CLS_CORRECT: way_next = way_given;
+      default:     way_next = (c_behind_fill && !respec_from_d) ? d_way : way_hit_index;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      respec_q <= 1'b0;
+    end else if (respec_from_d) begin
+      respec_q <= 1'b0;
+    end else if (!hold_c) begin
+      respec_q <= c_reway;
+    end else begin
+      respec_q <= d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (way_load) begin
+      d_way    <= way_next;
+      d_bypass <= way_bypass;
+      d_mask_q <= way_mask;
     end
   end
 

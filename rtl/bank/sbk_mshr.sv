@@ -128,6 +128,7 @@ module sbk_mshr
   entry_vec_t                                            failed;
   entry_vec_t                                            emit_last;
   entry_vec_t                                            fill_failed;
+  logic         [     MAX_PARTS-1:0][MSHRS_PER_BANK-1:0] owned;
   entry_vec_t                                            emit;
   entry_vec_t                                            ar_done;
   entry_vec_t                                            in_flight_q;
@@ -218,16 +219,12 @@ module sbk_mshr
 
   always_comb begin
     for (int p = 0; p < MAX_PARTS; p++) begin
-      held[p]         = '0;
-      freeing[p]      = 1'b0;
-      leaving_soon[p] = 1'b0;
       for (int i = 0; i < MSHRS_PER_BANK; i++) begin
-        if (allocated[i] && part[i] == PART_W'(p)) begin
-          held[p] = held[p] + 1'b1;
-          if (emit[i] && emit_last[i]) freeing[p] = 1'b1;
-          if (responding[i] || in_flight_q[i]) leaving_soon[p] = 1'b1;
-        end
+        owned[p][i] = allocated[i] && part[i] == PART_W'(p);
       end
+      held[p]         = COUNT_W'($countones(owned[p]));
+      freeing[p]      = |(owned[p] & emit & emit_last);
+      leaving_soon[p] = |(owned[p] & (responding | in_flight_q));
       if (cfg_quota[p] == '0) begin
         quota[p] = COUNT_W'(1);
       end else if (32'(cfg_quota[p]) > MSHRS_PER_BANK) begin

@@ -98,10 +98,14 @@ module sbk_bank_sva
   logic [NUM_WAYS-1:0] d_valid_ways;
   logic [NUM_WAYS-1:0] d_locked_ways;
   logic                fill_install;
+  logic                write_at_m;
+  logic                expected_bypass;
+  logic [   WAY_W-1:0] expected_victim;
 
   assign d_leave      = d_valid && !hold_d;
   assign d_mask       = cfg_mask[d_req.req.part][NUM_WAYS-1:0];
   assign fill_install = data_valid && data_op == DOP_FILL;
+  assign write_at_m   = fill_install || (data_valid && data_op == DOP_WRITE);
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -109,6 +113,24 @@ module sbk_bank_sva
       d_locked_ways[way] = d_valid_ways[way] && d_row[way].lock;
     end
   end
+
+  // victim that the D row gives, against the way chosen ahead of D
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_WAYS-1:0][RANK_W-1:0] unused_ranks;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sbk_repl #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_expected (
+      .valid        (d_valid_ways),
+      .lock         (d_locked_ways),
+      .ranks        (d_ranks),
+      .mask         (d_mask),
+      .bypass       (expected_bypass),
+      .victim_way   (expected_victim),
+      .touch_way    ('0),
+      .touched_ranks(unused_ranks)
+  );
 
   // arbiter handshake
   no_request_before_sweep :
@@ -193,8 +215,20 @@ module sbk_bank_sva
   else $error("sbk_bank: data RAM booked twice");
 
   data_ram_next_free :
-  assert property (fill_install |-> !book_next)
-  else $error("sbk_bank: install write collides with a rewrite");
+  assert property (write_at_m |-> !book_next)
+  else $error("sbk_bank: write at M collides with a rewrite");
+
+  hit_way_used :
+  assert property (data_valid && data_op inside {DOP_READ, DOP_WRITE, DOP_RMW} |-> d_hit[data_way])
+  else $error("sbk_bank: data RAM way %0d is not the hit way", data_way);
+
+  victim_as_chosen_at_d :
+  assert property (fill_install |-> data_way == expected_victim)
+  else $error("sbk_bank: victim way %0d, the D row gives %0d", data_way, expected_victim);
+
+  bypass_as_chosen_at_d :
+  assert property (mshr_pass |-> mshr_pass_bypass == expected_bypass)
+  else $error("sbk_bank: fill bypass differs from the choice on the D row");
 
   // eviction buffer and victim register
   alloc_has_grant :
