@@ -50,7 +50,8 @@ bind sbk_port_queue sbk_port_queue_sva #(
 
 bind sbk_port_rrb sbk_port_rrb_sva #(
     .SLOTS (sbk_pkg::RRB_LINES),
-    .SLOT_W(sbk_port_pkg::SLOT_W)
+    .SLOT_W(sbk_port_pkg::SLOT_W),
+    .ID_W  (sbk_pkg::S_ID_W)
 ) u_rrb_sva (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -61,6 +62,8 @@ bind sbk_port_rrb sbk_port_rrb_sva #(
     .fill_index (fill_index),
     .pop        (pop),
     .pop_index  (pop_index),
+    .pop_id     (pop_id),
+    .pop_desc_id(desc[pop_index].id),
     .free       (free),
     .free_index (free_index),
     .read       (read),
@@ -82,8 +85,8 @@ bind sbk_port_b sbk_port_b_sva #(
     .tag_index (tag_index),
     .send      (send),
     .pick_index(pick_index),
-    .done_valid(done_valid),
-    .done_tag  (done_tag),
+    .done_valid(done_valid_q),
+    .done_tag  (done_tag_q),
     .valid     (valid),
     .id        (id),
     .count     (count)

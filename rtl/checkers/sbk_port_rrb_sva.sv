@@ -1,6 +1,7 @@
 module sbk_port_rrb_sva #(
     parameter int unsigned SLOTS  = 24,
-    parameter int unsigned SLOT_W = 5
+    parameter int unsigned SLOT_W = 5,
+    parameter int unsigned ID_W   = 4
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -11,6 +12,8 @@ module sbk_port_rrb_sva #(
     input logic [SLOT_W-1:0] fill_index,
     input logic              pop,
     input logic [SLOT_W-1:0] pop_index,
+    input logic [  ID_W-1:0] pop_id,
+    input logic [  ID_W-1:0] pop_desc_id,
     input logic              free,
     input logic [SLOT_W-1:0] free_index,
     input logic              read,
@@ -56,6 +59,10 @@ module sbk_port_rrb_sva #(
   pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_flag[pop_index])
   else $error("slot leaves its ID list out of order");
+
+  pop_own_id :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> pop_id == pop_desc_id)
+  else $error("slot leaves the list of another ID");
 
   read_filled :
   assert property (@(posedge clk) disable iff (!rst_n) read |-> filled[read_index])

@@ -39,10 +39,15 @@ module sbk_bank_arb
   assign shared_valid = {engine_q.valid, port_valid};
   assign shared_req   = {engine_q.req, port_req};
 
-  // a weight of zero counts as one
-  always_comb begin
+  // A weight of zero counts as one. The weights are registered here, so a new weight applies
+  // one cycle after it is written.
+  always_ff @(posedge clk) begin
     for (int source = 0; source < SHARED; source++) begin
-      share[source] = (weight[source] == '0) ? WEIGHT_W'(1) : weight[source];
+      if (!rst_n) begin
+        share[source] <= WEIGHT_W'(1);
+      end else begin
+        share[source] <= (weight[source] == '0) ? WEIGHT_W'(1) : weight[source];
+      end
     end
   end
 

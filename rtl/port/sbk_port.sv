@@ -49,6 +49,8 @@ module sbk_port
   logic                     aw_skid_ready;
   axi_addr_t                ar_in;
   axi_addr_t                ar;
+  logic                     ar_in_excl;
+  logic                     ar_excl;
   logic                     ar_valid;
   logic                     ar_pop;
   logic                     ar_skid_ready;
@@ -75,6 +77,11 @@ module sbk_port
           lock: axi.arlock,
           user: axi.aruser
       };
+  // Whether an exclusive read is judged within one line is worked out before the AR register,
+  // because its line request goes on to the bank in the next cycle.
+  assign ar_in_excl = axi.arlock && within_one_line(
+      axi.araddr[OFFSET_W-1:0], axi.arlen, axi.arsize, axi.arburst
+  );
   assign axi.awready = aw_skid_ready && accept_enable;
   assign axi.wready = w_skid_ready && accept_enable;
   assign axi.arready = ar_skid_ready && accept_enable;
@@ -106,16 +113,16 @@ module sbk_port
   );
 
   sbk_port_skid #(
-      .WIDTH($bits(axi_addr_t))
+      .WIDTH($bits(axi_addr_t) + 1)
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (axi.arvalid && accept_enable),
       .in_ready (ar_skid_ready),
-      .in_data  (ar_in),
+      .in_data  ({ar_in_excl, ar_in}),
       .out_valid(ar_valid),
       .out_ready(ar_pop),
-      .out_data (ar)
+      .out_data ({ar_excl, ar})
   );
 
   // read burst splitter and return buffer
@@ -125,6 +132,8 @@ module sbk_port
   read_desc_t                                       slot_desc;
   logic                                             slot_first_ends;
   logic       [     PAGE_W-1:0]                     slot_second_addr;
+  logic                                             slot_second_ends;
+  logic                                             slot_second_back;
   logic                                             slot_revisit;
   logic                                             rd_want;
   logic       [ BANK_SEL_W-1:0]                     rd_bank;
@@ -140,6 +149,7 @@ module sbk_port
   logic                                             fill;
   logic                                             pop;
   logic       [     SLOT_W-1:0]                     pop_index;
+  logic       [     S_ID_W-1:0]                     pop_id;
   logic                                             free;
   logic       [     SLOT_W-1:0]                     free_index;
   logic                                             read;
@@ -152,6 +162,8 @@ module sbk_port
   read_desc_t [  RRB_LINES-1:0]                     desc;
   logic       [  RRB_LINES-1:0]                     first_ends;
   logic       [  RRB_LINES-1:0][        PAGE_W-1:0] second_addr;
+  logic       [  RRB_LINES-1:0]                     second_ends;
+  logic       [  RRB_LINES-1:0]                     second_back;
   logic       [  RRB_LINES-1:0]                     revisit;
   logic       [  RRB_LINES-1:0][BEATS_PER_LINE-1:0] beat_err;
   resp_e      [  RRB_LINES-1:0]                     line_resp;
@@ -171,6 +183,7 @@ module sbk_port
       .rst_n           (rst_n),
       .ar_valid        (ar_valid),
       .ar              (ar),
+      .ar_excl         (ar_excl),
       .ar_pop          (ar_pop),
       .slot_avail      (slot_avail),
       .slot_index      (slot_index),
@@ -178,6 +191,8 @@ module sbk_port
       .slot_desc       (slot_desc),
       .slot_first_ends (slot_first_ends),
       .slot_second_addr(slot_second_addr),
+      .slot_second_ends(slot_second_ends),
+      .slot_second_back(slot_second_back),
       .slot_revisit    (slot_revisit),
       .push_want       (rd_want),
       .push_bank       (rd_bank),
@@ -201,6 +216,8 @@ module sbk_port
       .alloc_desc       (slot_desc),
       .alloc_first_ends (slot_first_ends),
       .alloc_second_addr(slot_second_addr),
+      .alloc_second_ends(slot_second_ends),
+      .alloc_second_back(slot_second_back),
       .alloc_revisit    (slot_revisit),
       .fill             (fill),
       .fill_index       (rsp.rtag[SLOT_W-1:0]),
@@ -209,6 +226,7 @@ module sbk_port
       .fill_resp        (rsp.resp),
       .pop              (pop),
       .pop_index        (pop_index),
+      .pop_id           (pop_id),
       .free             (free),
       .free_index       (free_index),
       .read             (read),
@@ -221,6 +239,8 @@ module sbk_port
       .desc             (desc),
       .first_ends       (first_ends),
       .second_addr      (second_addr),
+      .second_ends      (second_ends),
+      .second_back      (second_back),
       .revisit          (revisit),
       .beat_err         (beat_err),
       .resp             (line_resp),
@@ -245,6 +265,8 @@ module sbk_port
       .desc         (desc),
       .first_ends   (first_ends),
       .second_addr  (second_addr),
+      .second_ends  (second_ends),
+      .second_back  (second_back),
       .revisit      (revisit),
       .beat_err     (beat_err),
       .resp         (line_resp),
@@ -252,6 +274,7 @@ module sbk_port
       .id_head      (id_head),
       .pop          (pop),
       .pop_index    (pop_index),
+      .pop_id       (pop_id),
       .free         (free),
       .free_index   (free_index),
       .read         (read),
@@ -421,6 +444,8 @@ module sbk_port
         .push            (push),
         .push_req        (push_req),
         .space           (space[bank]),
+        .bypass          (read_push),
+        .bypass_req      (rd_req),
         .valid           (queue_valid[bank]),
         .req             (queue_req[bank]),
         .issue           (queue_issue[bank]),
@@ -432,20 +457,33 @@ module sbk_port
   end
 
   // partition error events, one held per channel until taken
+  // The older event is offered first, so an event that arrives on the other channel while one
+  // waits for err_ready does not change the offered line.
+  logic aw_err_first_q;
+  logic err_show_aw;
+
+  assign err_show_aw = aw_err_q && (!ar_err_q || aw_err_first_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_err_q <= 1'b0;
-      aw_err_q <= 1'b0;
+      ar_err_q       <= 1'b0;
+      aw_err_q       <= 1'b0;
+      aw_err_first_q <= 1'b0;
     end else begin
       if (ar_err_valid) begin
         ar_err_q <= 1'b1;
-      end else if (err_ready && ar_err_q) begin
+      end else if (err_ready && ar_err_q && !err_show_aw) begin
         ar_err_q <= 1'b0;
       end
       if (aw_err_valid) begin
         aw_err_q <= 1'b1;
-      end else if (err_ready && aw_err_q && !ar_err_q) begin
+      end else if (err_ready && err_show_aw) begin
         aw_err_q <= 1'b0;
+      end
+      if (aw_err_valid) begin
+        aw_err_first_q <= 1'b0;
+      end else if (ar_err_valid) begin
+        aw_err_first_q <= aw_err_q;
       end
     end
   end
@@ -460,6 +498,6 @@ module sbk_port
   end
 
   assign err_valid = ar_err_q || aw_err_q;
-  assign err_line  = ar_err_q ? ar_err_line_q : aw_err_line_q;
+  assign err_line  = err_show_aw ? aw_err_line_q : ar_err_line_q;
 
 endmodule

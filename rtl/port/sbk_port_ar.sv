@@ -11,6 +11,7 @@ module sbk_port_ar
     // burst in the AR register
     input  logic      ar_valid,
     input  axi_addr_t ar,
+    input  logic      ar_excl,
     output logic      ar_pop,
 
     // read return buffer slot
@@ -20,6 +21,8 @@ module sbk_port_ar
     output read_desc_t              slot_desc,
     output logic                    slot_first_ends,
     output logic       [PAGE_W-1:0] slot_second_addr,
+    output logic                    slot_second_ends,
+    output logic                    slot_second_back,
     output logic                    slot_revisit,
 
     // line request toward the bank queues
@@ -39,6 +42,7 @@ module sbk_port_ar
 );
 
   logic                    started;
+  logic                    hold_q;
   logic [      SLOT_W-1:0] first_slot_q;
   logic [ LINE_ADDR_W-1:0] line_q;
   logic [LINE_COUNT_W-1:0] left_q;
@@ -69,7 +73,7 @@ module sbk_port_ar
     push_req.part   = ar.user;
     push_req.axi_id = ar.id;
     push_req.rtag   = RTAG_W'(slot_index);
-    push_req.excl   = ar.lock && within_one_line(ar.addr[OFFSET_W-1:0], ar.len, ar.size, ar.burst);
+    push_req.excl   = ar_excl;
   end
 
   assign slot_alloc = go;
@@ -87,14 +91,24 @@ module sbk_port_ar
       };
   assign slot_first_ends = ar.len == '0 || ar.burst == BURST_FIXED
       || slot_second_addr[PAGE_W-1:OFFSET_W] != ar.addr[PAGE_W-1:OFFSET_W];
+
+  // the same for the second beat, for a first beat sent straight from the bank response
+  logic [PAGE_W-1:0] third_addr;
+  assign third_addr = PAGE_W'(next_beat_addr(
+      ADDR_W'(slot_second_addr), ar.size, ar.len[3:0], ar.burst
+  ));
+  assign slot_second_ends = ar.len == LEN_W'(1) || ar.burst == BURST_FIXED
+      || third_addr[PAGE_W-1:OFFSET_W] != slot_second_addr[PAGE_W-1:OFFSET_W];
+  assign slot_second_back = slot_revisit && slot_first_ends
+      && third_addr[PAGE_W-1:OFFSET_W] == ar.addr[PAGE_W-1:OFFSET_W];
   assign ar_pop = go && last;
 
   // A wrapping burst that returns to its first line keeps that line's slot until its last beat.
   // Were its beats sent before all its lines had slots, a full buffer held by other IDs behind it
   // would never free one, so the beat generator waits until the walk is over.
-  assign hold_valid = started && wraps_to_first_line(
-      ar.addr[OFFSET_W-1:0], ar.len, ar.size, ar.burst
-  );
+  // The flag is registered with the walk, so the beat generator's start does not wait for the
+  // burst arithmetic on the AR register.
+  assign hold_valid = hold_q;
   assign hold_slot = first_slot_q;
 
   assign err_valid = go && part_err && !started;
@@ -104,8 +118,10 @@ module sbk_port_ar
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started <= 1'b0;
+      hold_q  <= 1'b0;
     end else if (go) begin
       started <= !last;
+      hold_q  <= !last && slot_revisit;
     end
   end
 

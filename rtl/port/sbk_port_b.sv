@@ -83,7 +83,28 @@ module sbk_port_b
       : (excl[pick_index] && all_exokay[pick_index]) ? RESP_EXOKAY : RESP_OKAY;
 
   assign alloc = beat_done && beat_first;
-  assign done_err = done_resp == RESP_SLVERR || done_resp == RESP_DECERR;
+
+  // Completions are counted one cycle after they arrive, which keeps the response routing off the
+  // count adders. A burst with a completion in this register still counts that line, so it can
+  // neither answer nor free its tag before the count is updated.
+  logic               done_valid_q;
+  logic  [WTAG_W-1:0] done_tag_q;
+  resp_e              done_resp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_tag_q  <= done_tag;
+    done_resp_q <= done_resp;
+  end
+
+  assign done_err = done_resp_q == RESP_SLVERR || done_resp_q == RESP_DECERR;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,10 +148,10 @@ module sbk_port_b
         end
         count[tag] <= count[tag]
             + LINE_COUNT_W'(beat_line && beat_tag == WTAG_W'(tag))
-            - LINE_COUNT_W'(done_valid && done_tag == WTAG_W'(tag));
-        if (done_valid && done_tag == WTAG_W'(tag)) begin
+            - LINE_COUNT_W'(done_valid_q && done_tag_q == WTAG_W'(tag));
+        if (done_valid_q && done_tag_q == WTAG_W'(tag)) begin
           err[tag]        <= err[tag] || done_err;
-          all_exokay[tag] <= all_exokay[tag] && done_resp == RESP_EXOKAY;
+          all_exokay[tag] <= all_exokay[tag] && done_resp_q == RESP_EXOKAY;
         end
       end
     end

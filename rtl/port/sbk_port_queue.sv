@@ -12,6 +12,10 @@ module sbk_port_queue
     input  line_req_t push_req,
     output logic      space,
 
+    // read request pushed this cycle, shown to an empty queue's arbiter at once
+    input logic      bypass,
+    input line_req_t bypass_req,
+
     // toward the bank arbiter
     output logic     valid,
     output sbk_req_t req,
@@ -58,9 +62,10 @@ module sbk_port_queue
   assign committed_wslot = entry[commit_ptr[INDEX_W-1:0]].wslot;
   assign committed_part = entry[commit_ptr[INDEX_W-1:0]].part;
 
-  // An empty queue shows the request being pushed, so a line request reaches the arbiter in the
-  // cycle the burst splitter makes it.
-  assign presented = pending ? entry[issue_ptr[INDEX_W-1:0]] : push_req;
+  // An empty queue shows a read being pushed, so it reaches the arbiter in the cycle the burst
+  // splitter makes it, as the hit latency needs. A write is shown from the next cycle, which keeps
+  // the write collector off the path into the bank.
+  assign presented = pending ? entry[issue_ptr[INDEX_W-1:0]] : bypass_req;
 
   // blocking level
   always_comb begin
@@ -75,7 +80,7 @@ module sbk_port_queue
     endcase
   end
 
-  assign valid = (pending || push) && (!blocked || wake_level);
+  assign valid = (pending || bypass) && (!blocked || wake_level);
 
   // request record
   always_comb begin

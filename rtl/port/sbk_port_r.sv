@@ -24,6 +24,8 @@ module sbk_port_r
     input read_desc_t [RRB_LINES-1:0]                     desc,
     input logic       [RRB_LINES-1:0]                     first_ends,
     input logic       [RRB_LINES-1:0][        PAGE_W-1:0] second_addr,
+    input logic       [RRB_LINES-1:0]                     second_ends,
+    input logic       [RRB_LINES-1:0]                     second_back,
     input logic       [RRB_LINES-1:0]                     revisit,
     input logic       [RRB_LINES-1:0][BEATS_PER_LINE-1:0] beat_err,
     input resp_e      [RRB_LINES-1:0]                     resp,
@@ -33,6 +35,7 @@ module sbk_port_r
     // read return buffer requests
     output logic              pop,
     output logic [SLOT_W-1:0] pop_index,
+    output logic [S_ID_W-1:0] pop_id,
     output logic              free,
     output logic [SLOT_W-1:0] free_index,
     output logic              read,
@@ -112,8 +115,13 @@ module sbk_port_r
   r_state_e                        state_q;
   r_state_e                        state_d;
   r_context_t                      context_q;
-  r_context_t                      context_d;
+  r_context_t                      context_step;
   r_context_t                      context_now;
+  r_context_t                      start_value;
+  r_context_t                      fresh_context;
+  r_context_t                      held_step;
+  r_context_t                      held_flags;
+  r_context_t                      next_context;
   logic       [        LINE_W-1:0] line_q;
   logic       [        LINE_W-1:0] line_d;
   logic       [        SLOT_W-1:0] start_ptr_q;
@@ -144,6 +152,8 @@ module sbk_port_r
   logic                            idle_found;
   logic       [        SLOT_W-1:0] idle_index;
   logic                            arrival_start;
+  logic                            fresh;
+  logic                            fresh_ends;
 
   // An idle generator takes a buffered head first and otherwise sends the first beat of a line
   // straight from the bank response, which keeps the hit latency at eight cycles.
@@ -243,14 +253,18 @@ module sbk_port_r
 
   always_comb begin
     state_d = state_q;
-    context_d = context_q;
+    context_step = context_q;
+    start_value = context_q;
     line_d = line_q;
     start_ptr_d = start_ptr_q;
     pop = 1'b0;
     pop_index = context_now.slot;
+    pop_id = context_now.id;
     free = 1'b0;
     free_index = context_now.slot;
     read = 1'b0;
+    fresh = 1'b0;
+    fresh_ends = 1'b0;
 
     // keep a line that arrives this cycle for its later beats
     if (bypass) begin
@@ -262,13 +276,17 @@ module sbk_port_r
     case (state_q)
       R_IDLE: begin
         if (idle_found) begin
-          context_d = start_context(desc[idle_index], idle_index, revisit[idle_index]);
+          start_value = start_context(desc[idle_index], idle_index, revisit[idle_index]);
+          fresh = 1'b1;
+          fresh_ends = first_ends[idle_index];
           start_ptr_d = (idle_index == SLOT_W'(RRB_LINES - 1)) ? '0 : idle_index + 1'b1;
           read = 1'b1;
           state_d = R_LOAD;
         end else if (idle_arrival && !beat_ready) begin
-          context_d = context_now;
-          state_d   = R_HELD;
+          start_value = context_now;
+          fresh = 1'b1;
+          fresh_ends = first_ends[fill_index];
+          state_d = R_HELD;
         end
       end
       R_WAIT: begin
@@ -281,7 +299,7 @@ module sbk_port_r
       end
       R_NOSLOT: begin
         if (id_nonempty[context_q.id]) begin
-          context_d.slot = id_head[context_q.id];
+          context_step.slot = id_head[context_q.id];
           state_d = R_WAIT;
         end
       end
@@ -295,14 +313,14 @@ module sbk_port_r
 
     // advance after a beat
     if (emit) begin
-      context_d = context_now;
-      context_d.addr = next_addr;
-      context_d.left = context_now.left - 1'b1;
+      context_step = context_now;
+      context_step.addr = next_addr;
+      context_step.left = context_now.left - 1'b1;
       state_d = R_HELD;
       if (line_end) begin
         pop = !context_now.back_first;
         free = !(context_now.revisit && context_now.in_first);
-        context_d.in_first = 1'b0;
+        context_step.in_first = 1'b0;
       end
     end
 
@@ -312,7 +330,7 @@ module sbk_port_r
       if (burst_end) begin
         state_d = R_IDLE;
       end else if (link_valid[fill_index]) begin
-        context_d.slot = link[fill_index];
+        context_step.slot = link[fill_index];
         state_d = R_WAIT;
       end else begin
         state_d = R_NOSLOT;
@@ -322,14 +340,14 @@ module sbk_port_r
     if (emit && !idle_arrival && held_line_end) begin
       if (!held_burst_end) begin
         if (to_first) begin
-          context_d.slot = context_q.first_slot;
-          context_d.back_first = 1'b1;
+          context_step.slot = context_q.first_slot;
+          context_step.back_first = 1'b1;
           read = 1'b1;
           state_d = R_LOAD;
         end else if (!link_valid[context_q.slot]) begin
           state_d = R_NOSLOT;
         end else begin
-          context_d.slot = follow;
+          context_step.slot = follow;
           if (filled[follow]) begin
             read = 1'b1;
             state_d = R_LOAD;
@@ -341,17 +359,51 @@ module sbk_port_r
           end
         end
       end else if (end_found) begin
-        context_d = start_context(desc[end_index], end_index, revisit[end_index]);
+        start_value = start_context(desc[end_index], end_index, revisit[end_index]);
+        fresh = 1'b1;
+        fresh_ends = first_ends[end_index];
         start_ptr_d = (end_index == SLOT_W'(RRB_LINES - 1)) ? '0 : end_index + 1'b1;
         read = 1'b1;
         state_d = R_LOAD;
       end else if (arrival_start) begin
-        context_d = start_context(desc[fill_index], fill_index, revisit[fill_index]);
+        start_value = start_context(desc[fill_index], fill_index, revisit[fill_index]);
+        fresh = 1'b1;
+        fresh_ends = first_ends[fill_index];
         line_d = fill_data;
         state_d = R_HELD;
       end else begin
         state_d = R_IDLE;
       end
+    end
+  end
+
+  // A burst that starts takes the first-beat line end that the splitter stored with its slot, and
+  // is in its first line, so it cannot be about to return to it.
+  always_comb begin
+    fresh_context = start_value;
+    fresh_context.ends_line = fresh_ends;
+    fresh_context.returns_first = 1'b0;
+  end
+
+  // The flags of a continuing burst are worked out from the registered position alone. After a
+  // first beat sent straight from the bank response they come with the slot.
+  always_comb begin
+    held_step = context_q;
+    if (emit) begin
+      held_step.addr = held_next_addr;
+      held_step.left = context_q.left - 1'b1;
+      if (held_line_end) held_step.in_first = 1'b0;
+    end
+    held_flags   = with_line_flags(held_step);
+    next_context = context_step;
+    if (fresh) begin
+      next_context = fresh_context;
+    end else if (emit && idle_arrival) begin
+      next_context.ends_line = second_ends[fill_index];
+      next_context.returns_first = second_back[fill_index];
+    end else begin
+      next_context.ends_line = held_flags.ends_line;
+      next_context.returns_first = held_flags.returns_first;
     end
   end
 
@@ -362,7 +414,7 @@ module sbk_port_r
       start_ptr_q <= '0;
     end else begin
       state_q     <= state_d;
-      context_q   <= with_line_flags(context_d);
+      context_q   <= next_context;
       start_ptr_q <= start_ptr_d;
     end
   end

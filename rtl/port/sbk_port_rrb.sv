@@ -12,6 +12,8 @@ module sbk_port_rrb
     input  read_desc_t              alloc_desc,
     input  logic                    alloc_first_ends,
     input  logic       [PAGE_W-1:0] alloc_second_addr,
+    input  logic                    alloc_second_ends,
+    input  logic                    alloc_second_back,
     input  logic                    alloc_revisit,
 
     // line from a bank
@@ -24,6 +26,7 @@ module sbk_port_rrb
     // beat generator
     input  logic              pop,
     input  logic [SLOT_W-1:0] pop_index,
+    input  logic [S_ID_W-1:0] pop_id,
     input  logic              free,
     input  logic [SLOT_W-1:0] free_index,
     input  logic              read,
@@ -38,6 +41,8 @@ module sbk_port_rrb
     output read_desc_t [RRB_LINES-1:0]                     desc,
     output logic       [RRB_LINES-1:0]                     first_ends,
     output logic       [RRB_LINES-1:0][        PAGE_W-1:0] second_addr,
+    output logic       [RRB_LINES-1:0]                     second_ends,
+    output logic       [RRB_LINES-1:0]                     second_back,
     output logic       [RRB_LINES-1:0]                     revisit,
     output logic       [RRB_LINES-1:0][BEATS_PER_LINE-1:0] beat_err,
     output resp_e      [RRB_LINES-1:0]                     resp,
@@ -47,7 +52,6 @@ module sbk_port_rrb
 
   logic [RRB_LINES-1:0]             free_mask;
   logic [  NUM_IDS-1:0][SLOT_W-1:0] id_tail;
-  logic [   S_ID_W-1:0]             pop_id;
   logic [   S_ID_W-1:0]             alloc_id;
   logic                             pop_empties;
   logic                             append;
@@ -62,7 +66,6 @@ module sbk_port_rrb
   assign alloc_avail = |free_mask;
 
   // per-ID lists in allocation order
-  assign pop_id = desc[pop_index].id;
   assign alloc_id = alloc_desc.id;
   assign pop_empties = pop && !link_valid[pop_index];
   assign append = id_nonempty[alloc_id] && !(pop_empties && pop_id == alloc_id);
@@ -112,6 +115,8 @@ module sbk_port_rrb
       desc[alloc_index] <= alloc_desc;
       first_ends[alloc_index] <= alloc_first_ends;
       second_addr[alloc_index] <= alloc_second_addr;
+      second_ends[alloc_index] <= alloc_second_ends;
+      second_back[alloc_index] <= alloc_second_back;
       revisit[alloc_index] <= alloc_revisit;
       id_tail[alloc_id] <= alloc_index;
       if (append) begin

@@ -83,20 +83,20 @@ module sbk_xmon
   logic [ENTRIES-1:0][ RANK_W-1:0] rank;
   logic [  ORDER-1:0][ENTRIES-1:0] order;
 
+  // ranks as balanced bit counts rather than a chain of adds
+  logic [ENTRIES-1:0][ENTRIES-1:0] ahead;
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) free_entry[entry] = !entry_q[entry].valid;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      rank[entry] = '0;
-      if (free_entry[entry]) begin
-        for (int other = 0; other < entry; other++) begin
-          rank[entry] = rank[entry] + RANK_W'(free_entry[other]);
-        end
-      end else begin
-        for (int other = 0; other < ENTRIES; other++) begin
-          rank[entry] = rank[entry] + RANK_W'(free_entry[other]
-              || (other != entry && older_q[other][entry]));
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (free_entry[entry]) begin
+          ahead[entry][other] = other < entry && free_entry[other];
+        end else begin
+          ahead[entry][other] = free_entry[other] || (other != entry && older_q[other][entry]);
         end
       end
+      rank[entry] = RANK_W'($countones(ahead[entry]));
     end
     for (int position = 0; position < ORDER; position++) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin

@@ -96,7 +96,7 @@ module tb_axi_master
       for (int lane = b.lane_low(n); lane <= b.lane_high(n); lane++) begin
         byte unsigned expect_byte;
         expect_byte = b.part_err() ? 8'h00 : expected_byte(base + longint'(lane));
-        if (axi.rdata[lane*8+:8] != expect_byte) begin
+        if (axi.rdata[lane*8+:8] !== expect_byte) begin
           fail($sformatf(
                "port %0d: beat %0d lane %0d data %h, expected %h (%s)",
                PORT,

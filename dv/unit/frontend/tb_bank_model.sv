@@ -27,6 +27,7 @@ module tb_bank_model
     logic [MSHR_W-1:0]     mshr;
     logic [LINE_W-1:0]     wdata;
     logic [LINE_BYTES-1:0] wstrb;
+    int                    block;
   } stage_t;
 
   typedef struct {
@@ -141,6 +142,7 @@ module tb_bank_model
     s.mshr = '0;
     s.wdata = '0;
     s.wstrb = '0;
+    s.block = 0;
     return s;
   endfunction
 
@@ -248,6 +250,7 @@ module tb_bank_model
       bit take;
       stage_t incoming;
       bit hit;
+      int block;
 
       hit = xmon.hit;
       take = req.valid && ready_q;
@@ -317,12 +320,13 @@ module tb_bank_model
           blocked_mshr[d_q.src] = d_q.mshr;
           replay_due[d_q.src] = 1;
           replay_req[d_q.src] = d_q.req;
+          block = (d_q.block > 0) ? d_q.block : rnd(1, block_max);
           case (d_q.reason)
-            RSN_MSHR_FULL: mshr_full_left = rnd(1, block_max);
-            RSN_QUOTA: quota_left[d_q.req.part] = rnd(1, block_max);
-            RSN_TARGETS_FULL, RSN_LINE_BUSY: busy_left[d_q.mshr] = rnd(1, block_max);
-            RSN_EB_FULL: eb_full_left = rnd(1, block_max);
-            default: ecc_left = rnd(1, block_max);
+            RSN_MSHR_FULL: mshr_full_left = block;
+            RSN_QUOTA: quota_left[d_q.req.part] = block;
+            RSN_TARGETS_FULL, RSN_LINE_BUSY: busy_left[d_q.mshr] = block;
+            RSN_EB_FULL: eb_full_left = block;
+            default: ecc_left = block;
           endcase
         end else if (d_q.src < SRC_W'(TB_PORTS)) begin
           perform(d_q, hit);
@@ -334,7 +338,15 @@ module tb_bank_model
       d_q.wdata = wbuf.rd_data;
       d_q.wstrb = wbuf.rd_strb;
       d_q.reject = 0;
-      if (d_q.valid && !d_q.killed && d_q.src < SRC_W'(TB_PORTS) && chance(reject_pct)) begin
+      if (d_q.valid && !d_q.killed && scripted_rejects.size() != 0
+          && int'(d_q.src) == scripted_rejects[0].port) begin
+        d_q.reject = 1;
+        d_q.reason = scripted_rejects[0].reason;
+        d_q.mshr   = '0;
+        d_q.block  = scripted_rejects[0].block;
+        void'(scripted_rejects.pop_front());
+      end else if (d_q.valid && !d_q.killed && d_q.src < SRC_W'(TB_PORTS)
+                   && chance(reject_pct)) begin
         choose_reject(d_q);
       end
       c_q = t_q;

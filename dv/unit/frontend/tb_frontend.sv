@@ -372,6 +372,21 @@ module tb_frontend
     check_memory("rejects");
   endtask
 
+  // Most bursts carry a partition error, so every port holds an AR and an AW event at once while
+  // the round robin serves other ports. The bound handshake checker sees the offered line change.
+  task automatic test_part_errors();
+    default_knobs();
+    min_latency  = 2;
+    max_latency  = 10;
+    in_order_rsp = 0;
+    rready_pct   = 70;
+    bready_pct   = 70;
+    random_traffic(120, 50, 0, 70);
+    wait_idle(300000, "part_errors");
+    check_memory("part_errors");
+    if (partition_events == 0) fail("part_errors: no partition error event");
+  endtask
+
   // R held off on one port: the return buffer fills and no bank sees a 25th read
   task automatic test_rrb_full();
     int start_count;
@@ -648,6 +663,69 @@ module tb_frontend
     check_memory("after reset");
   endtask
 
+  // A port whose replay was accepted is no longer blocked, so a later read of that port does not
+  // wait for the wake level of its old reject while another port holds it low.
+  task automatic test_unblock();
+    reason_e reasons[6];
+    reasons = '{RSN_MSHR_FULL, RSN_QUOTA, RSN_TARGETS_FULL, RSN_LINE_BUSY, RSN_EB_FULL, RSN_TAG_ECC};
+    default_knobs();
+    foreach (reasons[r]) begin
+      tb_burst first, other, next;
+      longint unsigned base;
+      int waited;
+
+      // lines four apart, so all three reach one bank at every bank count
+      base = READ_BASE + 40'h8000 + longint'(r) * 40'h1000;
+      scripted_rejects.push_back('{0, reasons[r], 10});
+      first = new_burst(0, 0, base, 3, 4, TB_INCR, 1);
+      first.user = 0;
+      queue_read(first);
+      wait_idle(500, "unblock replay");
+
+      scripted_rejects.push_back('{1, reasons[r], 400});
+      other = new_burst(1, 0, base + 40'h100, 3, 4, TB_INCR, 1);
+      other.user = 0;
+      queue_read(other);
+      waited = 0;
+      while (scripted_rejects.size() != 0 && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (scripted_rejects.size() != 0) fail("unblock: port 1 never reached D");
+
+      next = new_burst(0, 0, base + 40'h200, 3, 4, TB_INCR, 2);
+      next.user = 0;
+      queue_read(next);
+      waited = 0;
+      while (next.beats_seen != 4 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (next.beats_seen != 4 || next.first_beat_cycle - next.handshake_cycle != 8) begin
+        fail($sformatf("unblock: port 0 read after a %s reject took %0d cycles, hit latency 8",
+                       reasons[r].name(), waited));
+      end
+      wait_idle(2000, "unblock");
+    end
+    scripted_rejects.delete();
+  endtask
+
+  // A one-beat burst sent straight from the bank response leaves the generator idle while the
+  // next burst of its ID already waits in the return buffer, so that burst starts from a buffer read.
+  task automatic test_rrb_successor();
+    default_knobs();
+    in_order_rsp = 0;
+    for (int round = 0; round < 8; round++) begin
+      tb_burst first, second;
+      first = new_burst(0, 0, READ_BASE + 40'h2_0001_0000 + longint'(round) * 64, 0, 4, TB_INCR, 4);
+      second = new_burst(0, 0, READ_BASE + 40'h1_0000 + longint'(round) * 256, 3, 4, TB_INCR, 4);
+      queue_read(first);
+      queue_read(second);
+      wait_idle(2000, "rrb_successor");
+      if (second.beats_seen != 4) fail("rrb_successor: second burst incomplete");
+    end
+  endtask
+
   string test_name;
   int unsigned seed;
 
@@ -669,6 +747,7 @@ module tb_frontend
     if (test_name == "writes" || test_name == "all") test_writes();
     if (test_name == "mixed" || test_name == "all") test_mixed();
     if (test_name == "rejects" || test_name == "all") test_rejects();
+    if (test_name == "part_errors" || test_name == "all") test_part_errors();
     if (test_name == "rrb_full" || test_name == "all") test_rrb_full();
     if (test_name == "rrb_short" || test_name == "all") test_rrb_short();
     if (test_name == "rrb_wrap" || test_name == "all") test_rrb_wrap();
@@ -677,6 +756,8 @@ module tb_frontend
     if (test_name == "priority" || test_name == "all") test_priority();
     if (test_name == "bandwidth" || test_name == "all") test_bandwidth();
     if (test_name == "reset" || test_name == "all") test_reset();
+    if (test_name == "unblock" || test_name == "all") test_unblock();
+    if (test_name == "rrb_successor" || test_name == "all") test_rrb_successor();
 
     if (partition_lines.size() != 0)
       fail($sformatf("%0d partition errors without an event", partition_lines.size()));

@@ -59,6 +59,14 @@ package tb_frontend_pkg;
   bit internal_traffic = 1'b0;
   bit engine_busy = 1'b0;
 
+  // rejects asked for by a test, each taken by the next request of its port to reach D
+  typedef struct {
+    int      port;
+    reason_e reason;
+    int      block;
+  } scripted_reject_t;
+  scripted_reject_t scripted_rejects[$];
+
   // memory behind the banks and the testbench's own record of what was written
   byte unsigned mem[longint unsigned];
   byte unsigned written[longint unsigned];

@@ -45,6 +45,11 @@ $(eval $(call frontend_test,rejects_one_bank,rejects,13,1,16))
 $(eval $(call frontend_test,exclusive_one_bank,exclusive,14,1,16))
 $(eval $(call frontend_test,mixed_two_banks,mixed,15,2,8))
 $(eval $(call frontend_test,reset_two_banks,reset,16,2,8,$(call FRONTEND_RANDOM_START,16)))
+$(eval $(call frontend_test,part_errors_one_bank,part_errors,18,1,8))
+$(eval $(call frontend_test,part_errors,part_errors,21,4,12))
+$(eval $(call frontend_test,unblock,unblock,22,4,12))
+$(eval $(call frontend_test,unblock_one_bank,unblock,23,1,16))
+$(eval $(call frontend_test,rrb_successor,rrb_successor,24,4,12))
 $(eval $(call frontend_test,all_seed_17,all,17,4,12))
 
 # exclusive monitor alone, with checks and updates of every bank in one cycle
