@@ -27,3 +27,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'arqos'*"
 lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'wlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'awuser'*"
 lint_off -rule UNUSEDSIGNAL -file "*/common/sbk_axi_if.sv" -match "*'aruser'*"
+
+// Way indices are four bits in every record, and builds under 16 ways read only the low bits.
+lint_off -rule UNUSEDSIGNAL -file "*/bank/sbk_bank_data.sv" -match "*'read_way'*"
+
+// The AR lock bit is judged before the AR register (ar_excl), so the burst walk leaves it unread.
+lint_off -rule UNUSEDSIGNAL -file "*/port/sbk_port_ar.sv" -match "*signal are not used: 'ar'*"
+
+// Only the line field of the third beat address is compared, to find where a line ends.
+lint_off -rule UNUSEDSIGNAL -file "*/port/sbk_port_ar.sv" -match "*'third_addr'*"
+
+// The held copy of the R context supplies only its two line-end flags.
+lint_off -rule UNUSEDSIGNAL -file "*/port/sbk_port_r.sv" -match "*'held_flags'*"
