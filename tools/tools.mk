@@ -27,14 +27,20 @@ sim_random_start = --two-state=random:$(2) --two-state-module $(1)
 synth_lint = $(SYNTH_LINT) --top $(1) --rules chip --no-latches $(addprefix -G ,$(2)) \
   $(addprefix --ours ,$(4)) $(addprefix --blackbox ,$(5)) -F $(3)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,STAGES,LIBERTY_FILES,LEF_FILES,DONT_USE)
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,STAGES,LIBERTY_FILES,LEF_FILES,DONT_USE,MACRO_NAMES)
 # A constraint that cannot be applied is only a warning of the tool (SDC-002), so it fails here.
+# The run fails as well when timing is not met, after every report is written.
 define synth_run
 	@rm -rf $(4) && mkdir -p $(4)
-	@$(SYNTH) tools/synth.tcl top=$(1) file_list=$(2) sdc=$(3) out_dir=$(4) stages=$(5) \
-	  threads=$(SYNTH_THREADS) libs="$(6)" lefs="$(7)" dont_use="$(8)" 2>&1 | tee $(4)/synth.log; \
+	@started=$$(date +%s); \
+	  sources="$$(git describe --always --dirty 2>/dev/null || echo unknown), digest $$(cd $(dir $(2)) \
+	    && grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*#' $(notdir $(2)) | xargs cat | sha256sum | cut -c1-12)"; \
+	  $(SYNTH) tools/synth.tcl top=$(1) file_list=$(2) sdc=$(3) out_dir=$(4) stages=$(5) \
+	  threads=$(SYNTH_THREADS) libs="$(6)" lefs="$(7)" dont_use="$(8)" macros="$(9)" 2>&1 | tee $(4)/synth.log; \
 	  status=$${PIPESTATUS[0]}; \
+	  echo "run time $$(( $$(date +%s) - started )) s, $(SYNTH_THREADS) threads" >> $(4)/summary.txt; \
+	  echo "sources $$sources" >> $(4)/summary.txt; \
+	  cat $(4)/summary.txt; \
 	  if grep -q 'SDC-002' $(4)/synth.log; then echo "synthesis: a constraint was not applied"; exit 1; fi; \
 	  exit $$status
-	@cat $(4)/stages.txt
 endef
