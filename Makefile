@@ -161,7 +161,7 @@ SYNTH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdce
   $(foreach m,$(MACRO_NAMES),$(SRAM_DIR)/lef/$(m).lef)
 
 synth:
-	$(call synth_run,$(SYNTH_TOP),$(DESIGN_F),$(SYNTH_SDC),$(BUILD)/synth,$(SYNTH_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE))
+	$(call synth_run,$(SYNTH_TOP),$(DESIGN_F),$(SYNTH_SDC),$(BUILD)/synth,$(SYNTH_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES))
 
 # mutants
 
