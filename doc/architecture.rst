@@ -360,6 +360,7 @@ An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, it
 
 ``sbk_dnm`` sends fills on AR with ARID = {bank, MSHR index}, chosen round-robin over the banks, and write-backs on AW and W with AWID = entry index.
 It accepts R and B in every cycle after the sweep, because every fill has its line buffer reserved and every write has its entry.
+The first W beat of a write-back is offered in the cycle after its AW handshake, once its line has arrived from the buffer and the previous W burst has ended, so W never leads its AW.
 R beats go to the MSHR named by RID, and B frees or completes the entry named by BID.
 
 The poison table (8 entries of a line address and a word mask) sits in ``sbk_dnm``.

@@ -78,6 +78,8 @@ package sbk_bank_tb_test_pkg;
           return;
         end
       end
+      // a corrected word owes its correction pass, so an idle bank has none waiting
+      if (!env.pin.wake.correct_free) fail("idle with a correction pass still waiting");
     endtask
 
     // stop issuing and let the pipeline drain, so a configuration change meets no pass in flight
@@ -635,6 +637,30 @@ package sbk_bank_tb_test_pkg;
       readback();
     endtask
 
+    // A corrected read followed, after a swept gap, by a byte write hit in another set, so that the
+    // correction pass meets the rewrite of that write in the data array in one of the rounds.
+    task correction_meets_rewrite();
+      line_t l, other;
+      int set;
+      for (int k = 0; k < 10; k++) begin
+        set = 210 + k;
+        l = ln(3700 + k, set);
+        other = ln(3800 + k, set + 20);
+        wr(0, l, rng_data(), '1);
+        wr(1, other, rng_data(), '1);
+        wait_idle();
+        if (model.find_way(l) < 0) continue;
+        if (!word_offset_known) learn_word_offsets(l);
+        quiesce();
+        flip_data(l, k % WORDS_PER_LINE, 1);
+        resume();
+        rd(2, l);
+        tick(k);
+        wr(3, other, byte_at(8 * (k % 8) + 2, 8'h5A), strb_at(8 * (k % 8) + 2));
+        wait_idle();
+      end
+    endtask
+
     // random traffic with stored-bit faults dropped in while the pipeline is held
     task test_rand_ecc();
       int sets[$];
@@ -1042,6 +1068,17 @@ package sbk_bank_tb_test_pkg;
       endcase
       env.fill_err_pct = 0;
       readback();
+
+      // the mix ends with a readback through a mostly stalled response channel and a corrected
+      // word that meets a rewrite
+      if (flavour == 0) begin
+        env.rsp_ready_pct = 10;
+        readback();
+        env.rsp_ready_pct = 100;
+        if (!find_rams()) return;
+        correction_meets_rewrite();
+        readback();
+      end
     endtask
 
     task run(string test);

@@ -1015,6 +1015,58 @@ module tb_evict;
     end
   endtask
 
+  // Write data is offered in the cycle after the last of three events: the AW handshake of its
+  // write-back, the arrival of its line from the buffer and the last W beat of the write before.
+  typedef struct {
+    int line_cycle;
+    int aw_cycle;
+  } w_start_t;
+  w_start_t w_starts[$];
+  int w_last_cycle = 0;
+  bit w_started = 0;
+
+  function automatic void w_start_reset();
+    w_starts.delete();
+    w_last_cycle = 0;
+    w_started = 0;
+  endfunction
+
+  function automatic void w_start_check();
+    if (wb.req_valid && wb.req_ready) w_starts.push_back('{-1, -1});
+    if (wb.line_valid) begin
+      foreach (w_starts[i]) begin
+        if (w_starts[i].line_cycle < 0) begin
+          w_starts[i].line_cycle = cycle;
+          break;
+        end
+      end
+    end
+    if (axi.awvalid && axi.awready) begin
+      foreach (w_starts[i]) begin
+        if (w_starts[i].aw_cycle < 0) begin
+          w_starts[i].aw_cycle = cycle;
+          break;
+        end
+      end
+    end
+    if (w_starts.size() != 0 && !w_started && w_starts[0].line_cycle >= 0
+        && w_starts[0].aw_cycle >= 0) begin
+      int due;
+      due = 1 + ((w_starts[0].line_cycle > w_starts[0].aw_cycle) ? w_starts[0].line_cycle
+                                                                   : w_starts[0].aw_cycle);
+      if (w_last_cycle > due - 1) due = w_last_cycle + 1;
+      checks++;
+      if (axi.wvalid && cycle < due) fail("W offered before its address and line were in");
+      if (!axi.wvalid && cycle >= due) fail($sformatf("W not offered, due in cycle %0d", due));
+    end
+    if (axi.wvalid) w_started = 1;
+    if (axi.wvalid && axi.wready && axi.wlast) begin
+      if (w_starts.size() != 0) void'(w_starts.pop_front());
+      w_last_cycle = cycle;
+      w_started = 0;
+    end
+  endfunction
+
   // one clock per pass, every phase before the rising edge
   event cycle_done;
   bit   running = 0;
@@ -1032,6 +1084,7 @@ module tb_evict;
       phase_lookup();
       #1;
       phase_commit();
+      w_start_check();
       ->cycle_done;
     end
   end
@@ -1425,6 +1478,7 @@ module tb_evict;
     busy_prev = '0;
     aw_wait.delete();
     w_beat = 0;
+    w_start_reset();
     b_pending.delete();
     b_active = 0;
     r_pending.delete();
@@ -1557,6 +1611,10 @@ module tb_evict;
         p_reserve = 45;
         p_read = 45;
         test_random(20000);
+
+        // the poison table under the same slow memory, directed
+        p_wdone_ready = 100;
+        test_poison();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
