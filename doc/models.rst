@@ -28,13 +28,14 @@ bounded by a budget of requests, after which the bank must drain.
 Message model
 -------------
 
-A request is issued into the pipeline in one step and decided at D in another. A hit reads or writes the line at once. A miss merges into the MSHR
-that holds its line, allocates an entry, or, for a write whose partition has an empty mask, reserves an
-eviction buffer entry and goes downstream. An entry with all its data takes a fill pass, which chooses the
-victim, reserves a buffer entry for a dirty victim, installs the line (or bypasses the cache) and then
-answers its targets. The buffer sends each entry downstream, and memory serves the AR of each MSHR and the
-AW of each entry in any order, updating a per-line value when it performs a write. The lock engine issues
-preload, release and clean operations for its own partition through the same pipeline.
+A request is issued into the pipeline in one step and decided at D in another. A hit reads or writes the
+line at once. A miss merges into the MSHR that holds its line, allocates an entry, or, for a write whose
+partition has an empty mask, reserves an eviction buffer entry and goes downstream. An entry with all its
+data takes a fill pass, which chooses the victim, reserves a buffer entry for a dirty victim, installs the
+line (or bypasses the cache) and then answers its targets. The buffer sends each entry downstream, and
+memory serves the AR of each MSHR and the AW of each entry in any order, updating a per-line value when it
+performs a write. The lock engine issues preload, release and clean operations for its own partition through
+the same pipeline.
 
 .. list-table:: Message model sizes
    :header-rows: 1
@@ -271,10 +272,12 @@ the bank RTL must follow it.
    without one writes at D. An operation at D that needs the data RAM holds the pipeline in a cycle taken
    by one of these later writes. Every request at D of a set holds in the two cycles after the D of a
    partial-word write, and one that needs the data RAM also holds in the third, when the write is made.
+   The bank RTL has since moved full-word write hits to M, one cycle later, and holds a following hit, fill
+   or correction at D for that cycle. The models have not been rerun with that change.
 #. A fill pass reads its line buffer and target list at D. A request for a line whose fill pass has entered
-   the pipeline is rejected, as planned. With the pass reading at D, a pipeline model without this reject
-   broke no property (one run, not kept as a test bug), so the reject matters only if the RTL reads the line
-   buffer or target list before D.
+   the pipeline is rejected, as the architecture states. With the pass reading at D, a pipeline model
+   without this reject broke no property (one run, not kept as a test bug), so the reject matters only if
+   the RTL reads the line buffer or target list before D.
 #. A write whose line is held by an MSHR follows the merge rules even when its partition's mask is empty.
    Only a write that misses both the tags and the MSHRs goes downstream directly.
 #. A direct write and a fill pass that bypasses the cache with merged writes take a buffer entry and the
@@ -469,9 +472,12 @@ rerun may report a different trace of the same fault.
 Counterexamples and directed tests
 ----------------------------------
 
-The first three counterexamples break the plan as it was written, or a plain reading of it, and are fixed
-by rules 9, 10 and 6. The others are the traces of the deliberate test bugs. Each trace is the stimulus of a
+The first three counterexamples break the architecture as it was written, or a plain reading of it, and
+are fixed by rules 9, 10 and 6. The others are the traces of the deliberate test bugs. Each trace is the stimulus of a
 directed test of the bank or the top level, checked by the scoreboard and the cycle watchdog.
+The tests named below are not written yet. Several of the situations are reached by existing tests that
+the design review table lists (DR-2, DR-4, DR-10 and the newest-entry and held-entry cases of the second
+review), but none of them follows these traces cycle by cycle.
 
 .. list-table::
    :header-rows: 1
@@ -480,13 +486,13 @@ directed test of the bank or the top level, checked by the scoreboard and the cy
      - Rule
      - Stimulus and check
    * - ``bank_model_cex_1``
-     - plan as written, rule 9
+     - architecture as written, rule 9
      - A fill pass evicts a dirty line, and another operation that needs the victim register (a clean of a dirty line or a second dirty eviction) reaches D within three cycles, before the first victim has left E. Expect the second operation rejected and replayed, both lines written back, and a later read of the first victim line answered with its data.
    * - ``bank_model_cex_2``
-     - plan as written, rule 10
+     - architecture as written, rule 10
      - A dirty line is evicted, and a read of it reaches D in the cycle its write-back B returns while the forwarding read is held off by other forwards. Expect the read answered with the evicted data and the entry kept until the forward.
    * - ``bank_model_cex_3``
-     - plan as written, rule 6
+     - architecture as written, rule 6
      - A core write misses line X and allocates an MSHR. Before the fill returns, a port whose partition has an empty mask writes other bytes of X. Expect both writes in the line that is installed and later written back.
    * - ``bank_model_cex_4``
      - DR-2
