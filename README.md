@@ -82,11 +82,25 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 | Miss bandwidth at 4 MSHRs per bank | reported | 90.2% | `make test` (`top_dr9_miss_bandwidth_m4`) |
 | Isolation, disjoint masks, four partitions streaming | zero extra misses | 0 | `make test` (`top_isolation`) |
 | Reallocation stall | zero stall cycles | not measured, allocation engine not built | |
-| Clock, slow corner | 96 MHz | SYNTH_RESULT | `make synth` |
+| Clock, slow corner | 96 MHz (10.4 ns) | not met: worst slack -5.0 ns in the synthesis timing report, -0.05 ns register to register in its layout estimate | `make synth` |
+| Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 3.6 million states per model | `make model` |
+| Size, default build | | 1.02 million cells (143,308 registers, 291 SRAM macros), 63.1 mm2 of which 47.7 mm2 macros | `make synth` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missed target, a failing check or a feature not yet built.
+
+| Item | State and reason |
+| --- | --- |
+| Clock | 96 MHz is not met in synthesis at the slow corner (worst slack -5.0 ns with wires estimated by fan-out before repair, `make synth`). One restructuring of the bank and the front end cut the worst paths by 1 to 7 ns. The paths left are the wake levels into the bank arbiters and stage A, the response router into the R output register, the exclusive monitor update, the MSHR emission into the stage D allocation, the eviction buffer grants and lookup, and the APB read mux. Hold, the fast corner and layout were not run. |
+| Utility monitors and allocation engine | not built, so the reallocation target is not measured, UMON_CNT reads 0 and the EPOCH interrupt never rises |
+| Lock and preload, maintenance, patrol scrub | not built, so LOCK_CMD and MAINT_CMD do nothing, and the rule that a fill never evicts a locked line is asserted but never exercised |
+| Occupancy, hit, miss and write-back counters | not built, the registers read 0 |
+| Coverage, formal proofs of the four invariants at 2 banks, 4 ways and 4 sets, netlist simulation, place and route, equivalence | not run yet, because they join once every unit runs at the top level |
+| ECC and poison at the top level | the top-level testbench cannot flip array bits, so error injection and the poison round trip through the downstream master are checked only in the bank and eviction buffer testbenches |
+| Scoreboard | checks each byte against the writes that were legal during the read, so a read that mixes two writes of one line under concurrent traffic is not caught |
+| Planted faults | the table of 30 deliberate test bugs is committed, and every row was killed or waived (one, proved equivalent) on the RTL it was drawn on. The common and register shares run in CI. The bank and front end shares do not yet: the timing restructuring moved 14 of their lines and removed the text of rows 8, 17 and 19, and some port rows write gigabytes of log. The eviction buffer share waits for a fix of the runner's build check on `sbk_dnm` |
+| Model counterexamples | the traces that `make model` found are listed in doc/models.rst, but their directed tests are not written yet |
 
 ## Layout
 
