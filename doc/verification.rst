@@ -8,8 +8,7 @@ The reference model and the benches' own models are written from the interface s
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
 Every test is a make target (``make test-NAME``), and ``make test`` runs them all.
-Unless a test is marked as run alone, it passed in one ``make test`` run (110 passed, 0 failed).
-A test run alone was added after that run and was run once with ``make test-NAME``.
+Every test listed here passed in one ``make test`` run of the whole suite (122 passed, 0 failed), except the front end tests ``frontend_part_errors``, ``frontend_part_errors_one_bank``, ``frontend_unblock``, ``frontend_unblock_one_bank`` and ``frontend_rrb_successor``, which were added after that run and passed when run with ``make test-NAME``.
 
 Testbenches
 -----------
@@ -227,19 +226,19 @@ Top level
    * - ``top_smoke_min``
      - min
      - 26
-     - ``top_smoke``, run alone
+     - ``top_smoke``
    * - ``top_directed_min``
      - min
      - 27
-     - ``top_directed``, run alone
+     - ``top_directed``
    * - ``top_random_min``
      - min
      - 28
-     - ``top_random``, run alone, fails (see `Known failures`_)
+     - ``top_random``
    * - ``top_smoke_max``
      - max
      - 29
-     - ``top_smoke``, run alone
+     - ``top_smoke``
 
 Bank
 ~~~~
@@ -680,12 +679,8 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
 Known failures
 --------------
 
-``top_random_min`` fails when run alone at the ``min`` build, and is listed in ``dv/known_issues.txt``.
-Its exclusive writes that should be uncontended return OKAY, because at one bank the test's pool of exclusive lines folds every four lines into one, so ports share a line and clear each other's reservations.
-This is a fault of the test.
-The run then stops on a front-end checker assertion (``payload_held`` on the partition error event of port 1).
-At 8 partitions the traffic of ``top_random`` carries the out-of-range partition IDs 8 and 9 on busy ports, which no other top-level test does.
-The cause of the assertion has not been found.
+No test is known to fail.
+``top_random_min`` failed for two reasons, both now fixed: its exclusive lines folded into four at one bank (a fault of the test), and a waiting partition-error event of a port changed while it waited for the log (a fault of the front end, now shown by ``frontend_part_errors_one_bank``).
 
 Not run yet
 -----------

@@ -67,7 +67,7 @@ This is the test command that `.ci/run` runs after installing what it needs.
 | `make test` | every self-checking test, ending with `N passed, N failed` |
 | `make elab` | synthesis lint: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make synth` | synthesis of the default build at the slow corner, reports in `build/synth/` (outside CI) |
-| `make model` | the protocol models (outside CI) |
+| `make model` | the protocol models, outside CI (needs Debian's `rumur`) |
 | `make mutants` | planted faults against their tests (`UNIT=name` for one unit) |
 
 The tools and the step each one runs are listed in [tools/README.rst](tools/README.rst).
