@@ -47,7 +47,7 @@ module sbk_dnm
     index = '0;
     found = 1'b0;
     for (int i = 0; i < NUM_BANKS; i++) begin
-      probe = SEL_W'((int'(start) + i) % NUM_BANKS);
+      probe = SEL_W'((int'(start) + i) & (NUM_BANKS - 1));
       if (!found && vec[probe]) begin
         index = probe;
         found = 1'b1;
@@ -156,7 +156,7 @@ module sbk_dnm
       ar_ptr_q   <= '0;
     end else if (ar_take) begin
       ar_valid_q <= 1'b1;
-      ar_ptr_q   <= SEL_W'((int'(ar_pick) + 1) % NUM_BANKS);
+      ar_ptr_q   <= SEL_W'((int'(ar_pick) + 1) & (NUM_BANKS - 1));
     end else if (axi.arready) begin
       ar_valid_q <= 1'b0;
     end

@@ -60,7 +60,7 @@ module sbk_evict
     index = '0;
     found = 1'b0;
     for (int i = 0; i < NUM_BANKS; i++) begin
-      probe = SEL_W'((int'(start) + i) % NUM_BANKS);
+      probe = SEL_W'((int'(start) + i) & (NUM_BANKS - 1));
       if (!found && vec[probe]) begin
         index = probe;
         found = 1'b1;
@@ -204,7 +204,7 @@ module sbk_evict
   always_comb begin
     logic [SEL_W-1:0] slot;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      slot           = SEL_W'((b + NUM_BANKS - int'(rotate_q)) % NUM_BANKS);
+      slot           = SEL_W'((b + NUM_BANKS - int'(rotate_q)) & (NUM_BANKS - 1));
       grant_valid[b] = slot_valid[slot];
       grant_idx[b]   = slot_idx[slot];
     end
@@ -214,7 +214,7 @@ module sbk_evict
     if (!rst_n) begin
       rotate_q <= '0;
     end else begin
-      rotate_q <= SEL_W'((int'(rotate_q) + 1) % NUM_BANKS);
+      rotate_q <= SEL_W'((int'(rotate_q) + 1) & (NUM_BANKS - 1));
     end
   end
 
@@ -342,7 +342,7 @@ module sbk_evict
     if (!rst_n) begin
       write_ptr_q <= '0;
     end else if (write_en) begin
-      write_ptr_q <= SEL_W'((int'(write_bank) + 1) % NUM_BANKS);
+      write_ptr_q <= SEL_W'((int'(write_bank) + 1) & (NUM_BANKS - 1));
     end
   end
 
