@@ -159,7 +159,7 @@ module sbk_regs
     end
   end
 
-  assign apb.pready  = ready_q;
+  assign apb.pready  = ready_q && rst_n;
   assign apb.pslverr = 1'b0;
   assign apb.prdata  = read_access ? read_data : '0;
 
@@ -384,9 +384,9 @@ module sbk_regs
     end
   end
 
-  assign irq_err   = |(irq_status_q & irq_enable_q & IRQ_ERR_BITS);
-  assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_EPOCH_BITS);
-  assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_DONE_BITS);
+  assign irq_err   = |(irq_status_q & irq_enable_q & IRQ_ERR_BITS) && rst_n;
+  assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_EPOCH_BITS) && rst_n;
+  assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_DONE_BITS) && rst_n;
 
   // read data; counters and engine status of units not yet present read 0
   always_comb begin

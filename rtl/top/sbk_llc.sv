@@ -160,7 +160,7 @@ module sbk_llc
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slave
     assign s_axi[p].awvalid = s_awvalid[p];
-    assign s_awready[p] = s_axi[p].awready & rst_n;
+    assign s_awready[p] = s_axi[p].awready;
     assign s_axi[p].awid = s_awid[p*S_ID_W+:S_ID_W];
     assign s_axi[p].awaddr = s_awaddr[p*ADDR_W+:ADDR_W];
     assign s_axi[p].awlen = s_awlen[p*8+:8];
@@ -173,18 +173,18 @@ module sbk_llc
     assign s_axi[p].awuser = s_awuser[p*USER_W+:USER_W];
 
     assign s_axi[p].wvalid = s_wvalid[p];
-    assign s_wready[p] = s_axi[p].wready & rst_n;
+    assign s_wready[p] = s_axi[p].wready;
     assign s_axi[p].wdata = s_wdata[p*AXI_DATA_W+:AXI_DATA_W];
     assign s_axi[p].wstrb = s_wstrb[p*AXI_STRB_W+:AXI_STRB_W];
     assign s_axi[p].wlast = s_wlast[p];
 
-    assign s_bvalid[p] = s_axi[p].bvalid & rst_n;
+    assign s_bvalid[p] = s_axi[p].bvalid;
     assign s_axi[p].bready = s_bready[p];
     assign s_bid[p*S_ID_W+:S_ID_W] = s_axi[p].bid;
     assign s_bresp[p*2+:2] = s_axi[p].bresp;
 
     assign s_axi[p].arvalid = s_arvalid[p];
-    assign s_arready[p] = s_axi[p].arready & rst_n;
+    assign s_arready[p] = s_axi[p].arready;
     assign s_axi[p].arid = s_arid[p*S_ID_W+:S_ID_W];
     assign s_axi[p].araddr = s_araddr[p*ADDR_W+:ADDR_W];
     assign s_axi[p].arlen = s_arlen[p*8+:8];
@@ -196,7 +196,7 @@ module sbk_llc
     assign s_axi[p].arqos = s_arqos[p*4+:4];
     assign s_axi[p].aruser = s_aruser[p*USER_W+:USER_W];
 
-    assign s_rvalid[p] = s_axi[p].rvalid & rst_n;
+    assign s_rvalid[p] = s_axi[p].rvalid;
     assign s_axi[p].rready = s_rready[p];
     assign s_rid[p*S_ID_W+:S_ID_W] = s_axi[p].rid;
     assign s_rdata[p*AXI_DATA_W+:AXI_DATA_W] = s_axi[p].rdata;
@@ -204,9 +204,7 @@ module sbk_llc
     assign s_rlast[p] = s_axi[p].rlast;
   end
 
-  // Handshake outputs are forced low from the first cycle of reset, before the synchronous
-  // reset has reached the flops behind them.
-  assign m_awvalid = m_axi.awvalid & rst_n;
+  assign m_awvalid = m_axi.awvalid;
   assign m_axi.awready = m_awready;
   assign m_awid = m_axi.awid;
   assign m_awaddr = m_axi.awaddr;
@@ -218,18 +216,18 @@ module sbk_llc
   assign m_awprot = m_axi.awprot;
   assign m_awqos = m_axi.awqos;
 
-  assign m_wvalid = m_axi.wvalid & rst_n;
+  assign m_wvalid = m_axi.wvalid;
   assign m_axi.wready = m_wready;
   assign m_wdata = m_axi.wdata;
   assign m_wstrb = m_axi.wstrb;
   assign m_wlast = m_axi.wlast;
 
   assign m_axi.bvalid = m_bvalid;
-  assign m_bready = m_axi.bready & rst_n;
+  assign m_bready = m_axi.bready;
   assign m_axi.bid = m_bid;
   assign m_axi.bresp = m_bresp;
 
-  assign m_arvalid = m_axi.arvalid & rst_n;
+  assign m_arvalid = m_axi.arvalid;
   assign m_axi.arready = m_arready;
   assign m_arid = m_axi.arid;
   assign m_araddr = m_axi.araddr;
@@ -242,7 +240,7 @@ module sbk_llc
   assign m_arqos = m_axi.arqos;
 
   assign m_axi.rvalid = m_rvalid;
-  assign m_rready = m_axi.rready & rst_n;
+  assign m_rready = m_axi.rready;
   assign m_axi.rid = m_rid;
   assign m_axi.rdata = m_rdata;
   assign m_axi.rresp = m_rresp;
@@ -255,7 +253,7 @@ module sbk_llc
   assign apb.pwdata = pwdata;
   assign apb.pstrb = pstrb;
   assign apb.pprot = pprot;
-  assign pready = apb.pready & rst_n;
+  assign pready = apb.pready;
   assign prdata = apb.prdata;
   assign pslverr = apb.pslverr;
 
@@ -363,14 +361,6 @@ module sbk_llc
   assign mask_bus.alloc_part_sel = '0;
   assign mask_bus.alloc_mask     = '0;
 
-  logic irq_err_q;
-  logic irq_epoch_q;
-  logic irq_done_q;
-
-  assign irq_err   = irq_err_q & rst_n;
-  assign irq_epoch = irq_epoch_q & rst_n;
-  assign irq_done  = irq_done_q & rst_n;
-
   sbk_regs #(
       .NUM_BANKS        (NUM_BANKS),
       .NUM_WAYS         (NUM_WAYS),
@@ -386,9 +376,9 @@ module sbk_llc
       .cfg      (cfg),
       .mask     (mask_bus),
       .evt      (evt_bus),
-      .irq_err  (irq_err_q),
-      .irq_epoch(irq_epoch_q),
-      .irq_done (irq_done_q)
+      .irq_err  (irq_err),
+      .irq_epoch(irq_epoch),
+      .irq_done (irq_done)
   );
 
   sbk_mask #(
