@@ -14,6 +14,9 @@ common/sbk_rsp_if.sv
 common/sbk_wbuf_if.sv
 common/sbk_xmon_if.sv
 common/sbk_mask_if.sv
+common/sbk_eng_if.sv
+common/sbk_umon_if.sv
+common/sbk_engctl_if.sv
 common/sbk_secded64_enc.sv
 common/sbk_secded64_dec.sv
 common/sbk_secded_tag_enc.sv

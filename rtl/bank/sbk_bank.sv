@@ -438,6 +438,7 @@ module sbk_bank
 
   assign stat.dres              = dres;
   assign stat.init_done         = init_done;
+  assign stat.eng               = '0;
   assign stat.wake.mshr_free    = wake_mshr_free;
   assign stat.wake.quota_free   = wake_quota_free;
   assign stat.wake.mshr_busy    = wake_mshr_busy;

@@ -542,10 +542,11 @@ module sbk_bank_ctl
       perf.hit            <= count_hit;
       perf.miss           <= count_miss;
       perf.req_part       <= req.part;
-      perf.install        <= install;
-      perf.install_part   <= req.part;
-      perf.evict          <= install && row_valid[victim_index];
-      perf.evict_part     <= victim_owner;
+      perf.req_line       <= req.line;
+      perf.occ_inc        <= install;
+      perf.occ_inc_part   <= req.part;
+      perf.occ_dec        <= MAX_WAYS'(install && row_valid[victim_index]) << victim_index;
+      perf.occ_dec_part   <= {MAX_WAYS{victim_owner}};
       perf.writeback      <= install && victim_dirty;
       perf.writeback_part <= victim_owner;
       tag_err.valid       <= leave && (bad_any || corr_any);

@@ -63,6 +63,18 @@ package sbk_pkg;
   localparam logic [SRC_W-1:0] SRC_FILL = 3'd6;
   localparam logic [SRC_W-1:0] SRC_CORRECT = 3'd7;
 
+  // engines behind the engine input of every bank; an engine request carries its engine in
+  // the port field
+  localparam int unsigned NUM_ENGINES = 3;
+  localparam logic [PORT_W-1:0] ENG_LOCK = 3'd0;
+  localparam logic [PORT_W-1:0] ENG_MAINT = 3'd1;
+  localparam logic [PORT_W-1:0] ENG_SCRUB = 3'd2;
+
+  // monitor counters per slot: C1 to C16, then the miss counter
+  localparam int unsigned UMON_COUNTERS = 17;
+  localparam int unsigned UMON_INDEX_W = 5;
+  localparam int unsigned UMON_MISS_INDEX = 16;
+
   // request opcodes
   typedef enum logic [3:0] {
     OP_READ        = 4'd0,
@@ -77,7 +89,10 @@ package sbk_pkg;
     OP_CORRECT     = 4'd9
   } op_e;
 
-  // scope of engine operations
+  // Scope of an engine request. SCOPE_LINE names a line address. The other scopes, and every
+  // release and scrub request, name one set by its line address with a zero tag, and SCOPE_SET_WAY,
+  // SCOPE_PART and scrub requests name one way of it. SCOPE_PART acts only on a valid line owned
+  // by the request's partition.
   typedef enum logic [1:0] {
     SCOPE_LINE    = 2'd0,
     SCOPE_SET_WAY = 2'd1,
@@ -177,18 +192,41 @@ package sbk_pkg;
     logic [WORDS_PER_LINE-1:0] poison;
   } sbk_eb_data_t;
 
-  // per-bank events for the counters
+  // per-bank events for the counters and the monitors, one pass at D per cycle
   typedef struct packed {
-    logic              hit;
-    logic              miss;
-    logic [PART_W-1:0] req_part;
-    logic              install;
-    logic [PART_W-1:0] install_part;
-    logic              evict;
-    logic [PART_W-1:0] evict_part;
-    logic              writeback;
-    logic [PART_W-1:0] writeback_part;
+    // a port line request performed at D that counts as a hit or a miss
+    logic                            hit;
+    logic                            miss;
+    logic [PART_W-1:0]               req_part;
+    logic [LINE_ADDR_W-1:0]          req_line;
+    // a way that becomes valid or changes owner, counted for its new owner
+    logic                            occ_inc;
+    logic [PART_W-1:0]               occ_inc_part;
+    // ways that become invalid or change owner, counted for their old owner
+    logic [MAX_WAYS-1:0]             occ_dec;
+    logic [MAX_WAYS-1:0][PART_W-1:0] occ_dec_part;
+    // a dirty line decided for write-back (victim, clean, relocation victim)
+    logic                            writeback;
+    logic [PART_W-1:0]               writeback_part;
   } sbk_perf_evt_t;
+
+  // result of an engine request, from the bank that performed it
+  typedef struct packed {
+    // an engine request performed at D, or the fill pass of a preload miss
+    logic              valid;
+    logic [PORT_W-1:0] engine;
+    // a preload miss whose result comes at its fill pass
+    logic              pending;
+    // a preload line that was not locked
+    logic              fail;
+  } sbk_eng_rsp_t;
+
+  // monitor directory outcome for one counter
+  typedef struct packed {
+    logic                    valid;
+    logic [UMON_SLOT_W-1:0]  slot;
+    logic [UMON_INDEX_W-1:0] index;
+  } sbk_umon_evt_t;
 
   typedef enum logic [3:0] {
     ERR_NONE         = 4'd0,

@@ -285,8 +285,11 @@ module sbk_llc
 
   // engine inputs idle until the lock, maintenance and scrub engines are present
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_engine_idle
+    logic unused_eng;
+
     assign engine_q[b].valid = 1'b0;
     assign engine_q[b].req   = '0;
+    assign unused_eng        = ^bank_stat[b].eng;
   end
 
   sbk_frontend #(
