@@ -8,7 +8,10 @@ module sbk_evict
 
     sbk_eb_if.evict   eb   [NUM_BANKS],
     sbk_rsp_if.source wdone,
-    sbk_wb_if.evict   wb
+    sbk_wb_if.evict   wb,
+
+    // a clean entry is still waiting for its B
+    output logic clean_busy
 );
 
   localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
@@ -82,6 +85,7 @@ module sbk_evict
   entry_state_e                    state_q         [EB_ENTRIES];
   entry_vec_t                      newest_q;
   entry_vec_t                      full_q;
+  entry_vec_t                      clean_q;
   entry_vec_t                      error_q;
   entry_vec_t                      pred_valid_q;
   logic          [       EB_W-1:0] pred_q          [EB_ENTRIES];
@@ -318,6 +322,7 @@ module sbk_evict
       if (alloc[b]) begin
         line_q[grant_idx[b]]    <= alloc_rec[b].line;
         full_q[grant_idx[b]]    <= alloc_rec[b].full;
+        clean_q[grant_idx[b]]   <= alloc_rec[b].kind == EB_CLEAN;
         targets_q[grant_idx[b]] <= alloc_rec[b].targets;
         pred_q[grant_idx[b]]    <= first_entry(alloc_hit[b]);
       end
@@ -327,6 +332,8 @@ module sbk_evict
       end
     end
   end
+
+  assign clean_busy = |(clean_q & active & ~acked);
 
   // victim register writes, one per cycle
   assign write_bank = next_bank(data_valid, write_ptr_q);

@@ -277,6 +277,10 @@ module sbk_llc
 
   logic [NUM_BANKS-1:0] bank_init_done;
   logic                 init_done;
+  logic                 clean_busy;
+  logic                 unused_clean_busy;
+
+  assign unused_clean_busy = clean_busy;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
     assign bank_init_done[b] = bank_stat[b].init_done;
@@ -343,8 +347,9 @@ module sbk_llc
       .clk  (clk),
       .rst_n(rst_n),
       .eb   (eb_bus),
-      .wdone(eb_rsp),
-      .wb   (wb_bus)
+      .wdone     (eb_rsp),
+      .wb        (wb_bus),
+      .clean_busy(clean_busy)
   );
 
   sbk_dnm #(

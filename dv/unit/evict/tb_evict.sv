@@ -115,8 +115,9 @@ module tb_evict;
       .clk  (clk),
       .rst_n(rst_n),
       .eb   (eb),
-      .wdone(wdone),
-      .wb   (wb)
+      .wdone     (wdone),
+      .wb        (wb),
+      .clean_busy()
   );
 
   sbk_dnm #(
