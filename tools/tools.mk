@@ -8,14 +8,22 @@ PNR := laypnr
 
 SYNTH_THREADS ?= 2
 
+# a run ends at this many errors ($error or a failed assertion), so a failing run cannot fill the disk
+SIM_ERROR_LIMIT ?= 10
+# set to 1 to compile each testbench without running it (the build check of the mutant runner)
+SIM_BUILD_ONLY ?=
+
 # $(call sim_test,NAME,TOP,SOURCES[,SEED[,OPTIONS]])
 # Compiles and runs a testbench. The test passes when the simulator exits 0 and the testbench
-# printed a line that starts with PASS.
+# printed a line that starts with PASS. With SIM_BUILD_ONLY it passes when the testbench compiles.
 define sim_test
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@$(SIM) sim $(3) --top $(2) --seed $(or $(4),1) $(5) > $(TEST_BUILD)/$(1)/sim.log 2>&1; \
+	@$(SIM) sim $(3) --top $(2) --seed $(or $(4),1) $(5) \
+	  $(if $(SIM_BUILD_ONLY),--lint-only,--stop-after-errors $(SIM_ERROR_LIMIT)) \
+	  > $(TEST_BUILD)/$(1)/sim.log 2>&1; \
 	  status=$$?; cat $(TEST_BUILD)/$(1)/sim.log; \
 	  if [ $$status -ne 0 ]; then echo "$(1): simulator exit $$status"; exit 1; fi; \
+	  $(if $(SIM_BUILD_ONLY),echo "$(1): built"; exit 0;) \
 	  grep -q '^PASS' $(TEST_BUILD)/$(1)/sim.log || { echo "$(1): no PASS line"; exit 1; }
 endef
 
