@@ -457,6 +457,413 @@ static void test_bursts_in_model() {
   CHECK(e.read(0, 0, 0, line_burst(0x777), false).beat_resp[3] == kOkay);
 }
 
+// partial tags from the table of the specification, and the sampled-set rule
+static void test_partial_tag() {
+  g_case = "partial tag";
+  struct Row {
+    uint64_t addr;
+    int banks;
+    uint64_t tag;
+    uint16_t ptag;
+  };
+  const Row rows[] = {{0x12'3456'7890ull, 4, 0x123456, 0x3444},
+                      {0x12'3456'7890ull, 2, 0x2468AC, 0x6888},
+                      {0x12'3456'7890ull, 1, 0x48D159, 0xD111},
+                      {0xFF'FFFF'FFC0ull, 4, 0xFFFFFF, 0xFF00}};
+  for (const Row& r : rows) {
+    ModelConfig c;
+    c.num_banks = r.banks;
+    CacheModel m(c);
+    CHECK(m.tag_of(r.addr >> 6) == r.tag);
+    CHECK(m.monitors().partial_tag(r.addr >> 6) == r.ptag);
+  }
+  const int steps[3][3] = {{16, 8, 4}, {32, 16, 8}, {64, 32, 16}};
+  const int banks[3] = {1, 2, 4};
+  const int sampled[3] = {16, 32, 64};
+  for (int b = 0; b < 3; b++) {
+    for (int k = 0; k < 3; k++) {
+      ModelConfig c;
+      c.num_banks = banks[b];
+      c.umon_sampled_sets = sampled[k];
+      UtilityMonitors u(c);
+      int per_bank = 0;
+      for (int set = 0; set < 256; set++) per_bank += u.sampled(set);
+      CHECK(u.set_step() == steps[b][k]);
+      CHECK(per_bank * banks[b] == sampled[k]);
+    }
+  }
+}
+
+// directory hits by rank, misses, replacement of rank 15, slot rules
+static void test_monitor_directory() {
+  g_case = "monitor directory";
+  ModelConfig c;
+  CacheModel m(c);
+  UtilityMonitors& u = m.monitors();
+  m.umon_bind(0, true, 2);
+  // bank 1, set 32 is sampled at 32 sampled sets over four banks; set 33 is not
+  auto line = [&](uint64_t tag, int set = 32) { return m.line_at(1, set, tag); };
+  CHECK(u.sampled(32) && !u.sampled(33) && u.sampled(0) && !u.sampled(16));
+  CHECK(rd(m, line(0xA), 2).outcome == Outcome::kMiss);
+  CHECK(u.counter(0, 16) == 1);
+  rd(m, line(0xB), 2);
+  CHECK(u.counter(0, 16) == 2);
+  // A is at rank 1 behind B, so C2 counts
+  rd(m, line(0xA), 2);
+  CHECK(u.counter(0, 1) == 1);
+  rd(m, line(0xA), 2);
+  CHECK(u.counter(0, 0) == 1);
+  // the directory outcome does not follow the cache: a write that hits counts too
+  wr(m, line(0xB), 1, 0xFF, 2);
+  CHECK(u.counter(0, 1) == 2);
+  // fill the directory with 14 more tags: A is now at rank 15
+  for (uint64_t t = 0x10; t < 0x1E; t++) rd(m, line(t), 2);
+  CHECK(u.counter(0, 16) == 16);
+  rd(m, line(0xA), 2);
+  CHECK(u.counter(0, 15) == 1);
+  // a 17th tag replaces the entry of rank 15, which is B
+  rd(m, line(0x40), 2);
+  CHECK(u.counter(0, 16) == 17);
+  rd(m, line(0xB), 2);
+  CHECK(u.counter(0, 16) == 18);
+  // partial tags alias: tag 0x1_0001 folds to 0x0000 ^ ... = 0x0001 ^ 0x0001 = 0 like tag 0
+  CHECK(u.partial_tag(line(0x10001)) == 0x0000 && u.partial_tag(line(0)) == 0x0000);
+  rd(m, line(0), 2);
+  const uint32_t c1 = u.counter(0, 0);
+  rd(m, line(0x10001), 2);
+  CHECK(u.counter(0, 0) == c1 + 1);
+  // an unsampled set, an unbound partition and a partition error change nothing
+  const UtilityMonitors::Counters before = u.counters();
+  rd(m, line(0x77, 33), 2);
+  rd(m, line(0x77), 3);
+  m.read(0, 0, 16, line_burst(line(0x78)), false);
+  CHECK(u.counters() == before);
+  // the directory holds 16 distinct entries with ranks 0 to 15
+  const UtilityMonitors::Directory& d = u.directory(0, 1, 32);
+  uint32_t ranks = 0;
+  for (const auto& e : d) ranks |= 1u << e.rank;
+  CHECK(ranks == 0xFFFF);
+  CHECK(d[0].valid);
+}
+
+static void test_monitor_slots() {
+  g_case = "monitor slots";
+  ModelConfig c;
+  c.num_partitions = 8;
+  CacheModel m(c);
+  UtilityMonitors& u = m.monitors();
+  auto line = [&](uint64_t tag) { return m.line_at(0, 64, tag); };
+  // slots 1 and 3 on partition 4: only slot 1 counts
+  m.umon_bind(3, true, 4);
+  m.umon_bind(1, true, 4);
+  m.umon_bind(5, false, 5);
+  m.umon_bind(6, true, 9);
+  rd(m, line(1), 4);
+  rd(m, line(1), 4);
+  CHECK(u.counter(1, 16) == 1 && u.counter(1, 0) == 1);
+  CHECK(u.counter(3, 16) == 0 && u.counter(3, 0) == 0);
+  rd(m, line(2), 5);
+  for (int k = 0; k < 17; k++) CHECK(u.counter(5, k) == 0 && u.counter(6, k) == 0);
+  CHECK(u.slot_for(4) == 1 && u.slot_for(5) == -1 && u.slot_for(9) == -1);
+  // disabling slot 1 hands partition 4 to slot 3, whose directory is still empty
+  m.umon_bind(1, false, 4);
+  CHECK(u.counter(1, 16) == 0 && u.counter(1, 0) == 0);
+  rd(m, line(1), 4);
+  CHECK(u.counter(3, 16) == 1);
+  // a bind clears counters and keeps the directory
+  m.umon_bind(1, true, 4);
+  rd(m, line(1), 4);
+  CHECK(u.counter(1, 0) == 1 && u.counter(1, 16) == 0);
+  // halving at the epoch end; the copy holds the values before it
+  for (int i = 0; i < 4; i++) rd(m, line(1), 4);
+  CHECK(u.counter(1, 0) == 5);
+  m.epoch_end();
+  CHECK(u.counter(1, 0) == 2);
+  CHECK((m.error_log().irq_status >> CacheModel::kIrqEpoch) & 1);
+  // saturation at 24 bits
+  UtilityMonitors big(c);
+  big.bind(0, true, 0);
+  for (uint32_t i = 0; i < 0x1000005u; i++) big.observe(0, line(7));
+  CHECK(big.counter(0, 0) == 0xFFFFFFu && big.counter(0, 16) == 1);
+  const UtilityMonitors::Counters seen = big.epoch_end();
+  CHECK(seen[0][0] == 0xFFFFFFu && big.counter(0, 0) == 0x7FFFFFu && big.counter(0, 16) == 0);
+}
+
+static AllocSnapshot two_full_masks() {
+  AllocSnapshot s;
+  s.active.fill(0xFFFF);
+  s.bind_enable[0] = s.bind_enable[1] = true;
+  s.bind_part[0] = 1;
+  s.bind_part[1] = 2;
+  s.part_auto = (1u << 1) | (1u << 2);
+  return s;
+}
+
+// the search and the way assignment worked by hand
+static void test_allocation() {
+  g_case = "allocation";
+  // the example of the specification: full masks, all-zero counters, 8 and 8
+  AllocSnapshot s = two_full_masks();
+  AllocResult r = allocate_ways(s, 16, 16);
+  CHECK(r.commit && !r.error && r.ways == std::vector<int>({8, 8}));
+  CHECK(r.masks[1] == 0x00FF && r.masks[2] == 0xFF00 && r.part_sel == 0x6);
+  CHECK(r.masks[0] == 0xFFFF && r.masks[3] == 0xFFFF);
+
+  // slot 0 on partition 3: C1 20, C2 10; slot 2 on partition 7: C3 90, C5 40; pool of 12
+  // ways, partition 3 at least one.  Rounds: slot 2 takes 3 (90/3), slot 2 takes 2 (40/2),
+  // slot 0 takes 1 (10), then five zero-utility ways go 0, 2, 0, 2, 0: counts 5 and 7.
+  s = AllocSnapshot{};
+  s.active.fill(0xFFFF);
+  s.active[7] = 0x00F0;
+  s.bind_enable[0] = s.bind_enable[2] = true;
+  s.bind_part[0] = 3;
+  s.bind_part[2] = 7;
+  s.part_auto = (1u << 3) | (1u << 7);
+  s.pool = 0x0FFF;
+  s.min_ways[3] = 1;
+  s.counts[0][0] = 20;
+  s.counts[0][1] = 10;
+  s.counts[2][2] = 90;
+  s.counts[2][4] = 40;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.slots == std::vector<int>({0, 2}));
+  CHECK(r.ways == std::vector<int>({5, 7}));
+  CHECK(r.masks[3] == 0xF01F && r.masks[7] == 0x0FE0);
+
+  // equal utility at two extents takes the smaller, equal winners take the lower slot, so
+  // with equal flat curves slot 0 wins every round and takes the whole pool
+  s = two_full_masks();
+  for (int k = 0; k < 16; k++) s.counts[0][size_t(k)] = s.counts[1][size_t(k)] = 6;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.ways == std::vector<int>({16, 0}));
+  CHECK(r.masks[1] == 0xFFFF && r.masks[2] == 0x0000);
+  s.counts[1][0] = 7;
+  s.counts[1][1] = 0;
+  // slot 1 takes one way at 7; then slot 0 runs at 6 per way to 15 ways, because C2 of
+  // slot 1 is 0 and the rest of its curve (6 per way from C3) ties with slot 0, which wins
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.ways == std::vector<int>({15, 1}));
+  CHECK(r.masks[1] == 0x7FFF && r.masks[2] == 0x8000);
+
+  // DR-15: pinned way 15 goes to the first holder, and every pool way has one owner
+  s = two_full_masks();
+  s.pin = 0x8000;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.ways == std::vector<int>({9, 7}) && r.pinned[0] == 0x8000);
+  CHECK(r.masks[1] == 0x80FF && r.masks[2] == 0x7F00);
+  s.active[1] = 0x7FFF;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.ways == std::vector<int>({8, 8}) && r.pinned[1] == 0x8000);
+  CHECK(r.masks[1] == 0x00FF && r.masks[2] == 0xFF00);
+  // a pinned way that no participant holds leaves the pool
+  s.active[2] = 0x7FFF;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.orphan_pins == 0x8000 && r.ways == std::vector<int>({8, 7}));
+  CHECK(r.masks[1] == 0x00FF && r.masks[2] == 0x7F00);
+
+  // minima over the pool: error, no mask changed
+  s = two_full_masks();
+  s.min_ways[1] = 9;
+  s.min_ways[2] = 8;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.error && !r.commit && r.part_sel == 0);
+  // ways outside the pool stay where they are
+  s = two_full_masks();
+  s.pool = 0x00F0;
+  s.active[2] = 0x0F0F;
+  r = allocate_ways(s, 16, 16);
+  CHECK(r.masks[1] == 0xFF3F && r.masks[2] == 0x0FCF);
+  // two slots on one partition: the lower takes part with its own counters, and a
+  // partition at or above NUM_PARTITIONS or without AUTO does not
+  s = two_full_masks();
+  s.bind_enable[3] = true;
+  s.bind_part[3] = 1;
+  s.bind_enable[4] = true;
+  s.bind_part[4] = 9;
+  s.part_auto |= 1u << 9;
+  s.bind_enable[5] = true;
+  s.bind_part[5] = 4;
+  s.counts[3][0] = 1000;
+  r = allocate_ways(s, 16, 8);
+  CHECK(r.slots == std::vector<int>({0, 1}) && r.ways == std::vector<int>({8, 8}));
+  // no participant
+  s.part_auto = 0;
+  r = allocate_ways(s, 16, 16);
+  CHECK(!r.commit && !r.error && r.slots.empty());
+  // 8 ways: the pool is cut to the build
+  s = two_full_masks();
+  s.active.fill(0xFF);
+  r = allocate_ways(s, 8, 16);
+  CHECK(r.masks[1] == 0x0F && r.masks[2] == 0xF0);
+
+  // engine inside the cache model: ALLOC_ERR set, then cleared by a commit
+  ModelConfig c;
+  CacheModel m(c);
+  m.set_auto_alloc(true);
+  m.umon_bind(0, true, 1);
+  m.umon_bind(1, true, 2);
+  m.set_part_auto(1, true);
+  m.set_part_auto(2, true);
+  m.set_min_ways(1, 9);
+  m.set_min_ways(2, 8);
+  m.epoch_end();
+  CHECK(m.alloc_err() && m.active_mask(1) == 0xFFFF);
+  // minima 9 and 0, then seven zero-utility ways alternate from slot 0: 13 and 3
+  m.set_min_ways(2, 0);
+  m.epoch_end();
+  CHECK(!m.alloc_err() && m.active_mask(1) == 0x1FFF && m.active_mask(2) == 0xE000);
+  CHECK(m.shadow_mask(1) == 0xFFFF);
+}
+
+// preload, relocation, failures and release
+static void test_lock() {
+  g_case = "lock";
+  ModelConfig c;
+  CacheModel m(c);
+  m.write_shadow_mask(0, 0x0001);
+  m.write_shadow_mask(1, 0x00F0);
+  m.write_shadow_mask(2, 0x0003);
+  m.commit_masks();
+  const uint64_t x = set_line(m, 1), y = set_line(m, 2), z = set_line(m, 3);
+  // partition 0 owns x dirty in way 0; a preload by 1 moves it to way 4
+  wr(m, x, 0x33, 0xFF, 0);
+  m.take_down_ops();
+  CHECK(m.counters(0).occ == 1);
+  CHECK(m.preload_line(1, x) == CacheModel::kRelocated);
+  CHECK(m.find_way(x) == 4 && m.way(1, 5, 4).locked && m.way(1, 5, 4).dirty && m.way(1, 5, 4).owner == 1);
+  CHECK(!m.way(1, 5, 0).valid && m.rank(1, 5, 4) == 0);
+  CHECK(m.counters(0).occ == 0 && m.counters(1).occ == 1 && m.take_down_ops().empty());
+  // partition 2 cannot lock it now
+  CHECK(m.preload_line(2, x) == CacheModel::kLockedElsewhere && m.lock_fail_count() == 1);
+  // a preload miss fills and locks in partition 2's lowest invalid way
+  CHECK(m.preload(2, y << 6, (y << 6) + 63) == 0);
+  CHECK(m.preload(2, z << 6, z << 6) == 0);
+  CHECK(m.find_way(y) == 0 && m.find_way(z) == 1 && m.way(1, 5, 1).locked && m.way(1, 5, 0).owner == 2);
+  auto ops = m.take_down_ops();
+  CHECK(ops.size() == 2 && ops[0].kind == DownOp::kFill && ops[1].line == z);
+  // both of partition 2's ways are locked: a port miss bypasses and a preload fails
+  CHECK(rd(m, set_line(m, 9), 2).outcome == Outcome::kBypass);
+  CHECK(m.preload(2, set_line(m, 10) << 6, set_line(m, 10) << 6) == 1);
+  CHECK(m.find_way(set_line(m, 10)) < 0);
+  // a hit in partition 2's own way by a line partition 1 does not own moves the owner
+  m.write_shadow_mask(3, 0x0300);
+  m.commit_masks();
+  rd(m, set_line(m, 20), 3);
+  CHECK(m.find_way(set_line(m, 20)) == 8 && m.counters(3).occ == 1);
+  m.write_shadow_mask(1, 0x0100);
+  m.commit_masks();
+  CHECK(m.preload_line(1, set_line(m, 20)) == CacheModel::kLocked);
+  CHECK(m.way(1, 5, 8).owner == 1 && m.counters(3).occ == 0 && m.counters(1).occ == 2);
+  // release of 2: ways 0 and 1 to the oldest ranks in their old order, still valid
+  const int r0 = m.rank(1, 5, 0), r1 = m.rank(1, 5, 1);
+  m.release(2);
+  CHECK(!m.way(1, 5, 0).locked && !m.way(1, 5, 1).locked && m.way(1, 5, 1).valid && m.way(1, 5, 0).owner == 2);
+  CHECK(m.rank(1, 5, 0) == (r0 < r1 ? 14 : 15) && m.rank(1, 5, 1) == (r0 < r1 ? 15 : 14));
+  CHECK(m.way(1, 5, 4).locked);
+  // after the release partition 2 evicts its older released line
+  const int older = r0 > r1 ? 0 : 1;
+  CHECK(rd(m, set_line(m, 11), 2).way == older);
+  // preload for a partition outside the build does nothing
+  ModelConfig c8;
+  c8.num_partitions = 8;
+  CacheModel m8(c8);
+  CHECK(m8.preload(9, 0, 0x3FF) == 0 && m8.counters(9).occ == 0);
+  CHECK(m.check_invariants().empty());
+}
+
+static void test_maintenance() {
+  g_case = "maintenance";
+  ModelConfig c;
+  CacheModel m(c);
+  const uint64_t a = set_line(m, 1), b = set_line(m, 2), d = m.line_at(2, 9, 4);
+  const LineData b_before = m.memory().line(b);
+  wr(m, a, 0x11, 0xF, 3);
+  wr(m, b, 0x22, 0xF0, 3);
+  rd(m, d, 4);
+  m.take_down_ops();
+  CHECK(m.counters(3).occ == 2 && m.counters(4).occ == 1);
+  // clean by range: a written back and kept, b outside the range
+  m.maint_range(CacheModel::kClean, a << 6, (a << 6) + 63);
+  auto ops = m.take_down_ops();
+  CHECK(ops.size() == 1 && ops[0].kind == DownOp::kWriteBack && ops[0].line == a);
+  CHECK(m.find_way(a) >= 0 && !m.way(1, 5, m.find_way(a)).dirty && m.counters(3).wb == 1);
+  CHECK(m.memory().byte(a << 6) == 0x11);
+  m.maint_range(CacheModel::kClean, a << 6, (a << 6) + 63);
+  CHECK(m.take_down_ops().empty());
+  // an end below the start acts on nothing
+  m.maint_range(CacheModel::kInvalidate, (b << 6) + 64, b << 6);
+  CHECK(m.find_way(b) >= 0);
+  // invalidate by set and way drops b's dirty data
+  const int wb = m.find_way(b);
+  m.maint_set_way(CacheModel::kInvalidate, 1, 5, wb);
+  CHECK(m.find_way(b) < 0 && m.take_down_ops().empty() && m.counters(3).occ == 1 && m.counters(3).wb == 1);
+  CHECK(m.memory().line(b) == b_before);
+  // set and way outside the build: nothing
+  ModelConfig c1;
+  c1.num_banks = 1;
+  c1.num_ways = 8;
+  CacheModel m1(c1);
+  rd(m1, 0x100, 0);
+  m1.maint_set_way(CacheModel::kInvalidate, 1, 0, 0);
+  m1.maint_set_way(CacheModel::kInvalidate, 0, 0, 8);
+  CHECK(m1.counters(0).occ == 1);
+  // clean-invalidate by partition: every line of partition 4, none of 3
+  wr(m, d, 0x44, 0xF00, 4);
+  m.take_down_ops();
+  m.maint_partition(CacheModel::kCleanInvalidate, 4);
+  ops = m.take_down_ops();
+  CHECK(ops.size() == 1 && ops[0].line == d && m.find_way(d) < 0 && m.counters(4).wb == 1);
+  CHECK(m.counters(4).occ == 0 && m.find_way(a) >= 0);
+  // a locked line is invalidated and unlocked
+  m.preload_line(3, a);
+  CHECK(m.way(1, 5, m.find_way(a)).locked);
+  m.maint_partition(CacheModel::kInvalidate, 3);
+  CHECK(m.find_way(a) < 0 && m.counters(3).occ == 0);
+  CHECK((m.error_log().irq_status >> CacheModel::kIrqMaintDone) & 1);
+  CHECK(m.check_invariants().empty());
+}
+
+// HIT, MISS, WB and OCC per partition, and the error log fields
+static void test_counters() {
+  g_case = "counters";
+  ModelConfig c;
+  CacheModel m(c);
+  m.write_shadow_mask(5, 0x0001);
+  m.write_shadow_mask(6, 0x0000);
+  m.commit_masks();
+  const uint64_t a = set_line(m, 1), b = set_line(m, 2);
+  wr(m, a, 1, 0xF, 5);
+  rd(m, a, 5);
+  rd(m, a, 6);
+  // a failed exclusive write counts as a hit
+  CHECK(wr(m, a, 2, 0xF, 6, 2, 7, true).outcome == Outcome::kExclFail);
+  // a bypass write counts as a miss, a dirty eviction as a write-back of the owner
+  wr(m, b, 3, 0xF, 6);
+  rd(m, b, 5);
+  CHECK(m.counters(5).hit == 1 && m.counters(5).miss == 2 && m.counters(5).wb == 1 && m.counters(5).occ == 1);
+  CHECK(m.counters(6).hit == 2 && m.counters(6).miss == 1 && m.counters(6).occ == 0);
+  m.clear_counters();
+  CHECK(m.counters(5).hit == 0 && m.counters(5).miss == 0 && m.counters(5).wb == 0 && m.counters(5).occ == 1);
+  // error log: the first event is captured with its bank and set, later ones counted
+  CacheModel e(c);
+  const uint64_t f = e.line_at(3, 0x41, 0x99);
+  e.set_downstream([f](uint64_t line, bool write) { return (!write && line == f) ? kSlvErr : kOkay; });
+  rd(e, f);
+  rd(e, f);
+  CHECK(e.error_log().info() == (0x80000000u | 6u | (3u << 8) | (0x41u << 12)));
+  CHECK(e.error_log().addr_lo() == uint32_t(f << 6) && e.error_log().addr_hi() == uint32_t((f << 6) >> 32));
+  CHECK(e.error_log().uncorr_count == 2 && e.counters(0).miss == 2);
+  e.clear_errors();
+  CHECK(e.error_log().info() == 0 && e.error_log().uncorr_count == 0 && (e.error_log().irq_status & 4));
+  ModelConfig c12;
+  c12.num_partitions = 12;
+  CacheModel p(c12);
+  p.read(0, 0, 12, burst_at_model(0x1234 << 6 | 0x18, 0, 2, kIncr), false);
+  CHECK(p.error_log().info() == (0x80000000u | 8u | ((0x1234u & 3) << 8) | (((0x1234u >> 2) & 0xFF) << 12)));
+  CHECK(p.error_log().addr_lo() == 0x1234u << 6);
+  CHECK(p.error_log().uncorr_count == 0 && p.error_log().irq_status == 0x10 && p.counters(12).miss == 0);
+}
+
 int main() {
   test_bursts();
   test_address_split();
@@ -467,6 +874,13 @@ int main() {
   test_dirty_writeback();
   test_exclusive();
   test_bursts_in_model();
+  test_partial_tag();
+  test_monitor_directory();
+  test_monitor_slots();
+  test_allocation();
+  test_lock();
+  test_maintenance();
+  test_counters();
   printf("model unit checks: %d run\n", g_checks);
   printf("%d passed, %d failed\n", g_checks - g_fails, g_fails);
   return g_fails ? 1 : 0;

@@ -1,5 +1,6 @@
 #include "sbk_model.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace sbk {
@@ -75,9 +76,213 @@ int ExclusiveMonitor::valid_count() const {
   return n;
 }
 
+// error log
+
+uint32_t ErrorLog::info() const {
+  if (!valid) return 0;
+  return (uint32_t(type) & 0xFu) | ((uint32_t(bank) & 3u) << 8) | ((uint32_t(set) & 0xFFu) << 12) |
+         ((uint32_t(way) & 0xFu) << 20) | (1u << 31);
+}
+
+// utility monitors
+
+UtilityMonitors::UtilityMonitors(const ModelConfig& config) : config_(config) {
+  bank_bits_ = log2_exact(config_.num_banks);
+  dirs_.resize(size_t(kSlots) * size_t(config_.num_banks) * size_t(config_.sets_per_bank));
+  reset();
+}
+
+void UtilityMonitors::reset() {
+  enable_.fill(false);
+  part_.fill(0);
+  for (auto& c : counts_) c.fill(0);
+  for (Directory& d : dirs_) {
+    for (int i = 0; i < kEntries; i++) d[size_t(i)] = Entry{false, 0, uint8_t(i)};
+  }
+}
+
+void UtilityMonitors::bind(int slot, bool enable, int partition) {
+  enable_[size_t(slot)] = enable;
+  part_[size_t(slot)] = partition & 15;
+  counts_[size_t(slot)].fill(0);
+}
+
+int UtilityMonitors::slot_for(int partition) const {
+  if (partition < 0 || partition >= config_.num_partitions) return -1;
+  for (int s = 0; s < kSlots; s++)
+    if (enable_[size_t(s)] && part_[size_t(s)] == partition) return s;
+  return -1;
+}
+
+int UtilityMonitors::set_step() const { return config_.num_banks * config_.sets_per_bank / config_.umon_sampled_sets; }
+
+uint16_t UtilityMonitors::partial_tag(uint64_t line) const {
+  const uint64_t tag = line >> (bank_bits_ + log2_exact(config_.sets_per_bank));
+  return uint16_t((tag & 0xFFFFu) ^ (tag >> 16));
+}
+
+size_t UtilityMonitors::dir_index(int slot, int bank, int set) const {
+  return (size_t(slot) * size_t(config_.num_banks) + size_t(bank)) * size_t(config_.sets_per_bank) + size_t(set);
+}
+
+const UtilityMonitors::Directory& UtilityMonitors::directory(int slot, int bank, int set) const {
+  return dirs_[dir_index(slot, bank, set)];
+}
+
+int UtilityMonitors::observe(int partition, uint64_t line) {
+  const int slot = slot_for(partition);
+  if (slot < 0) return -1;
+  const int bank = int(line & uint64_t(config_.num_banks - 1));
+  const int set = int((line >> bank_bits_) & uint64_t(config_.sets_per_bank - 1));
+  if (!sampled(set)) return -1;
+  Directory& d = dirs_[dir_index(slot, bank, set)];
+  const uint16_t ptag = partial_tag(line);
+  int hit = -1;
+  for (int i = 0; i < kEntries; i++)
+    if (d[size_t(i)].valid && d[size_t(i)].ptag == ptag) hit = i;
+  int index;
+  if (hit >= 0) {
+    index = d[size_t(hit)].rank;
+  } else {
+    index = kMissIndex;
+    for (int i = 0; i < kEntries; i++)
+      if (d[size_t(i)].rank == kEntries - 1) hit = i;
+    d[size_t(hit)].valid = true;
+    d[size_t(hit)].ptag = ptag;
+  }
+  const int r = d[size_t(hit)].rank;
+  for (Entry& e : d)
+    if (e.rank < r) e.rank++;
+  d[size_t(hit)].rank = 0;
+  uint32_t& c = counts_[size_t(slot)][size_t(index)];
+  if (c < kCounterMax) c++;
+  return index;
+}
+
+UtilityMonitors::Counters UtilityMonitors::epoch_end() {
+  const Counters copy = counts_;
+  for (auto& slot : counts_)
+    for (uint32_t& c : slot) c >>= 1;
+  return copy;
+}
+
+// allocation engine
+
+static int popcount16(uint32_t v) { return __builtin_popcount(v & 0xFFFFu); }
+
+AllocResult allocate_ways(const AllocSnapshot& snap, int num_ways, int num_partitions) {
+  AllocResult r;
+  r.masks = snap.active;
+  const uint32_t way_bits = (1u << num_ways) - 1u;
+  const uint32_t pool = snap.pool & way_bits;
+  const uint32_t pins = snap.pin & pool;
+
+  // participants in slot order, the lowest slot of a partition only
+  uint32_t seen = 0;
+  for (int s = 0; s < UtilityMonitors::kSlots; s++) {
+    if (!snap.bind_enable[size_t(s)]) continue;
+    const int q = snap.bind_part[size_t(s)] & 15;
+    if ((seen >> q) & 1) continue;
+    seen |= 1u << q;
+    if (q >= num_partitions || !((snap.part_auto >> q) & 1)) continue;
+    r.slots.push_back(s);
+    r.partitions.push_back(q);
+  }
+  const size_t n = r.slots.size();
+  if (n == 0) return r;
+
+  std::vector<uint32_t> cur(n);
+  for (size_t i = 0; i < n; i++) cur[i] = snap.active[size_t(r.partitions[i])] & pool;
+
+  // pinned ways to the first participant holding them
+  r.pinned.assign(n, 0);
+  for (int w = 0; w < num_ways; w++) {
+    if (!((pins >> w) & 1)) continue;
+    bool given = false;
+    for (size_t i = 0; i < n && !given; i++) {
+      if ((cur[i] >> w) & 1) {
+        r.pinned[i] |= 1u << w;
+        given = true;
+      }
+    }
+    if (!given) r.orphan_pins |= 1u << w;
+  }
+  const uint32_t usable = pool & ~r.orphan_pins;
+  const int total = popcount16(usable);
+
+  r.ways.assign(n, 0);
+  int sum = 0;
+  for (size_t i = 0; i < n; i++) {
+    r.ways[i] = std::max(snap.min_ways[size_t(r.partitions[i])] & 31, popcount16(r.pinned[i]));
+    sum += r.ways[i];
+  }
+  if (sum > total) {
+    r.error = true;
+    return r;
+  }
+
+  // greedy search on marginal utility
+  int left = total - sum;
+  auto counter = [&](size_t i, int k) -> uint64_t {
+    return k >= 1 && k <= 16 ? uint64_t(snap.counts[size_t(r.slots[i])][size_t(k - 1)]) : 0;
+  };
+  while (left > 0) {
+    size_t winner = 0;
+    uint64_t win_sum = 0;
+    int win_j = 1;
+    for (size_t i = 0; i < n; i++) {
+      uint64_t best_sum = 0, run = 0;
+      int best_j = 1;
+      for (int j = 1; j <= left; j++) {
+        run += counter(i, r.ways[i] + j);
+        if (j == 1 || utility_greater(run, j, best_sum, best_j)) {
+          best_sum = run;
+          best_j = j;
+        }
+      }
+      if (i == 0 || utility_greater(best_sum, best_j, win_sum, win_j)) {
+        winner = i;
+        win_sum = best_sum;
+        win_j = best_j;
+      }
+    }
+    if (win_sum > 0) {
+      r.ways[winner] += win_j;
+      left -= win_j;
+      continue;
+    }
+    for (size_t i = 0; left > 0; i = (i + 1) % n) {
+      r.ways[i]++;
+      left--;
+    }
+  }
+
+  // way assignment: pins, then kept current ways, then free pool ways
+  std::vector<uint32_t> got = r.pinned;
+  uint32_t claimed = pins & ~r.orphan_pins;
+  for (int pass = 0; pass < 2; pass++) {
+    for (size_t i = 0; i < n; i++) {
+      const uint32_t from = pass == 0 ? cur[i] : usable;
+      for (int w = 0; w < num_ways && popcount16(got[i]) < r.ways[i]; w++) {
+        if (((from >> w) & 1) && !((claimed >> w) & 1)) {
+          got[i] |= 1u << w;
+          claimed |= 1u << w;
+        }
+      }
+    }
+  }
+  for (size_t i = 0; i < n; i++) {
+    const int q = r.partitions[i];
+    r.masks[size_t(q)] = (snap.active[size_t(q)] & ~pool) | got[i];
+    r.part_sel |= 1u << q;
+  }
+  r.commit = true;
+  return r;
+}
+
 // cache
 
-CacheModel::CacheModel(const ModelConfig& config) : config_(config) {
+CacheModel::CacheModel(const ModelConfig& config) : config_(config), umon_(config) {
   bank_bits_ = log2_exact(config_.num_banks);
   set_bits_ = log2_exact(config_.sets_per_bank);
   sets_.resize(size_t(config_.num_banks) * size_t(config_.sets_per_bank));
@@ -99,6 +304,145 @@ void CacheModel::reset() {
   monitor_.reset();
   errors_ = ErrorLog{};
   down_ops_.clear();
+  umon_.reset();
+  auto_alloc_ = false;
+  pool_ = 0xFFFF;
+  pin_ = 0;
+  min_ways_.fill(0);
+  part_auto_ = 0;
+  alloc_err_ = false;
+  epochs_ = 0;
+  counters_.fill(PartCounters{});
+  lock_fail_ = 0;
+}
+
+void CacheModel::set_sampled_sets(int sets) {
+  config_.umon_sampled_sets = sets;
+  umon_ = UtilityMonitors(config_);
+}
+
+void CacheModel::clear_errors() {
+  const uint32_t irq = errors_.irq_status;
+  errors_ = ErrorLog{};
+  errors_.irq_status = irq;
+}
+
+void CacheModel::log_event(int type, uint64_t line, int bank, int set, int way) {
+  if (!errors_.valid) {
+    errors_.valid = true;
+    errors_.type = type;
+    errors_.line = line;
+    errors_.bank = bank;
+    errors_.set = set;
+    errors_.way = way;
+  }
+  int irq = kIrqPartErr;
+  switch (type) {
+    case kErrCorrData:
+    case kErrCorrTag:
+      if (errors_.corr_count != 0xFFFFFFFFu) errors_.corr_count++;
+      irq = kIrqEccCorr;
+      break;
+    case kErrUncorrData:
+    case kErrUncorrTag:
+      irq = kIrqEccUncorr;
+      break;
+    case kErrDnWriteBack:
+    case kErrDnFill:
+      irq = kIrqDnErr;
+      break;
+    case kErrPoisonFull:
+      irq = kIrqFatal;
+      break;
+    default:
+      break;
+  }
+  if (type != kErrCorrData && type != kErrCorrTag && type != kErrPart && errors_.uncorr_count != 0xFFFFFFFFu)
+    errors_.uncorr_count++;
+  errors_.irq_status |= 1u << irq;
+}
+
+void CacheModel::set_part_auto(int partition, bool on) {
+  if (on)
+    part_auto_ |= 1u << partition;
+  else
+    part_auto_ &= ~(1u << partition);
+}
+
+void CacheModel::write_part_cfg(int partition, uint32_t value) {
+  if (partition >= config_.num_partitions) return;
+  int quota = int(value & 0x1F);
+  quota_[size_t(partition)] = std::min(std::max(quota, 1), config_.mshrs_per_bank);
+  set_min_ways(partition, int((value >> 8) & 0x1F));
+  set_part_auto(partition, (value >> 16) & 1);
+}
+
+AllocSnapshot CacheModel::alloc_snapshot(const UtilityMonitors::Counters& counts) const {
+  AllocSnapshot s;
+  s.counts = counts;
+  s.active = active_;
+  s.pool = pool_;
+  s.pin = pin_;
+  s.min_ways = min_ways_;
+  s.part_auto = part_auto_;
+  for (int i = 0; i < UtilityMonitors::kSlots; i++) {
+    s.bind_enable[size_t(i)] = umon_.enabled(i);
+    s.bind_part[size_t(i)] = umon_.partition(i);
+  }
+  return s;
+}
+
+AllocResult CacheModel::epoch_end() {
+  epochs_++;
+  const UtilityMonitors::Counters counts = umon_.epoch_end();
+  AllocResult r;
+  if (auto_alloc_) {
+    r = allocate_ways(alloc_snapshot(counts), config_.num_ways, config_.num_partitions);
+    if (r.error) alloc_err_ = true;
+    if (r.commit) {
+      for (int p = 0; p < 16; p++)
+        if ((r.part_sel >> p) & 1) active_[size_t(p)] = r.masks[size_t(p)];
+      alloc_err_ = false;
+    }
+  }
+  errors_.irq_status |= 1u << kIrqEpoch;
+  return r;
+}
+
+void CacheModel::clear_counters() {
+  for (PartCounters& c : counters_) c.hit = c.miss = c.wb = 0;
+}
+
+uint32_t CacheModel::occupancy_scan(int partition) const {
+  uint32_t n = 0;
+  for (int b = 0; b < config_.num_banks; b++)
+    for (int st = 0; st < config_.sets_per_bank; st++)
+      for (int w = 0; w < config_.num_ways; w++) {
+        const Way& v = sets_[index(b, st)].ways[w];
+        n += v.valid && v.owner == partition;
+      }
+  return n;
+}
+
+void CacheModel::count_request(int partition, uint64_t line, bool hit) {
+  if (partition < 0 || partition >= config_.num_partitions) return;
+  if (hit)
+    counters_[size_t(partition)].hit++;
+  else
+    counters_[size_t(partition)].miss++;
+  umon_.observe(partition, line);
+}
+
+void CacheModel::write_back(int bank, int set, int w, bool count) {
+  Way& v = sets_[index(bank, set)].ways[w];
+  const uint64_t line = line_at(bank, set, v.tag);
+  down_ops_.push_back(DownOp{DownOp::kWriteBack, line, v.data, ~0ull});
+  stats_.write_backs++;
+  if (count) counters_[size_t(v.owner)].wb++;
+  if (downstream(line, true) == kOkay)
+    memory_.write_line(line, v.data, ~0ull);
+  else
+    log_error(kErrDnWriteBack, line, true);
 }
 
 void CacheModel::write_shadow_mask(int partition, uint32_t mask) { shadow_[partition] = mask & way_bits(); }
@@ -140,14 +484,8 @@ int CacheModel::choose_victim(int bank, int set, int partition) const {
   return victim;
 }
 
-void CacheModel::log_error(int type, uint64_t line, bool count) {
-  if (!errors_.valid) {
-    errors_.valid = true;
-    errors_.type = type;
-    errors_.line = line;
-  }
-  if (count && errors_.uncorr_count != 0xFFFFFFFFu) errors_.uncorr_count++;
-  errors_.irq_status |= 1u << (type == kErrPart ? kIrqPartErr : kIrqDnErr);
+void CacheModel::log_error(int type, uint64_t line, bool /*count*/) {
+  log_event(type, line, bank_of(line), set_of(line), 0);
 }
 
 void CacheModel::install(int bank, int set, int w, uint64_t line, const LineData& data, bool dirty, int owner) {
@@ -159,16 +497,10 @@ void CacheModel::install(int bank, int set, int w, uint64_t line, const LineData
   if (v.valid) {
     const uint64_t old_line = line_at(bank, set, v.tag);
     for (ModelListener* l : listeners_) l->on_evict(bank, set, w, old_line, v.dirty);
-    if (v.dirty) {
-      DownOp op{DownOp::kWriteBack, old_line, v.data, ~0ull};
-      down_ops_.push_back(op);
-      stats_.write_backs++;
-      if (downstream(old_line, true) == kOkay)
-        memory_.write_line(old_line, v.data, ~0ull);
-      else
-        log_error(kErrDnWriteBack, old_line, true);
-    }
+    if (v.dirty) write_back(bank, set, w, true);
+    counters_[size_t(v.owner)].occ--;
   }
+  counters_[size_t(owner)].occ++;
   v = Way{};
   v.valid = true;
   v.dirty = dirty;
@@ -195,6 +527,7 @@ LineResult CacheModel::access_line(const LineRequest& req) {
     }
   }
   if (hits > 1) violation("line present in more than one way");
+  count_request(req.partition, req.line, hit_way >= 0);
 
   // exclusive check at the serialization point
   if (req.write && req.exclusive && !monitor_.holds(req.port, req.id, req.line)) {
@@ -353,6 +686,155 @@ WriteResult CacheModel::write(int port, int id, int partition, const AxiBurst& b
   return out;
 }
 
+// lock engine
+
+CacheModel::PreloadOutcome CacheModel::preload_line(int partition, uint64_t line) {
+  const int bank = bank_of(line);
+  const int set = set_of(line);
+  Set& s = sets_[index(bank, set)];
+  const uint32_t mask = active_[size_t(partition)] & way_bits();
+  const int hit_way = find_way(line);
+  auto fail = [&](PreloadOutcome o) {
+    if (lock_fail_ != 0xFFFFFFFFu) lock_fail_++;
+    return o;
+  };
+
+  if (hit_way >= 0) {
+    Way& w = s.ways[hit_way];
+    if (w.locked && w.owner != partition) return fail(kLockedElsewhere);
+    if ((mask >> hit_way) & 1) {
+      counters_[size_t(w.owner)].occ--;
+      counters_[size_t(partition)].occ++;
+      w.locked = true;
+      w.owner = partition;
+      touch(s, hit_way);
+      return kLocked;
+    }
+    // relocation into the partition's victim way
+    const int victim = choose_victim(bank, set, partition);
+    if (victim < 0) return fail(kNoWay);
+    Way& v = s.ways[victim];
+    if (v.valid) {
+      for (ModelListener* l : listeners_) l->on_evict(bank, set, victim, line_at(bank, set, v.tag), v.dirty);
+      if (v.dirty) write_back(bank, set, victim, true);
+      counters_[size_t(v.owner)].occ--;
+    }
+    counters_[size_t(w.owner)].occ--;
+    counters_[size_t(partition)].occ++;
+    v = w;
+    v.locked = true;
+    v.owner = partition;
+    w = Way{};
+    touch(s, victim);
+    return kRelocated;
+  }
+
+  // miss: a fill without a port request, locked at its fill pass
+  down_ops_.push_back(DownOp{DownOp::kFill, line, {}, 0});
+  if (downstream(line, false) != kOkay) {
+    log_error(kErrDnFill, line, true);
+    stats_.fill_errors++;
+    return fail(kPreloadFillError);
+  }
+  const int victim = choose_victim(bank, set, partition);
+  if (victim < 0) return fail(kNoWay);
+  install(bank, set, victim, line, memory_.line(line), false, partition);
+  s.ways[victim].locked = true;
+  return kFilledLocked;
+}
+
+uint32_t CacheModel::preload(int partition, uint64_t start, uint64_t end) {
+  lock_fail_ = 0;
+  if (partition >= config_.num_partitions) return lock_fail_;
+  for (uint64_t line = start >> 6; line <= end >> 6 && (end >> 6) >= (start >> 6); line++)
+    preload_line(partition, line);
+  errors_.irq_status |= 1u << kIrqLockDone;
+  return lock_fail_;
+}
+
+void CacheModel::release_set(int partition, int bank, int set) {
+  Set& s = sets_[index(bank, set)];
+  const int ways = config_.num_ways;
+  std::vector<int> order(size_t(ways), 0);
+  for (int w = 0; w < ways; w++) order[s.rank[w]] = w;
+  std::vector<int> kept, released;
+  for (int w : order) {
+    Way& v = s.ways[w];
+    if (v.valid && v.locked && v.owner == partition) {
+      v.locked = false;
+      released.push_back(w);
+    } else {
+      kept.push_back(w);
+    }
+  }
+  int r = 0;
+  for (int w : kept) s.rank[w] = uint8_t(r++);
+  for (int w : released) s.rank[w] = uint8_t(r++);
+}
+
+void CacheModel::release(int partition) {
+  if (partition < config_.num_partitions)
+    for (int b = 0; b < config_.num_banks; b++)
+      for (int st = 0; st < config_.sets_per_bank; st++) release_set(partition, b, st);
+  errors_.irq_status |= 1u << kIrqLockDone;
+}
+
+// maintenance engine
+
+void CacheModel::maint_way(MaintOp op, int bank, int set, int way) {
+  Way& v = sets_[index(bank, set)].ways[way];
+  if (!v.valid) return;
+  if ((op == kClean || op == kCleanInvalidate) && v.dirty) {
+    write_back(bank, set, way, true);
+    v.dirty = false;
+  }
+  if (op == kInvalidate || op == kCleanInvalidate) {
+    for (ModelListener* l : listeners_) l->on_evict(bank, set, way, line_at(bank, set, v.tag), v.dirty);
+    counters_[size_t(v.owner)].occ--;
+    v = Way{};
+  }
+}
+
+void CacheModel::maint_range(MaintOp op, uint64_t start, uint64_t end) {
+  const uint64_t first = start >> 6, last = end >> 6;
+  if (last >= first) {
+    const uint64_t lines = uint64_t(config_.num_banks) * uint64_t(config_.sets_per_bank) * uint64_t(config_.num_ways);
+    if (last - first < lines) {
+      for (uint64_t line = first; line <= last; line++) {
+        const int w = find_way(line);
+        if (w >= 0) maint_way(op, bank_of(line), set_of(line), w);
+      }
+    } else {
+      for (int b = 0; b < config_.num_banks; b++)
+        for (int st = 0; st < config_.sets_per_bank; st++)
+          for (int w = 0; w < config_.num_ways; w++) {
+            const Way& v = sets_[index(b, st)].ways[w];
+            const uint64_t line = line_at(b, st, v.tag);
+            if (v.valid && line >= first && line <= last) maint_way(op, b, st, w);
+          }
+    }
+  }
+  errors_.irq_status |= 1u << kIrqMaintDone;
+}
+
+void CacheModel::maint_set_way(MaintOp op, int bank, int set, int way) {
+  if (bank >= 0 && bank < config_.num_banks && way >= 0 && way < config_.num_ways && set >= 0 &&
+      set < config_.sets_per_bank)
+    maint_way(op, bank, set, way);
+  errors_.irq_status |= 1u << kIrqMaintDone;
+}
+
+void CacheModel::maint_partition(MaintOp op, int partition) {
+  if (partition >= 0 && partition < config_.num_partitions)
+    for (int b = 0; b < config_.num_banks; b++)
+      for (int st = 0; st < config_.sets_per_bank; st++)
+        for (int w = 0; w < config_.num_ways; w++) {
+          const Way& v = sets_[index(b, st)].ways[w];
+          if (v.valid && v.owner == partition) maint_way(op, b, st, w);
+        }
+  errors_.irq_status |= 1u << kIrqMaintDone;
+}
+
 std::vector<DownOp> CacheModel::take_down_ops() {
   std::vector<DownOp> out;
   out.swap(down_ops_);
@@ -381,6 +863,17 @@ std::string CacheModel::check_invariants() const {
         snprintf(buf, sizeof buf, "bank %d set %d: LRU ranks are not a permutation", b, st);
         return buf;
       }
+    }
+  }
+  std::array<uint32_t, 16> owned{};
+  for (const Set& s : sets_)
+    for (int w = 0; w < config_.num_ways; w++)
+      if (s.ways[w].valid) owned[size_t(s.ways[w].owner)]++;
+  for (int p = 0; p < 16; p++) {
+    if (owned[size_t(p)] != counters_[size_t(p)].occ) {
+      snprintf(buf, sizeof buf, "partition %d: OCC %u, but %u lines are owned", p, counters_[size_t(p)].occ,
+               owned[size_t(p)]);
+      return buf;
     }
   }
   return "";

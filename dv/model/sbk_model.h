@@ -17,6 +17,7 @@ struct ModelConfig {
   int mshrs_per_bank = 16;
   int num_partitions = 16;
   int sets_per_bank = 256;
+  int umon_sampled_sets = 32;
 };
 
 enum class Outcome { kHit, kMiss, kBypass, kFillError, kExclFail, kPartError };
@@ -107,14 +108,131 @@ struct ErrorLog {
   bool valid = false;
   int type = 0;
   uint64_t line = 0;
+  int bank = 0;
+  int set = 0;
+  int way = 0;
+  uint32_t corr_count = 0;
   uint32_t uncorr_count = 0;
   uint32_t irq_status = 0;
+  // ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI as software reads them
+  uint32_t info() const;
+  uint32_t addr_lo() const { return valid ? uint32_t(line << 6) : 0u; }
+  uint32_t addr_hi() const { return valid ? uint32_t((line << 6) >> 32) & 0xFFu : 0u; }
 };
+
+// utility monitors: per slot and sampled set a 16-entry directory of partial
+// tags with true-LRU ranks, and 17 saturating counters per slot
+class UtilityMonitors {
+ public:
+  static constexpr int kSlots = 8;
+  static constexpr int kEntries = 16;
+  static constexpr int kCounters = 17;
+  static constexpr int kMissIndex = 16;
+  static constexpr uint32_t kCounterMax = 0xFFFFFFu;
+  using Counters = std::array<std::array<uint32_t, kCounters>, kSlots>;
+
+  struct Entry {
+    bool valid = false;
+    uint16_t ptag = 0;
+    uint8_t rank = 0;
+  };
+  using Directory = std::array<Entry, kEntries>;
+
+  explicit UtilityMonitors(const ModelConfig& config);
+  void reset();
+
+  // UMON_BIND[slot] write; clears the slot's counters and keeps its directory
+  void bind(int slot, bool enable, int partition);
+  bool enabled(int slot) const { return enable_[size_t(slot)]; }
+  int partition(int slot) const { return part_[size_t(slot)]; }
+  // the slot a request of this partition updates: the lowest enabled slot bound
+  // to it, or -1 (none, or a partition at or above NUM_PARTITIONS)
+  int slot_for(int partition) const;
+
+  int set_step() const;
+  bool sampled(int set_within_bank) const { return set_within_bank % set_step() == 0; }
+  uint16_t partial_tag(uint64_t line) const;
+
+  // one port line request that counts in HIT or MISS, in serialization order;
+  // returns the counter index it incremented (0 to 16) or -1 for no update
+  int observe(int partition, uint64_t line);
+
+  uint32_t counter(int slot, int k) const { return counts_[size_t(slot)][size_t(k)]; }
+  const Counters& counters() const { return counts_; }
+  // epoch end: returns the counters as copied to the allocation engine, then halves them
+  Counters epoch_end();
+
+  const Directory& directory(int slot, int bank, int set) const;
+
+ private:
+  size_t dir_index(int slot, int bank, int set) const;
+  ModelConfig config_;
+  int bank_bits_ = 2;
+  std::array<bool, kSlots> enable_{};
+  std::array<int, kSlots> part_{};
+  Counters counts_{};
+  std::vector<Directory> dirs_;
+};
+
+// allocation engine input, as taken at the epoch end
+struct AllocSnapshot {
+  UtilityMonitors::Counters counts{};
+  std::array<uint32_t, 16> active{};
+  uint32_t pool = 0xFFFF;
+  uint32_t pin = 0;
+  std::array<int, 16> min_ways{};
+  uint32_t part_auto = 0;  // PART_CFG[p].AUTO, bit p
+  std::array<bool, UtilityMonitors::kSlots> bind_enable{};
+  std::array<int, UtilityMonitors::kSlots> bind_part{};
+};
+
+struct AllocResult {
+  std::vector<int> slots;         // participating slots in slot order
+  std::vector<int> partitions;    // their partitions
+  std::vector<int> ways;          // final way count a(q) of each participant
+  std::vector<uint32_t> pinned;   // pinned ways given to each participant
+  uint32_t orphan_pins = 0;       // pinned ways held by no participant
+  bool error = false;             // minima exceed the pool: ALLOC_ERR, no mask changed
+  bool commit = false;            // masks written (false with no participant or on error)
+  uint32_t part_sel = 0;          // partitions whose active masks are written, bit p
+  std::array<uint32_t, 16> masks{};  // every partition's active mask after the commit
+};
+
+// the search and way assignment of the allocation engine on one snapshot
+AllocResult allocate_ways(const AllocSnapshot& snap, int num_ways, int num_partitions);
+// utility comparison by cross-multiplication: sa / ja > sb / jb
+inline bool utility_greater(uint64_t sa, int ja, uint64_t sb, int jb) {
+  return sa * uint64_t(jb) > sb * uint64_t(ja);
+}
 
 class CacheModel {
  public:
-  enum ErrType { kErrDnWriteBack = 5, kErrDnFill = 6, kErrPart = 8 };
-  enum IrqBit { kIrqDnErr = 2, kIrqPartErr = 4 };
+  enum ErrType {
+    kErrCorrData = 1,
+    kErrUncorrData = 2,
+    kErrCorrTag = 3,
+    kErrUncorrTag = 4,
+    kErrDnWriteBack = 5,
+    kErrDnFill = 6,
+    kErrPoisonFull = 7,
+    kErrPart = 8
+  };
+  enum IrqBit {
+    kIrqEccCorr = 0,
+    kIrqEccUncorr = 1,
+    kIrqDnErr = 2,
+    kIrqFatal = 3,
+    kIrqPartErr = 4,
+    kIrqEpoch = 5,
+    kIrqLockDone = 6,
+    kIrqMaintDone = 7
+  };
+  enum MaintOp { kClean = 1, kInvalidate = 2, kCleanInvalidate = 3 };
+  enum PreloadOutcome { kLocked, kRelocated, kFilledLocked, kLockedElsewhere, kNoWay, kPreloadFillError };
+
+  struct PartCounters {
+    uint32_t occ = 0, hit = 0, miss = 0, wb = 0;
+  };
 
   struct Way {
     bool valid = false;
@@ -148,6 +266,47 @@ class CacheModel {
   void set_quota(int partition, int quota) { quota_[partition] = quota; }
   int quota(int partition) const { return quota_[partition]; }
   ErrorLog& error_log() { return errors_; }
+  void clear_errors();  // ERR_CLEAR
+  // any error event; bank, set and way as ERR_INFO reports them
+  void log_event(int type, uint64_t line, int bank, int set, int way);
+
+  // utility monitors and epochs
+  // rebuilds the monitors for another sampled-set count, which resets them
+  void set_sampled_sets(int sets);
+  UtilityMonitors& monitors() { return umon_; }
+  const UtilityMonitors& monitors() const { return umon_; }
+  void umon_bind(int slot, bool enable, int partition) { umon_.bind(slot, enable, partition); }
+  void set_auto_alloc(bool on) { auto_alloc_ = on; }
+  void set_pool(uint32_t ways) { pool_ = ways & 0xFFFFu; }
+  void set_pin(uint32_t ways) { pin_ = ways & 0xFFFFu; }
+  void set_min_ways(int partition, int ways) { min_ways_[size_t(partition)] = ways & 31; }
+  void set_part_auto(int partition, bool on);
+  // PART_CFG[p] as one register write
+  void write_part_cfg(int partition, uint32_t value);
+  AllocSnapshot alloc_snapshot(const UtilityMonitors::Counters& counts) const;
+  // epoch end: copy and halve the counters, run the engine when CTRL.AUTO_ALLOC_EN
+  // is set and commit its masks; IRQ_STATUS.EPOCH and STATUS.ALLOC_ERR follow
+  AllocResult epoch_end();
+  bool alloc_err() const { return alloc_err_; }
+  int epochs() const { return epochs_; }
+
+  // per-partition counters
+  const PartCounters& counters(int partition) const { return counters_[size_t(partition)]; }
+  void clear_counters();  // CNT_CLEAR: HIT, MISS and WB
+  uint32_t occupancy_scan(int partition) const;
+
+  // lock engine; addresses are byte addresses, the end inclusive
+  PreloadOutcome preload_line(int partition, uint64_t line);
+  uint32_t preload(int partition, uint64_t start, uint64_t end);  // returns LOCK_FAIL_CNT
+  void release_set(int partition, int bank, int set);
+  void release(int partition);
+  uint32_t lock_fail_count() const { return lock_fail_; }
+
+  // maintenance engine
+  void maint_way(MaintOp op, int bank, int set, int way);
+  void maint_range(MaintOp op, uint64_t start, uint64_t end);
+  void maint_set_way(MaintOp op, int bank, int set, int way);
+  void maint_partition(MaintOp op, int partition);
 
   // address split
   int bank_of(uint64_t line) const { return int(line & uint64_t(config_.num_banks - 1)); }
@@ -183,6 +342,8 @@ class CacheModel {
   size_t index(int bank, int set) const { return size_t(bank) * size_t(config_.sets_per_bank) + size_t(set); }
   uint32_t way_bits() const { return (1u << config_.num_ways) - 1u; }
   void touch(Set& s, int w);
+  void write_back(int bank, int set, int w, bool count);
+  void count_request(int partition, uint64_t line, bool hit);
   void install(int bank, int set, int w, uint64_t line, const LineData& data, bool dirty, int owner);
   void log_error(int type, uint64_t line, bool count);
   int downstream(uint64_t line, bool write) const { return downstream_ ? downstream_(line, write) : kOkay; }
@@ -203,6 +364,16 @@ class CacheModel {
   std::vector<DownOp> down_ops_;
   std::vector<std::string> violations_;
   Stats stats_;
+  UtilityMonitors umon_;
+  bool auto_alloc_ = false;
+  uint32_t pool_ = 0xFFFF;
+  uint32_t pin_ = 0;
+  std::array<int, 16> min_ways_{};
+  uint32_t part_auto_ = 0;
+  bool alloc_err_ = false;
+  int epochs_ = 0;
+  std::array<PartCounters, 16> counters_{};
+  uint32_t lock_fail_ = 0;
 };
 
 }  // namespace sbk
