@@ -1,0 +1,350 @@
+module sbk_umon_atd
+  import sbk_pkg::*;
+  import sbk_umon_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX        = 0,
+    parameter int unsigned NUM_BANKS         = 4,
+    parameter int unsigned UMON_SAMPLED_SETS = 32,
+    parameter int unsigned NUM_PARTITIONS    = 16
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  sbk_perf_evt_t                     perf,
+    input  logic [UMON_SLOTS-1:0]             bind_enable,
+    input  logic [UMON_SLOTS-1:0][PART_W-1:0] bind_part,
+    output sbk_umon_evt_t                     evt,
+    output logic                              init_done
+);
+
+  // address split
+  localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+  localparam int unsigned SET_STEP = NUM_BANKS * SETS_PER_BANK / UMON_SAMPLED_SETS;
+  localparam int unsigned STEP_W = $clog2(SET_STEP);
+  localparam int unsigned SAMPLED_PER_BANK = UMON_SAMPLED_SETS / NUM_BANKS;
+  localparam int unsigned INDEX_W = SET_W - STEP_W;
+  localparam int unsigned TAG_LSB = BANK_BITS + SET_W;
+  localparam int unsigned TAG_W = LINE_ADDR_W - TAG_LSB;
+
+  // directory rows, {slot, sampled set}
+  localparam int unsigned ROWS = UMON_SLOTS * SAMPLED_PER_BANK;
+  localparam int unsigned ROW_W = UMON_SLOT_W + INDEX_W;
+
+  if (!(NUM_BANKS inside {1, 2, 4})) begin : g_bad_banks
+    $error("sbk_umon_atd: NUM_BANKS must be 1, 2 or 4");
+  end
+  if (!(UMON_SAMPLED_SETS inside {16, 32, 64})) begin : g_bad_sampled
+    $error("sbk_umon_atd: UMON_SAMPLED_SETS must be 16, 32 or 64");
+  end
+  if (BANK_INDEX >= NUM_BANKS) begin : g_bad_bank_index
+    $error("sbk_umon_atd: BANK_INDEX must be below NUM_BANKS");
+  end
+  if (NUM_PARTITIONS > MAX_PARTS) begin : g_bad_partitions
+    $error("sbk_umon_atd: NUM_PARTITIONS must be at most 16");
+  end
+
+  // one event in flight
+  typedef struct packed {
+    logic               valid;
+    logic [ROW_W-1:0]   row;
+    logic [PTAG_W-1:0]  ptag;
+  } event_t;
+
+  // a written row kept for forwarding
+  typedef struct packed {
+    logic         valid;
+    logic [ROW_W-1:0] row;
+    sbk_atd_row_t data;
+  } written_t;
+
+  // take
+  logic                         counted;
+  logic [         SET_W-1:0]    set_index;
+  logic [         TAG_W-1:0]    tag;
+  logic [        PTAG_W-1:0]    ptag;
+  logic [    UMON_SLOTS-1:0]    bound;
+  logic [   UMON_SLOT_W-1:0]    slot;
+  logic                         sampled;
+  event_t                       taken;
+
+  // read
+  event_t                       read_q;
+  logic                         read_enable;
+  sbk_atd_row_t                 ram_data;
+
+  // ram output
+  event_t                       ram_q;
+  logic                         ram_from_write;
+  logic                         ram_from_history1;
+  logic                         ram_from_history2;
+
+  // compare
+  event_t                       cmp_q;
+  sbk_atd_row_t                 cmp_ram_q;
+  logic                         cmp_from_write_q;
+  logic                         cmp_from_history1_q;
+  logic                         cmp_from_history2_q;
+  sbk_atd_row_t                 cmp_base;
+  logic         [ATD_ENTRIES-1:0] cmp_match;
+  logic                         cmp_chained;
+  logic                         cmp_same_ptag;
+
+  // update
+  event_t                       upd_q;
+  sbk_atd_row_t                 upd_base_q;
+  logic         [ATD_ENTRIES-1:0] upd_match_q;
+  logic                         upd_chained_q;
+  logic                         upd_same_ptag_q;
+  sbk_atd_row_t                 upd_base;
+  logic         [ATD_ENTRIES-1:0] upd_match;
+  logic                         upd_hit;
+  logic         [ ATD_RANK_W-1:0] upd_hit_rank;
+  logic         [ATD_ENTRIES-1:0] upd_oldest;
+  logic         [ATD_ENTRIES-1:0] upd_select;
+  logic         [ ATD_RANK_W-1:0] upd_touch_rank;
+  sbk_atd_row_t                 upd_row;
+  logic         [UMON_INDEX_W-1:0] upd_index;
+
+  // write and forwarding history
+  written_t                     write_q;
+  logic                         write_enable_q;
+  logic         [ATD_ENTRIES-1:0] write_select_q;
+  logic         [UMON_INDEX_W-1:0] write_index_q;
+  written_t                     history1_q;
+  sbk_atd_row_t                 history2_data_q;
+
+  // reset sweep
+  logic                         sweep_q;
+  logic         [      ROW_W-1:0] sweep_row_q;
+  logic                         done_q;
+
+  // take
+  assign counted   = perf.hit || perf.miss;
+  assign set_index = perf.req_line[BANK_BITS+:SET_W];
+  assign sampled   = set_index[STEP_W-1:0] == '0;
+  assign tag       = perf.req_line[LINE_ADDR_W-1:TAG_LSB];
+  assign ptag      = tag[PTAG_W-1:0] ^ PTAG_W'(tag[TAG_W-1:PTAG_W]);
+
+  // Only the lowest enabled slot bound to the partition is updated.
+  always_comb begin
+    for (int s = 0; s < UMON_SLOTS; s++) begin
+      bound[s] = bind_enable[s] && 32'(bind_part[s]) < NUM_PARTITIONS &&
+          bind_part[s] == perf.req_part;
+    end
+  end
+
+  always_comb begin
+    slot = '0;
+    for (int s = UMON_SLOTS - 1; s >= 0; s--) begin
+      if (bound[s]) slot = UMON_SLOT_W'(s);
+    end
+  end
+
+  always_comb begin
+    taken.valid = done_q && counted && sampled && bound != '0;
+    taken.row   = {slot, set_index[SET_W-1:STEP_W]};
+    taken.ptag  = ptag;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q.valid <= 1'b0;
+    end else begin
+      read_q.valid <= taken.valid;
+    end
+    read_q.row  <= taken.row;
+    read_q.ptag <= taken.ptag;
+  end
+
+  // read
+  // A read meeting the write of its own row would leave the row unknown in the macro, so it is
+  // dropped. The event then takes that row from the second history register at compare.
+  assign read_enable = read_q.valid && !(write_q.valid && write_q.row == read_q.row);
+
+  sbk_sram_2p #(
+      .DEPTH(ROWS),
+      .WIDTH(ATD_ROW_W)
+  ) u_rows (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (write_enable_q),
+      .write_addr(write_q.row),
+      .write_data(write_q.data),
+      .read_en   (read_enable),
+      .read_addr (read_q.row),
+      .read_data (ram_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_q.valid <= 1'b0;
+    end else begin
+      ram_q.valid <= read_q.valid;
+    end
+    ram_q.row  <= read_q.row;
+    ram_q.ptag <= read_q.ptag;
+  end
+
+  // ram output
+  // Rows written after the read was issued are taken from the write register and the two
+  // history registers, newest first. The row one event ahead is taken later, at update.
+  assign ram_from_write    = upd_q.valid && upd_q.row == ram_q.row;
+  assign ram_from_history1 = write_q.valid && write_q.row == ram_q.row;
+  assign ram_from_history2 = history1_q.valid && history1_q.row == ram_q.row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_q.valid <= 1'b0;
+    end else begin
+      cmp_q.valid <= ram_q.valid;
+    end
+    cmp_q.row           <= ram_q.row;
+    cmp_q.ptag          <= ram_q.ptag;
+    cmp_ram_q           <= ram_data;
+    cmp_from_write_q    <= ram_from_write;
+    cmp_from_history1_q <= ram_from_history1;
+    cmp_from_history2_q <= ram_from_history2;
+  end
+
+  // compare
+  always_comb begin
+    if (cmp_from_write_q) begin
+      cmp_base = write_q.data;
+    end else if (cmp_from_history1_q) begin
+      cmp_base = history1_q.data;
+    end else if (cmp_from_history2_q) begin
+      cmp_base = history2_data_q;
+    end else begin
+      cmp_base = cmp_ram_q;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
+      cmp_match[entry] = cmp_base.valid[entry] && cmp_base.tag[entry] == cmp_q.ptag;
+    end
+  end
+
+  assign cmp_chained   = upd_q.valid && upd_q.row == cmp_q.row;
+  assign cmp_same_ptag = upd_q.ptag == cmp_q.ptag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_q.valid <= 1'b0;
+    end else begin
+      upd_q.valid <= cmp_q.valid;
+    end
+    upd_q.row       <= cmp_q.row;
+    upd_q.ptag      <= cmp_q.ptag;
+    upd_base_q      <= cmp_base;
+    upd_match_q     <= cmp_match;
+    upd_chained_q   <= cmp_chained;
+    upd_same_ptag_q <= cmp_same_ptag;
+  end
+
+  // update
+  // Back to back on one row, the event ahead sits in the write register. Its row is the base, and
+  // its touched entry now holds its own partial tag, so the match is corrected for that entry.
+  always_comb begin
+    if (upd_chained_q) begin
+      upd_base  = write_q.data;
+      upd_match = (upd_match_q & ~write_select_q) | (write_select_q & {ATD_ENTRIES{upd_same_ptag_q}});
+    end else begin
+      upd_base  = upd_base_q;
+      upd_match = upd_match_q;
+    end
+  end
+
+  assign upd_hit = upd_match != '0;
+
+  always_comb begin
+    upd_hit_rank = '0;
+    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
+      upd_hit_rank |= upd_base.rank[entry] & {ATD_RANK_W{upd_match[entry]}};
+      upd_oldest[entry] = upd_base.rank[entry] == ATD_RANK_W'(ATD_OLDEST);
+    end
+  end
+
+  assign upd_select     = upd_hit ? upd_match : upd_oldest;
+  assign upd_touch_rank = upd_hit ? upd_hit_rank : ATD_RANK_W'(ATD_OLDEST);
+  assign upd_index      = upd_hit ? UMON_INDEX_W'(upd_hit_rank) : UMON_INDEX_W'(UMON_MISS_INDEX);
+
+  always_comb begin
+    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
+      upd_row.valid[entry] = upd_base.valid[entry] || upd_select[entry];
+      upd_row.tag[entry]   = upd_select[entry] ? upd_q.ptag : upd_base.tag[entry];
+      if (upd_select[entry]) begin
+        upd_row.rank[entry] = '0;
+      end else if (upd_base.rank[entry] < upd_touch_rank) begin
+        upd_row.rank[entry] = upd_base.rank[entry] + ATD_RANK_W'(1);
+      end else begin
+        upd_row.rank[entry] = upd_base.rank[entry];
+      end
+    end
+  end
+
+  // write, with the reset sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q.valid  <= 1'b0;
+      write_enable_q <= 1'b0;
+    end else begin
+      write_q.valid  <= upd_q.valid;
+      write_enable_q <= upd_q.valid || sweep_q;
+    end
+    if (sweep_q) begin
+      write_q.row  <= sweep_row_q;
+      write_q.data <= atd_reset_row();
+    end else begin
+      write_q.row  <= upd_q.row;
+      write_q.data <= upd_row;
+    end
+    write_select_q <= upd_select;
+    write_index_q  <= upd_index;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      history1_q.valid <= 1'b0;
+    end else begin
+      history1_q.valid <= write_q.valid;
+    end
+    history1_q.row  <= write_q.row;
+    history1_q.data <= write_q.data;
+    history2_data_q <= history1_q.data;
+  end
+
+  always_comb begin
+    evt.valid = write_q.valid;
+    evt.slot  = write_q.row[ROW_W-1-:UMON_SLOT_W];
+    evt.index = write_index_q;
+  end
+
+  // reset sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_q     <= 1'b1;
+      sweep_row_q <= '0;
+      done_q      <= 1'b0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + ROW_W'(1);
+      if (sweep_row_q == ROW_W'(ROWS - 1)) begin
+        sweep_q <= 1'b0;
+        done_q  <= 1'b1;
+      end
+    end
+  end
+
+  // The last sweep write leaves the write register in the first cycle of done_q, and the first
+  // event can read its row only one cycle later.
+  assign init_done = done_q;
+
+  logic unused_perf;
+  assign unused_perf = ^{perf.occ_inc, perf.occ_inc_part, perf.occ_dec, perf.occ_dec_part,
+                         perf.writeback, perf.writeback_part};
+
+  if (BANK_BITS > 0) begin : g_bank_bits
+    logic unused_bank_bits;
+    assign unused_bank_bits = ^perf.req_line[BANK_BITS-1:0];
+  end
+
+endmodule

@@ -1,0 +1,100 @@
+module sbk_umon_ctr
+  import sbk_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 4
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_done,
+    input sbk_umon_evt_t [NUM_BANKS-1:0] evt,
+    sbk_umon_if.counters                 umon
+);
+
+  localparam int unsigned ADD_W = $clog2(NUM_BANKS + 1);
+  localparam int unsigned CYCLE_W = APB_DATA_W;
+  // shortest epoch, 65536 cycles
+  localparam int unsigned MIN_EPOCH_W = 16;
+
+  logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][UMON_CNT_W-1:0] count_q;
+  logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][     ADD_W-1:0] added;
+  logic [   CYCLE_W-1:0]                                    cycle_q;
+  logic                                                     epoch_end;
+
+  function automatic logic [UMON_CNT_W-1:0] saturating_add(input logic [UMON_CNT_W-1:0] value,
+                                                           input logic [ADD_W-1:0] amount);
+    logic [UMON_CNT_W:0] sum;
+    sum = {1'b0, value} + (UMON_CNT_W + 1)'(amount);
+    return sum[UMON_CNT_W] ? '1 : sum[UMON_CNT_W-1:0];
+  endfunction
+
+  // events of this cycle per counter
+  always_comb begin
+    for (int slot = 0; slot < UMON_SLOTS; slot++) begin
+      for (int index = 0; index < UMON_COUNTERS; index++) begin
+        added[slot][index] = '0;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (evt[bank].valid && evt[bank].slot == UMON_SLOT_W'(slot) &&
+              evt[bank].index == UMON_INDEX_W'(index)) begin
+            added[slot][index] = added[slot][index] + ADD_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // epoch timer
+  // The epoch lasts max(EPOCH_LEN, 65536) cycles. cycle_q is the position of this cycle in the
+  // epoch, from 1, so a length written below the running count ends the epoch at once.
+  assign epoch_end = init_done && cycle_q[CYCLE_W-1:MIN_EPOCH_W] != '0 &&
+      cycle_q >= umon.epoch_len;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q <= CYCLE_W'(1);
+    end else if (epoch_end) begin
+      cycle_q <= CYCLE_W'(1);
+    end else if (init_done) begin
+      cycle_q <= cycle_q + CYCLE_W'(1);
+    end
+  end
+
+  // counters
+  // Both sums are formed before the late epoch_end picks one. A bind write clears the slot and
+  // drops its events of the same cycle.
+  for (genvar slot = 0; slot < UMON_SLOTS; slot++) begin : g_slot
+    for (genvar index = 0; index < UMON_COUNTERS; index++) begin : g_counter
+      logic [UMON_CNT_W-1:0] kept;
+      logic [UMON_CNT_W-1:0] halved;
+
+      assign kept   = saturating_add(count_q[slot][index], added[slot][index]);
+      assign halved = saturating_add(count_q[slot][index] >> 1, added[slot][index]);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          count_q[slot][index] <= '0;
+        end else if (umon.bind_write[slot]) begin
+          count_q[slot][index] <= '0;
+        end else if (epoch_end) begin
+          count_q[slot][index] <= halved;
+        end else begin
+          count_q[slot][index] <= kept;
+        end
+      end
+    end
+  end
+
+  // outputs
+  assign umon.epoch_end = epoch_end;
+  assign umon.count     = count_q;
+
+  always_comb begin
+    umon.read_data = '0;
+    if (32'(umon.read_index) < UMON_COUNTERS) begin
+      umon.read_data = count_q[umon.read_slot][umon.read_index];
+    end
+  end
+
+  logic unused_binding;
+  assign unused_binding = ^{umon.bind_enable, umon.bind_part};
+
+endmodule
