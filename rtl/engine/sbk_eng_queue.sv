@@ -1,0 +1,151 @@
+module sbk_eng_queue
+  import sbk_pkg::*;
+#(
+    parameter int unsigned DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    sbk_eng_if.queue lock,
+    sbk_eng_if.queue maint,
+    sbk_eng_if.queue scrub,
+
+    sbk_queue_if.source engine_q,
+
+    sbk_bank_stat_if.observer stat
+);
+
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  localparam int unsigned PTR_W = INDEX_W + 1;
+  localparam int unsigned ENGINE_W = $clog2(NUM_ENGINES);
+  localparam logic [ENGINE_W-1:0] LAST_ENGINE = ENGINE_W'(NUM_ENGINES - 1);
+
+  sbk_req_t                   entry          [DEPTH];
+  logic     [      PTR_W-1:0] tail;
+  logic     [      PTR_W-1:0] issue_ptr;
+  logic     [      PTR_W-1:0] commit_ptr;
+  logic     [      PTR_W-1:0] count;
+  logic                       space;
+  logic                       pending;
+  logic                       own_result;
+  logic                       accept;
+  logic                       reject;
+  logic     [NUM_ENGINES-1:0] request;
+  sbk_req_t [NUM_ENGINES-1:0] offered;
+  logic     [   ENGINE_W-1:0] last_grant;
+  logic     [   ENGINE_W-1:0] grant_index;
+  logic                       grant_found;
+  logic     [NUM_ENGINES-1:0] grant;
+  logic                       push;
+  sbk_req_t                   push_req;
+  logic     [     PART_W-1:0] committed_part;
+  logic                       blocked;
+  reason_e                    block_reason;
+  logic     [     MSHR_W-1:0] block_mshr;
+  logic     [     PART_W-1:0] block_part;
+  logic                       wake_level;
+  logic                       unused_stat;
+
+  // results and the sweep flag are for the engines
+  assign unused_stat = ^{stat.eng, stat.init_done};
+
+  assign count = tail - commit_ptr;
+  assign space = count != PTR_W'(DEPTH);
+  assign pending = tail != issue_ptr;
+  assign own_result = stat.dres.valid && stat.dres.src == SRC_ENGINE;
+  assign accept = own_result && stat.dres.accept;
+  assign reject = own_result && !stat.dres.accept;
+  assign committed_part = entry[commit_ptr[INDEX_W-1:0]].part;
+
+  // engine round-robin
+  assign request = {scrub.valid, maint.valid, lock.valid};
+  assign offered = {scrub.req, maint.req, lock.req};
+
+  always_comb begin
+    grant_found = 1'b0;
+    grant_index = '0;
+    for (int offset = 1; offset <= NUM_ENGINES; offset++) begin
+      int candidate;
+      candidate = int'(last_grant) + offset;
+      if (candidate >= NUM_ENGINES) begin
+        candidate -= NUM_ENGINES;
+      end
+      if (!grant_found && request[candidate]) begin
+        grant_found = 1'b1;
+        grant_index = ENGINE_W'(candidate);
+      end
+    end
+  end
+
+  assign push = space && grant_found;
+  assign push_req = offered[grant_index];
+
+  always_comb begin
+    grant = '0;
+    grant[grant_index] = push;
+  end
+
+  assign lock.ready  = grant[ENGINE_W'(ENG_LOCK)];
+  assign maint.ready = grant[ENGINE_W'(ENG_MAINT)];
+  assign scrub.ready = grant[ENGINE_W'(ENG_SCRUB)];
+
+  // blocking level
+  always_comb begin
+    case (block_reason)
+      RSN_MSHR_FULL:    wake_level = stat.wake.mshr_free;
+      RSN_QUOTA:        wake_level = stat.wake.quota_free[block_part];
+      RSN_TARGETS_FULL: wake_level = !stat.wake.mshr_busy[block_mshr];
+      RSN_LINE_BUSY:    wake_level = !stat.wake.mshr_busy[block_mshr];
+      RSN_EB_FULL:      wake_level = stat.wake.eb_free;
+      RSN_TAG_ECC:      wake_level = stat.wake.correct_free;
+      default:          wake_level = 1'b1;
+    endcase
+  end
+
+  // An idle queue shows the request being pushed in the same cycle, so a queue of DEPTH 4 keeps
+  // up one request per cycle over the four cycles from stage A to the accept at D.
+  assign engine_q.valid = (pending || push) && (!blocked || wake_level);
+  assign engine_q.req   = pending ? entry[issue_ptr[INDEX_W-1:0]] : push_req;
+
+  // pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail         <= '0;
+      issue_ptr    <= '0;
+      commit_ptr   <= '0;
+      last_grant   <= LAST_ENGINE;
+      blocked      <= 1'b0;
+      block_reason <= RSN_NONE;
+      block_mshr   <= '0;
+      block_part   <= '0;
+    end else begin
+      if (push) begin
+        tail       <= tail + 1'b1;
+        last_grant <= grant_index;
+      end
+      if (accept) begin
+        commit_ptr <= commit_ptr + 1'b1;
+      end
+
+      // the rewind wins over an issue in the cycle of the reject, which the bank kills
+      if (reject) begin
+        issue_ptr    <= commit_ptr;
+        blocked      <= 1'b1;
+        block_reason <= stat.dres.reason;
+        block_mshr   <= stat.dres.mshr;
+        block_part   <= committed_part;
+      end else if (engine_q.issue) begin
+        issue_ptr <= issue_ptr + 1'b1;
+        blocked   <= 1'b0;
+      end
+    end
+  end
+
+  // storage
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry[tail[INDEX_W-1:0]] <= push_req;
+    end
+  end
+
+endmodule

@@ -1,0 +1,110 @@
+module sbk_scrub
+  import sbk_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned NUM_WAYS  = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    sbk_engctl_if.scrub ctl,
+
+    sbk_eng_if.engine req[NUM_BANKS],
+    input sbk_eng_rsp_t [NUM_BANKS-1:0] rsp
+);
+
+  localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
+  localparam int unsigned INTERVAL_W = APB_DATA_W;
+  localparam int unsigned OWED_W = 2;
+  localparam logic [OWED_W-1:0] OWED_MAX = '1;
+  localparam logic [WAY_W-1:0] LAST_WAY = WAY_W'(NUM_WAYS - 1);
+
+  logic                              running;
+  logic [INTERVAL_W-1:0]             interval;
+  logic [INTERVAL_W-1:0]             elapsed;
+  logic                              tick;
+  logic [ NUM_BANKS-1:0]             push;
+  logic [ NUM_BANKS-1:0][OWED_W-1:0] owed;
+  logic [ NUM_BANKS-1:0][ SET_W-1:0] set;
+  logic [ NUM_BANKS-1:0][ WAY_W-1:0] way;
+  logic                              idle;
+  logic                              unused_fail;
+
+  assign unused_fail = ^rsp;
+
+  assign running = ctl.scrub_enable && init_done;
+
+  // interval timer, 0 acting as 1
+  assign interval = (ctl.scrub_interval == '0) ? INTERVAL_W'(1) : ctl.scrub_interval;
+  assign tick = running && elapsed >= interval - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      elapsed <= '0;
+    end else if (!running || tick) begin
+      elapsed <= '0;
+    end else begin
+      elapsed <= elapsed + 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    localparam logic [BANK_W-1:0] BANK = BANK_W'(b);
+
+    // A request that misses its tick stays owed, and up to three are kept. Ticks beyond that are
+    // merged, which slows the patrol but skips no way, because the walk moves only on a push.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed[b] <= '0;
+      end else if (!running) begin
+        owed[b] <= '0;
+      end else if (tick && !push[b] && owed[b] != OWED_MAX) begin
+        owed[b] <= owed[b] + 1'b1;
+      end else if (!tick && push[b]) begin
+        owed[b] <= owed[b] - 1'b1;
+      end
+    end
+
+    // walk position, way fastest
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        set[b] <= '0;
+        way[b] <= '0;
+      end else if (push[b]) begin
+        if (way[b] == LAST_WAY) begin
+          set[b] <= set[b] + 1'b1;
+          way[b] <= '0;
+        end else begin
+          way[b] <= way[b] + 1'b1;
+        end
+      end
+    end
+
+    assign req[b].valid = running && owed[b] != '0;
+    assign push[b] = req[b].valid && req[b].ready;
+
+    always_comb begin
+      req[b].req       = '0;
+      req[b].req.op    = OP_SCRUB;
+      req[b].req.line  = (LINE_ADDR_W'(set[b]) << BANK_BITS) | LINE_ADDR_W'(BANK);
+      req[b].req.port  = ENG_SCRUB;
+      req[b].req.scope = SCOPE_SET_WAY;
+      req[b].req.way   = way[b];
+    end
+  end
+
+  sbk_eng_track #(
+      .NUM_BANKS(NUM_BANKS),
+      .ENGINE   (ENG_SCRUB)
+  ) u_track (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (push),
+      .rsp  (rsp),
+      .idle (idle)
+  );
+
+  assign ctl.scrub_busy = running || !idle;
+
+endmodule
