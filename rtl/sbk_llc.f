@@ -59,4 +59,10 @@ evict/sbk_dnm.sv
 umon/sbk_umon_pkg.sv
 umon/sbk_umon_atd.sv
 umon/sbk_umon_ctr.sv
+engine/sbk_eng_walk.sv
+engine/sbk_eng_track.sv
+engine/sbk_eng_queue.sv
+engine/sbk_lock.sv
+engine/sbk_maint.sv
+engine/sbk_scrub.sv
 top/sbk_llc.sv
