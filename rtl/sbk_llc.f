@@ -47,6 +47,7 @@ bank/sbk_mshr_entry.sv
 bank/sbk_mshr.sv
 bank/sbk_bank_init.sv
 bank/sbk_bank_corr.sv
+bank/sbk_bank_eng.sv
 bank/sbk_bank_data.sv
 bank/sbk_bank_evt.sv
 bank/sbk_bank_rsp.sv
