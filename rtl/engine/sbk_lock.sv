@@ -21,38 +21,39 @@ module sbk_lock
   localparam int unsigned FAIL_SUM_W = $clog2(NUM_BANKS + 1);
   localparam int unsigned FAIL_W = APB_DATA_W;
 
-  logic                                    written;
-  logic                                    held;
-  logic [            1:0]                  held_cmd;
-  logic [     PART_W-1:0]                  held_part;
-  logic                                    command_valid;
-  logic [            1:0]                  command;
-  logic [     PART_W-1:0]                  command_part;
-  logic                                    sweep;
-  logic                                    part_in_range;
-  logic                                    start_walk;
-  logic                                    suspend_hit;
-  logic                                    finish_now;
-  logic                                    finish_walk;
-  logic                                    complete;
-  logic [LINE_ADDR_W-1:0]                  first_line;
-  logic [LINE_ADDR_W-1:0]                  last_line;
+  logic                                        written;
+  logic                                        held;
+  logic     [            1:0]                  held_cmd;
+  logic     [     PART_W-1:0]                  held_part;
+  logic                                        command_valid;
+  logic     [            1:0]                  command;
+  logic     [     PART_W-1:0]                  command_part;
+  logic                                        sweep;
+  logic                                        part_in_range;
+  logic                                        start_walk;
+  logic                                        suspend_hit;
+  logic                                        finish_now;
+  logic                                        finish_walk;
+  logic                                        complete;
+  logic     [LINE_ADDR_W-1:0]                  first_line;
+  logic     [LINE_ADDR_W-1:0]                  last_line;
 
-  logic                                    running;
-  op_e                                     run_op;
-  logic [     PART_W-1:0]                  run_part;
-  logic                                    done;
-  logic                                    done_event;
-  logic [     FAIL_W-1:0]                  fail_count;
-  logic [ FAIL_SUM_W-1:0]                  fail_sum;
-  logic [       FAIL_W:0]                  fail_total;
+  logic                                        running;
+  op_e                                         run_op;
+  logic     [     PART_W-1:0]                  run_part;
+  logic                                        done;
+  logic                                        done_event;
+  logic     [     FAIL_W-1:0]                  fail_count;
+  logic     [ FAIL_SUM_W-1:0]                  fail_sum;
+  logic     [       FAIL_W:0]                  fail_total;
 
-  logic [  NUM_BANKS-1:0]                  active;
-  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] line;
-  logic [  NUM_BANKS-1:0]                  push;
-  logic [  NUM_BANKS-1:0]                  failed;
-  logic                                    idle;
-  logic                                    unused_offset;
+  logic     [  NUM_BANKS-1:0]                  active;
+  logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] line;
+  logic     [  NUM_BANKS-1:0]                  push;
+  sbk_req_t [  NUM_BANKS-1:0]                  request;
+  logic     [  NUM_BANKS-1:0]                  failed;
+  logic                                        idle;
+  logic                                        unused_offset;
 
   // preloads walk whole lines
   assign unused_offset = ^{ctl.lock_start[OFFSET_W-1:0], ctl.lock_end[OFFSET_W-1:0]};
@@ -161,17 +162,18 @@ module sbk_lock
         .advance   (push[b])
     );
 
-    assign push[b] = active[b] && req[b].ready;
-    assign req[b].valid = active[b];
-
     always_comb begin
-      req[b].req       = '0;
-      req[b].req.op    = run_op;
-      req[b].req.line  = line[b];
-      req[b].req.part  = run_part;
-      req[b].req.port  = ENG_LOCK;
-      req[b].req.scope = SCOPE_LINE;
+      request[b]       = '0;
+      request[b].op    = run_op;
+      request[b].line  = line[b];
+      request[b].part  = run_part;
+      request[b].port  = ENG_LOCK;
+      request[b].scope = SCOPE_LINE;
     end
+
+    assign req[b].valid = active[b];
+    assign req[b].req = request[b];
+    assign push[b] = active[b] && req[b].ready;
   end
 
   sbk_eng_track #(

@@ -65,6 +65,8 @@ module sbk_maint
   logic       [NUM_BANKS-1:0][      SET_W-1:0] way_set;
   logic       [NUM_BANKS-1:0][      WAY_W-1:0] way_index;
   logic                                        way_single;
+  logic       [NUM_BANKS-1:0]                  valid;
+  sbk_req_t   [NUM_BANKS-1:0]                  request;
   logic       [NUM_BANKS-1:0]                  push;
   logic                                        idle;
   logic                                        unused_fail;
@@ -208,22 +210,24 @@ module sbk_maint
       end
     end
 
-    assign req[b].valid = range_active[b] || way_active[b];
-    assign push[b] = req[b].valid && req[b].ready;
-
     always_comb begin
-      req[b].req       = '0;
-      req[b].req.op    = run_op;
-      req[b].req.part  = run_part;
-      req[b].req.port  = ENG_MAINT;
-      req[b].req.scope = run_scope;
-      req[b].req.way   = way_index[b];
+      request[b]       = '0;
+      request[b].op    = run_op;
+      request[b].part  = run_part;
+      request[b].port  = ENG_MAINT;
+      request[b].scope = run_scope;
+      request[b].way   = way_index[b];
       if (run_scope == SCOPE_LINE) begin
-        req[b].req.line = range_line[b];
+        request[b].line = range_line[b];
       end else begin
-        req[b].req.line = (LINE_ADDR_W'(way_set[b]) << BANK_BITS) | LINE_ADDR_W'(BANK);
+        request[b].line = (LINE_ADDR_W'(way_set[b]) << BANK_BITS) | LINE_ADDR_W'(BANK);
       end
     end
+
+    assign valid[b] = range_active[b] || way_active[b];
+    assign req[b].valid = valid[b];
+    assign req[b].req = request[b];
+    assign push[b] = valid[b] && req[b].ready;
   end
 
   sbk_eng_track #(

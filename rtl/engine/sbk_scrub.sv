@@ -20,16 +20,18 @@ module sbk_scrub
   localparam logic [OWED_W-1:0] OWED_MAX = '1;
   localparam logic [WAY_W-1:0] LAST_WAY = WAY_W'(NUM_WAYS - 1);
 
-  logic                              running;
-  logic [INTERVAL_W-1:0]             interval;
-  logic [INTERVAL_W-1:0]             elapsed;
-  logic                              tick;
-  logic [ NUM_BANKS-1:0]             push;
-  logic [ NUM_BANKS-1:0][OWED_W-1:0] owed;
-  logic [ NUM_BANKS-1:0][ SET_W-1:0] set;
-  logic [ NUM_BANKS-1:0][ WAY_W-1:0] way;
-  logic                              idle;
-  logic                              unused_fail;
+  logic                                  running;
+  logic     [INTERVAL_W-1:0]             interval;
+  logic     [INTERVAL_W-1:0]             elapsed;
+  logic                                  tick;
+  logic     [ NUM_BANKS-1:0]             valid;
+  sbk_req_t [ NUM_BANKS-1:0]             request;
+  logic     [ NUM_BANKS-1:0]             push;
+  logic     [ NUM_BANKS-1:0][OWED_W-1:0] owed;
+  logic     [ NUM_BANKS-1:0][ SET_W-1:0] set;
+  logic     [ NUM_BANKS-1:0][ WAY_W-1:0] way;
+  logic                                  idle;
+  logic                                  unused_fail;
 
   assign unused_fail = ^rsp;
 
@@ -81,17 +83,19 @@ module sbk_scrub
       end
     end
 
-    assign req[b].valid = running && owed[b] != '0;
-    assign push[b] = req[b].valid && req[b].ready;
-
     always_comb begin
-      req[b].req       = '0;
-      req[b].req.op    = OP_SCRUB;
-      req[b].req.line  = (LINE_ADDR_W'(set[b]) << BANK_BITS) | LINE_ADDR_W'(BANK);
-      req[b].req.port  = ENG_SCRUB;
-      req[b].req.scope = SCOPE_SET_WAY;
-      req[b].req.way   = way[b];
+      request[b]       = '0;
+      request[b].op    = OP_SCRUB;
+      request[b].line  = (LINE_ADDR_W'(set[b]) << BANK_BITS) | LINE_ADDR_W'(BANK);
+      request[b].port  = ENG_SCRUB;
+      request[b].scope = SCOPE_SET_WAY;
+      request[b].way   = way[b];
     end
+
+    assign valid[b] = running && owed[b] != '0;
+    assign req[b].valid = valid[b];
+    assign req[b].req = request[b];
+    assign push[b] = valid[b] && req[b].ready;
   end
 
   sbk_eng_track #(
