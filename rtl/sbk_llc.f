@@ -26,6 +26,11 @@ common/sbk_sram_2p.sv
 common/sbk_fifo.sv
 regs/sbk_mask.sv
 regs/sbk_regs.sv
+alloc/sbk_alloc_pkg.sv
+alloc/sbk_alloc_search.sv
+alloc/sbk_alloc_rank_node.sv
+alloc/sbk_alloc_rank.sv
+alloc/sbk_alloc.sv
 port/sbk_port_pkg.sv
 port/sbk_port_pick.sv
 port/sbk_port_skid.sv

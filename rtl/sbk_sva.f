@@ -17,9 +17,11 @@ checkers/sbk_umon_ctr_sva.sv
 checkers/sbk_umon_sva.sv
 checkers/sbk_xmon_sva.sv
 checkers/sbk_engine_sva.sv
+checkers/sbk_alloc_sva.sv
 checkers/sbk_bank_bind.sv
 checkers/sbk_common_bind.sv
 checkers/sbk_evict_bind.sv
 checkers/sbk_frontend_bind.sv
 checkers/sbk_umon_bind.sv
 checkers/sbk_engine_bind.sv
+checkers/sbk_alloc_bind.sv
