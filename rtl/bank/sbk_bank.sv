@@ -53,6 +53,7 @@ module sbk_bank
   logic         [        LINE_W-1:0]                  d_wdata;
   logic         [    LINE_BYTES-1:0]                  d_wstrb;
   logic         [         WAY_W-1:0]                  d_way;
+  logic         [         WAY_W-1:0]                  d_alt_way;
   logic                                               d_bypass;
   logic                                               d_respec;
   // stage status for the bound checker
@@ -65,6 +66,7 @@ module sbk_bank
   // decisions at D
   logic                                               hold_d;
   logic                                               ram_read;
+  logic                                               read_alt;
   sbk_dres_t                                          dres;
   logic         [   NUM_SOURCES-1:0]                  kill;
   logic                                               tag_write;
@@ -83,6 +85,7 @@ module sbk_bank
   logic         [        MSHR_W-1:0]                  mshr_free_idx;
   logic         [     MAX_PARTS-1:0]                  mshr_part_full;
   logic                                               mshr_alloc;
+  logic                                               mshr_alloc_preload;
   logic         [        MSHR_W-1:0]                  mshr_alloc_idx;
   line_source_e                                       mshr_alloc_source;
   logic         [          EB_W-1:0]                  mshr_alloc_eb_idx;
@@ -96,6 +99,8 @@ module sbk_bank
   logic         [        LINE_W-1:0]                  pass_data;
   mshr_target_t [   MAX_TARGETS-1:0]                  pass_targets;
   logic         [   MAX_TARGETS-1:0]                  pass_target_valid;
+  logic                                               pass_preload;
+  logic                                               pass_failed;
   logic                                               mshr_rsp_push;
   sbk_rsp_t                                           mshr_rsp_line;
   logic                                               mshr_rsp_space;
@@ -172,6 +177,7 @@ module sbk_bank
       .d_wdata          (d_wdata),
       .d_wstrb          (d_wstrb),
       .d_way            (d_way),
+      .d_alt_way        (d_alt_way),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
       .hold_d           (hold_d),
@@ -206,6 +212,7 @@ module sbk_bank
       .d_wdata          (d_wdata),
       .d_wstrb          (d_wstrb),
       .d_way            (d_way),
+      .d_alt_way        (d_alt_way),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
       .cfg_mask         (cfg.mask),
@@ -220,6 +227,8 @@ module sbk_bank
       .pass_data        (pass_data),
       .pass_targets     (pass_targets),
       .pass_target_valid(pass_target_valid),
+      .pass_preload     (pass_preload),
+      .pass_failed      (pass_failed),
       .eb_grant_valid   (eb.grant_valid),
       .eb_grant_idx     (eb.grant_idx),
       .eb_lookup_hit    (eb.lookup_hit),
@@ -246,6 +255,7 @@ module sbk_bank
       .rsp_inflight     (rsp_inflight),
       .hold_d           (hold_d),
       .ram_read         (ram_read),
+      .read_alt         (read_alt),
       .dres             (dres),
       .kill             (kill),
       .tag_write        (tag_write),
@@ -255,6 +265,7 @@ module sbk_bank
       .lru_write        (lru_write),
       .lru_write_ranks  (lru_write_ranks),
       .mshr_alloc       (mshr_alloc),
+      .mshr_alloc_preload(mshr_alloc_preload),
       .mshr_alloc_idx   (mshr_alloc_idx),
       .mshr_alloc_source(mshr_alloc_source),
       .mshr_alloc_eb_idx(mshr_alloc_eb_idx),
@@ -275,7 +286,8 @@ module sbk_bank
       .data_eb_idx      (data_eb_idx),
       .data_rsp         (data_rsp),
       .perf             (evt.perf),
-      .tag_err          (tag_err)
+      .tag_err          (tag_err),
+      .eng              (stat.eng)
   );
 
   assign eb.lookup_line = d_req.req.line;
@@ -306,6 +318,7 @@ module sbk_bank
       .alloc_eb_idx     (mshr_alloc_eb_idx),
       .alloc_line       (d_req.req.line),
       .alloc_part       (d_req.req.part),
+      .alloc_preload    (mshr_alloc_preload),
       .merge            (mshr_merge),
       .merge_idx        (mshr_merge_idx),
       .target           (mshr_target),
@@ -319,6 +332,8 @@ module sbk_bank
       .pass_data        (pass_data),
       .pass_targets     (pass_targets),
       .pass_target_valid(pass_target_valid),
+      .pass_preload     (pass_preload),
+      .pass_failed      (pass_failed),
       .fill_valid       (fill_q.valid),
       .fill_req         (fill_q.req),
       .fill_issue       (fill_q.issue),
@@ -367,7 +382,7 @@ module sbk_bank
       .data_rsp    (data_rsp),
       .read_valid  (ram_read),
       .read_set    (data_set),
-      .read_way    (d_way),
+      .read_way    (read_alt ? d_alt_way : d_way),
       .book_now    (book_now),
       .book_next   (book_next),
       .hold_m      (hold_m),
@@ -438,7 +453,6 @@ module sbk_bank
 
   assign stat.dres              = dres;
   assign stat.init_done         = init_done;
-  assign stat.eng               = '0;
   assign stat.wake.mshr_free    = wake_mshr_free;
   assign stat.wake.quota_free   = wake_quota_free;
   assign stat.wake.mshr_busy    = wake_mshr_busy;

@@ -22,6 +22,7 @@ module sbk_bank_ctl
     input logic       [        LINE_W-1:0]             d_wdata,
     input logic       [    LINE_BYTES-1:0]             d_wstrb,
     input logic       [         WAY_W-1:0]             d_way,
+    input logic       [         WAY_W-1:0]             d_alt_way,
     input logic                                        d_bypass,
     input logic                                        d_respec,
 
@@ -42,6 +43,8 @@ module sbk_bank_ctl
     input logic         [        LINE_W-1:0] pass_data,
     input mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
     input logic         [   MAX_TARGETS-1:0] pass_target_valid,
+    input logic                              pass_preload,
+    input logic                              pass_failed,
 
     // eviction buffer at D
     input  logic                     eb_grant_valid,
@@ -76,6 +79,7 @@ module sbk_bank_ctl
     // outcome at D
     output logic                        hold_d,
     output logic                        ram_read,
+    output logic                        read_alt,
     output sbk_dres_t                   dres,
     output logic      [NUM_SOURCES-1:0] kill,
 
@@ -89,6 +93,7 @@ module sbk_bank_ctl
 
     // miss entry updates
     output logic                      mshr_alloc,
+    output logic                      mshr_alloc_preload,
     output logic         [MSHR_W-1:0] mshr_alloc_idx,
     output line_source_e              mshr_alloc_source,
     output logic         [  EB_W-1:0] mshr_alloc_eb_idx,
@@ -111,9 +116,10 @@ module sbk_bank_ctl
     output logic      [          EB_W-1:0] data_eb_idx,
     output rsp_info_t                      data_rsp,
 
-    // events
+    // events and engine results
     output sbk_perf_evt_t perf,
-    output sbk_err_evt_t  tag_err
+    output sbk_err_evt_t  tag_err,
+    output sbk_eng_rsp_t  eng
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
@@ -149,6 +155,7 @@ module sbk_bank_ctl
   logic                          is_write;
   logic                          is_fill;
   logic                          is_correct;
+  logic                          is_engine;
   logic     [      NUM_WAYS-1:0] mask;
   logic                          hit_any;
   logic                          bad_any;
@@ -171,6 +178,7 @@ module sbk_bank_ctl
   assign is_port        = is_read || is_write;
   assign is_fill        = d_req.cls == CLS_FILL;
   assign is_correct     = d_req.cls == CLS_CORRECT;
+  assign is_engine      = d_req.cls inside {CLS_PRELOAD, CLS_RELEASE, CLS_MAINT, CLS_SCRUB};
   assign mask           = cfg_mask[req.part][NUM_WAYS-1:0];
   assign hit_any        = |d_hit;
   assign bad_any        = |d_bad;
@@ -195,15 +203,21 @@ module sbk_bank_ctl
   logic hold_book;
   logic hold_set;
   logic hold_rsp;
+  logic blocked;
+  logic eng_ready;
+  logic eng_evict_hold;
   logic leave;
 
-  // full-word write hits and installs write at M
-  assign need_now  = (is_port && hit_any && !bad_any) || is_fill || is_correct;
+  // Full-word write hits and installs write at M. Engine requests read at D whether or not they
+  // use the line, which keeps the booking check off the decision.
+  assign need_now  = (is_port && hit_any && !bad_any) || is_fill || is_correct || is_engine;
   assign need_next = is_fill || (is_write && hit_any && !bad_any && !partial_write);
   assign hold_book = (need_now && book_now) || (need_next && book_next);
   assign hold_set  = (hold_m && hold_m_set == d_set) || (hold_e && hold_e_set == d_set);
   assign hold_rsp  = is_port && 32'(rsp_count) + 32'(rsp_inflight) + 1 > RSP_FIFO_DEPTH;
-  assign hold_d    = d_valid && (hold_book || hold_set || hold_rsp || d_respec);
+  assign blocked   = hold_book || hold_set || hold_rsp || d_respec;
+  assign eng_ready = d_valid && is_engine && !blocked;
+  assign hold_d    = d_valid && (blocked || eng_evict_hold);
 
   // the data RAM read at D is side-effect free, so it does not wait for the decision
   assign ram_read  = d_valid && need_now;
@@ -222,8 +236,10 @@ module sbk_bank_ctl
   logic [    WAY_W-1:0]             repl_unused_victim;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ NUM_WAYS-1:0][RANK_W-1:0] touched_ranks;
+  logic [ NUM_WAYS-1:0][RANK_W-1:0] released_ranks;
   logic [ NUM_WAYS-1:0]             row_valid;
   logic [ NUM_WAYS-1:0]             row_lock;
+  logic [    WAY_W-1:0]             touch_way;
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -232,17 +248,105 @@ module sbk_bank_ctl
     end
   end
 
+  // uncorrectable entries are dropped by every pass that meets them
+  tag_entry_t [NUM_WAYS-1:0] base_row;
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      base_row[way] = d_bad[way] ? '0 : d_row[way];
+    end
+  end
+
+  // engine operations
+  logic                                     eng_accept;
+  reason_e                                  eng_reason;
+  logic       [     MSHR_W-1:0]             eng_reason_mshr;
+  logic                                     eng_alloc;
+  data_op_e                                 eng_data_op;
+  logic       [      WAY_W-1:0]             eng_data_way;
+  logic                                     eng_eb_alloc;
+  eb_kind_e                                 eng_eb_kind;
+  logic       [LINE_ADDR_W-1:0]             eng_eb_line;
+  logic       [     PART_W-1:0]             eng_eb_part;
+  logic       [   NUM_WAYS-1:0]             eng_write_ways;
+  logic       [   NUM_WAYS-1:0]             eng_install_ways;
+  tag_entry_t [   NUM_WAYS-1:0]             eng_row;
+  logic                                     eng_touch;
+  logic       [      WAY_W-1:0]             eng_touch_way;
+  logic       [   NUM_WAYS-1:0]             eng_release_ways;
+  logic                                     eng_occ_inc;
+  logic       [   NUM_WAYS-1:0]             eng_occ_dec;
+  logic                                     eng_writeback;
+  logic       [     PART_W-1:0]             eng_writeback_part;
+  logic                                     eng_result_valid;
+  logic                                     eng_result_pending;
+  logic                                     eng_result_fail;
+
+  sbk_bank_eng #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_WAYS  (NUM_WAYS)
+  ) u_eng (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ready         (eng_ready),
+      .leave         (leave && is_engine),
+      .d_req         (d_req),
+      .d_row         (d_row),
+      .base_row      (base_row),
+      .row_valid     (row_valid),
+      .d_hit         (d_hit),
+      .d_way         (d_way),
+      .d_alt_way     (d_alt_way),
+      .d_bypass      (d_bypass),
+      .mask          (mask),
+      .match_any     (match_any),
+      .match_idx     (match_idx),
+      .quota_full    (mshr_part_full[req.part]),
+      .mshr_free_any (mshr_free_any),
+      .eb_ready      (eb_ready),
+      .evict_hold    (eng_evict_hold),
+      .read_alt      (read_alt),
+      .accept        (eng_accept),
+      .reason        (eng_reason),
+      .reason_mshr   (eng_reason_mshr),
+      .alloc         (eng_alloc),
+      .data_op       (eng_data_op),
+      .data_way      (eng_data_way),
+      .eb_alloc      (eng_eb_alloc),
+      .eb_kind       (eng_eb_kind),
+      .eb_line       (eng_eb_line),
+      .eb_part       (eng_eb_part),
+      .write_ways    (eng_write_ways),
+      .install_ways  (eng_install_ways),
+      .new_row       (eng_row),
+      .touch         (eng_touch),
+      .touch_way     (eng_touch_way),
+      .release_ways  (eng_release_ways),
+      .occ_inc       (eng_occ_inc),
+      .occ_dec       (eng_occ_dec),
+      .writeback     (eng_writeback),
+      .writeback_part(eng_writeback_part),
+      .result_valid  (eng_result_valid),
+      .result_pending(eng_result_pending),
+      .result_fail   (eng_result_fail)
+  );
+
+  assign touch_way = eng_touch ? eng_touch_way : d_way;
+
   sbk_repl #(
       .NUM_WAYS(NUM_WAYS)
   ) u_repl (
-      .valid        (row_valid),
-      .lock         (row_lock),
-      .ranks        (d_ranks),
-      .mask         (mask),
-      .bypass       (repl_unused_bypass),
-      .victim_way   (repl_unused_victim),
-      .touch_way    (d_way),
-      .touched_ranks(touched_ranks)
+      .valid         (row_valid),
+      .lock          (row_lock),
+      .ranks         (d_ranks),
+      .mask          (mask),
+      .bypass        (repl_unused_bypass),
+      .victim_way    (repl_unused_victim),
+      .touch_way     (touch_way),
+      .touched_ranks (touched_ranks),
+      .release_ways  (eng_release_ways),
+      .released_ranks(released_ranks)
   );
 
   assign repl_bypass  = d_bypass;
@@ -391,7 +495,11 @@ module sbk_bank_ctl
           data_line  = way_line(victim_tag, d_set, BANK_ID, BANK_BITS);
           data_wdata = pass_data;
           data_wstrb = pass_wr_bytes;
-          if (repl_bypass) begin
+          if (pass_failed) begin
+            // a preload whose fill failed: its merged requests are answered SLVERR
+            accept    = 1'b1;
+            mshr_pass = 1'b1;
+          end else if (repl_bypass) begin
             // nothing to install: merged writes leave as one bypass write
             if (pass_has_write && !eb_ready) begin
               reason = RSN_EB_FULL;
@@ -441,11 +549,40 @@ module sbk_bank_ctl
           data_way = req.way;
         end
 
-        // engine operations are not built, and nothing else reaches D
+        CLS_PRELOAD, CLS_RELEASE, CLS_MAINT, CLS_SCRUB: begin
+          accept      = eng_accept;
+          mshr_alloc  = eng_alloc;
+          reason      = eng_reason;
+          reason_mshr = eng_reason_mshr;
+          data_op     = eng_data_op;
+          data_way    = eng_data_way;
+          data_line   = eng_eb_line;
+          if (eng_eb_alloc) begin
+            eb_alloc          = 1'b1;
+            eb_alloc_rec.line = eng_eb_line;
+            eb_alloc_rec.kind = eng_eb_kind;
+            eb_alloc_rec.full = 1'b1;
+            eb_alloc_rec.part = eng_eb_part;
+            victim_reserve    = 1'b1;
+          end
+        end
+
+        // nothing else reaches D
         default: begin
           accept = 1'b1;
         end
       endcase
+    end else if (eng_evict_hold) begin
+      // relocation victim: written back while the request holds D
+      data_op           = eng_data_op;
+      data_way          = eng_data_way;
+      data_line         = eng_eb_line;
+      eb_alloc          = 1'b1;
+      eb_alloc_rec.line = eng_eb_line;
+      eb_alloc_rec.kind = eng_eb_kind;
+      eb_alloc_rec.full = 1'b1;
+      eb_alloc_rec.part = eng_eb_part;
+      victim_reserve    = 1'b1;
     end
   end
 
@@ -454,14 +591,16 @@ module sbk_bank_ctl
   assign touch_hit = leave && is_port && !bad_any && hit_any
       && !(is_write && req.excl && !xmon_hit);
   assign dirty_hit = touch_hit && is_write && !hit_dirty;
-  assign install = leave && is_fill && !repl_bypass && !(victim_dirty && !eb_ready);
+  assign install = leave && is_fill && !pass_failed && !repl_bypass
+      && !(victim_dirty && !eb_ready);
 
   always_comb begin
     decided_ways      = '0;
     tag_write_install = '0;
-    // uncorrectable entries are dropped by every pass that meets them
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      new_row[way] = d_bad[way] ? '0 : d_row[way];
+    new_row           = is_engine ? eng_row : base_row;
+    if (is_engine && eng_accept) begin
+      decided_ways      = eng_write_ways;
+      tag_write_install = eng_install_ways;
     end
     if (dirty_hit) begin
       decided_ways[hit_index]  = 1'b1;
@@ -473,12 +612,13 @@ module sbk_bank_ctl
       new_row[victim_index].tag       = line_tag(req.line, BANK_BITS);
       new_row[victim_index].valid     = 1'b1;
       new_row[victim_index].dirty     = pass_has_write;
-      new_row[victim_index].lock      = 1'b0;
+      new_row[victim_index].lock      = pass_preload;
       new_row[victim_index].owner     = req.part;
     end
   end
 
   // miss allocation and the eviction buffer lookup
+  assign mshr_alloc_preload = is_engine;
   assign mshr_alloc_idx    = mshr_free_idx;
   assign mshr_alloc_eb_idx = eb_lookup_idx;
   assign eb_claim_idx      = eb_lookup_idx;
@@ -507,11 +647,12 @@ module sbk_bank_ctl
   assign tag_write            = |tag_write_ways;
   assign tag_write_row        = new_row;
 
-  assign lru_write            = touch_hit || install;
-  assign lru_write_ranks      = touched_ranks;
+  assign lru_write            = touch_hit || install
+      || (leave && is_engine && eng_accept && (eng_touch || |eng_release_ways));
+  assign lru_write_ranks      = (is_engine && |eng_release_ways) ? released_ranks : touched_ranks;
 
   // data stages
-  assign data_valid           = accept && (data_op != DOP_NONE || data_rsp.valid);
+  assign data_valid           = (accept && (data_op != DOP_NONE || data_rsp.valid)) || eng_evict_hold;
   assign data_set             = d_set;
   assign data_eb_idx          = eb_grant_idx;
 
@@ -533,23 +674,48 @@ module sbk_bank_ctl
   assign xmon_excl   = req.excl;
   assign xmon_commit = accept && is_port && !bad_any;
 
-  // events, registered
+  // Ways dropped for an uncorrectable entry count against the owner they read with, when they
+  // read valid.
+  logic [NUM_WAYS-1:0] occ_dec;
+  logic                preload_pass;
+
+  always_comb begin
+    occ_dec = '0;
+    if (leave) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        occ_dec[way] = d_bad[way] && d_row[way].valid;
+      end
+    end
+    if (install && row_valid[victim_index]) occ_dec[victim_index] = 1'b1;
+    if (is_engine && (leave || eng_evict_hold)) occ_dec = occ_dec | eng_occ_dec;
+  end
+
+  assign preload_pass = leave && is_fill && accept && pass_preload;
+
+  // events and engine results, registered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       perf          <= '0;
       tag_err.valid <= 1'b0;
+      eng           <= '0;
     end else begin
       perf.hit            <= count_hit;
       perf.miss           <= count_miss;
       perf.req_part       <= req.part;
       perf.req_line       <= req.line;
-      perf.occ_inc        <= install;
+      perf.occ_inc        <= install || (leave && is_engine && eng_occ_inc);
       perf.occ_inc_part   <= req.part;
-      perf.occ_dec        <= MAX_WAYS'(install && row_valid[victim_index]) << victim_index;
-      perf.occ_dec_part   <= {MAX_WAYS{victim_owner}};
-      perf.writeback      <= install && victim_dirty;
-      perf.writeback_part <= victim_owner;
+      perf.occ_dec        <= MAX_WAYS'(occ_dec);
+      for (int way = 0; way < MAX_WAYS; way++) begin
+        perf.occ_dec_part[way] <= (way < NUM_WAYS) ? d_row[way%NUM_WAYS].owner : '0;
+      end
+      perf.writeback      <= (install && victim_dirty) || (is_engine && eng_writeback);
+      perf.writeback_part <= is_engine ? eng_writeback_part : victim_owner;
       tag_err.valid       <= leave && (bad_any || corr_any);
+      eng.valid           <= eng_result_valid || preload_pass;
+      eng.engine          <= preload_pass ? ENG_LOCK : req.port;
+      eng.pending         <= eng_result_pending && !preload_pass;
+      eng.fail            <= preload_pass ? (pass_failed || repl_bypass) : eng_result_fail;
     end
   end
 

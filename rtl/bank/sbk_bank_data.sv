@@ -109,7 +109,8 @@ module sbk_bank_data
       m_valid_q   <= data_valid;
       e_valid_q   <= m_valid_q;
       m_write_q   <= data_valid && (data_op == DOP_FILL || data_op == DOP_WRITE);
-      m_rewrite_q <= data_valid && (data_op == DOP_RMW || data_op == DOP_CORRECT);
+      m_rewrite_q <= data_valid && (data_op == DOP_RMW || data_op == DOP_CORRECT
+          || data_op == DOP_MOVE);
       e_rewrite_q <= m_rewrite_q;
     end
   end
@@ -155,16 +156,30 @@ module sbk_bank_data
     assign e_line[word*WORD_W+:WORD_W] = e_corrected[word];
   end
 
-  // partial writes merge at E, corrections rewrite the corrected words
+  // Partial writes merge at E and corrections rewrite the corrected words. A relocation writes
+  // the whole line into its new way, corrected, and keeps uncorrectable words poisoned.
   logic      [LINE_W-1:0] e_merged;
   word_vec_t              e_written;
   word_vec_t              e_poisoned;
   logic                   e_is_rmw;
+  logic                   e_is_move;
 
-  assign e_is_rmw   = e_q.op == DOP_RMW;
-  assign e_merged   = e_is_rmw ? byte_merge(e_line, e_q.wdata, e_q.wstrb) : e_line;
-  assign e_written  = e_is_rmw ? (touched_words(e_q.wstrb) | e_single) : e_single;
-  assign e_poisoned = e_is_rmw ? (e_double & ~full_words(e_q.wstrb)) : '0;
+  assign e_is_rmw  = e_q.op == DOP_RMW;
+  assign e_is_move = e_q.op == DOP_MOVE;
+  assign e_merged  = e_is_rmw ? byte_merge(e_line, e_q.wdata, e_q.wstrb) : e_line;
+
+  always_comb begin
+    if (e_is_rmw) begin
+      e_written  = touched_words(e_q.wstrb) | e_single;
+      e_poisoned = e_double & ~full_words(e_q.wstrb);
+    end else if (e_is_move) begin
+      e_written  = '1;
+      e_poisoned = e_double;
+    end else begin
+      e_written  = e_single;
+      e_poisoned = '0;
+    end
+  end
 
   // one data RAM access per cycle, kept apart by the bookings made at D
   logic                        ram_req;
@@ -251,9 +266,10 @@ module sbk_bank_data
     end
   end
 
-  // victim register load: dirty victims and bypass writes
+  // victim register load: dirty victims, cleans and bypass writes
   always_comb begin
-    victim_load        = e_valid_q && ((e_q.op == DOP_FILL && e_q.victim) || e_q.op == DOP_BYPASS);
+    victim_load        = e_valid_q && ((e_q.op == DOP_FILL && e_q.victim) || e_q.op == DOP_BYPASS
+        || e_q.op == DOP_CLEAN);
     victim_line.idx    = e_q.eb_idx;
     victim_line.data   = e_line;
     victim_line.strb   = '1;
@@ -265,15 +281,19 @@ module sbk_bank_data
     end
   end
 
-  // a corrected read queues a rewrite of its line
-  assign correct_push = e_valid_q && e_read && |e_single;
+  // a corrected read or scrub queues a rewrite of its line
+  logic e_scrub;
+
+  assign e_scrub      = e_q.op == DOP_SCRUB;
+  assign correct_push = e_valid_q && (e_read || e_scrub) && |e_single;
   assign correct_set  = e_q.set;
   assign correct_way  = e_q.way;
 
   // data errors found on the way out
   logic e_checked;
 
-  assign e_checked = e_valid_q && (e_read || e_is_rmw || (e_q.op == DOP_FILL && e_q.victim));
+  assign e_checked = e_valid_q && (e_read || e_is_rmw || e_scrub || e_q.op == DOP_CLEAN
+      || (e_q.op == DOP_FILL && e_q.victim));
 
   always_comb begin
     data_err.valid = e_checked && |(e_single | e_double);

@@ -46,6 +46,7 @@ module sbk_bank_pipe
     output logic       [        LINE_W-1:0]             d_wdata,
     output logic       [    LINE_BYTES-1:0]             d_wstrb,
     output logic       [         WAY_W-1:0]             d_way,
+    output logic       [         WAY_W-1:0]             d_alt_way,
     output logic                                        d_bypass,
     output logic                                        d_respec,
 
@@ -388,10 +389,12 @@ module sbk_bank_pipe
   end
 
   // The data RAM way of the request entering D is chosen here, so that the RAM address comes
-  // from registers: the hit way, the victim or the way of a correction. A request behind the
-  // fill pass of its own line takes the way that pass installs. A tag or LRU write decided for
-  // the set of a fill pass on its way into D, or a change of the mask under it, can change the
-  // victim; D then holds one cycle and the victim is chosen again from the D row.
+  // from registers: the hit way, the victim or the way named by the request. A request behind
+  // the fill pass of its own line takes the way that pass installs. A tag or LRU write decided
+  // for the set of a fill pass or preload on its way into D, or a change of the mask under a
+  // fill pass, can change the victim; D then holds one cycle and the victim is chosen again
+  // from the D row. A request behind a preload of its own line does the same, because a
+  // relocation moves the line to another way.
   logic                      respec_q;
   logic       [NUM_WAYS-1:0] d_mask_q;
   logic                      respec_from_d;
@@ -400,6 +403,7 @@ module sbk_bank_pipe
   logic                      c_behind_fill;
   logic                      c_reway;
   req_class_e                way_cls;
+  scope_e                    way_scope;
   logic       [  PART_W-1:0] way_part;
   logic       [   WAY_W-1:0] way_given;
   logic       [NUM_WAYS-1:0] way_hit;
@@ -414,6 +418,7 @@ module sbk_bank_pipe
   // only the victim choice of the replacement unit is used here
   /* verilator lint_off UNUSEDSIGNAL */
   ranks_t                    way_touched;
+  ranks_t                    way_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign respec_from_d = respec_q && d_valid_q;
@@ -423,11 +428,14 @@ module sbk_bank_pipe
 
   assign c_behind_fill  = d_valid_q && d_req_q.cls == CLS_FILL
       && d_req_q.req.line == c_req_q.req.line;
-  assign c_reway = c_req_q.cls == CLS_FILL && (dec_tag_c || dec_lru_c);
+  assign c_reway = ((c_req_q.cls == CLS_FILL || c_req_q.cls == CLS_PRELOAD)
+      && (dec_tag_c || dec_lru_c))
+      || (dec_tag_c && d_req_q.cls == CLS_PRELOAD && d_req_q.req.line == c_req_q.req.line);
 
   always_comb begin
     if (respec_from_d) begin
       way_cls   = d_req_q.cls;
+      way_scope = d_req_q.req.scope;
       way_part  = d_req_q.req.part;
       way_given = d_req_q.req.way;
       way_hit   = d_hit;
@@ -438,6 +446,7 @@ module sbk_bank_pipe
       end
     end else begin
       way_cls   = c_req_q.cls;
+      way_scope = c_req_q.req.scope;
       way_part  = c_req_q.req.part;
       way_given = c_req_q.req.way;
       way_hit   = c_hit;
@@ -453,14 +462,16 @@ module sbk_bank_pipe
   sbk_repl #(
       .NUM_WAYS(NUM_WAYS)
   ) u_way_repl (
-      .valid        (way_valid),
-      .lock         (way_lock),
-      .ranks        (way_ranks),
-      .mask         (way_mask),
-      .bypass       (way_bypass),
-      .victim_way   (way_victim),
-      .touch_way    ('0),
-      .touched_ranks(way_touched)
+      .valid         (way_valid),
+      .lock          (way_lock),
+      .ranks         (way_ranks),
+      .mask          (way_mask),
+      .bypass        (way_bypass),
+      .victim_way    (way_victim),
+      .touch_way     ('0),
+      .touched_ranks (way_touched),
+      .release_ways  ('0),
+      .released_ranks(way_released)
   );
 
   always_comb begin
@@ -469,9 +480,10 @@ module sbk_bank_pipe
       if (way_hit[way]) way_hit_index = WAY_W'(way);
     end
     case (way_cls)
-      CLS_FILL:    way_next = way_victim;
-      CLS_CORRECT: way_next = way_given;
-      default:     way_next = (c_behind_fill && !respec_from_d) ? d_way : way_hit_index;
+      CLS_FILL:              way_next = way_victim;
+      CLS_CORRECT, CLS_SCRUB: way_next = way_given;
+      CLS_MAINT:             way_next = (way_scope == SCOPE_LINE) ? way_hit_index : way_given;
+      default:               way_next = (c_behind_fill && !respec_from_d) ? d_way : way_hit_index;
     endcase
   end
 
@@ -489,8 +501,9 @@ module sbk_bank_pipe
 
   always_ff @(posedge clk) begin
     if (way_load) begin
-      d_way    <= way_next;
-      d_bypass <= way_bypass;
+      d_way     <= way_next;
+      d_alt_way <= way_victim;
+      d_bypass  <= way_bypass;
       d_mask_q <= way_mask;
     end
   end

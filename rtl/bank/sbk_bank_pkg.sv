@@ -20,13 +20,16 @@ package sbk_bank_pkg;
   } tag_entry_t;
 
   // what a request does in the bank, decoded once from source and opcode
-  typedef enum logic [2:0] {
-    CLS_READ    = 3'd0,
-    CLS_WRITE   = 3'd1,
-    CLS_FILL    = 3'd2,
-    CLS_CORRECT = 3'd3,
-    CLS_ENGINE  = 3'd4,
-    CLS_INVALID = 3'd7
+  typedef enum logic [3:0] {
+    CLS_READ    = 4'd0,
+    CLS_WRITE   = 4'd1,
+    CLS_FILL    = 4'd2,
+    CLS_CORRECT = 4'd3,
+    CLS_PRELOAD = 4'd4,
+    CLS_RELEASE = 4'd5,
+    CLS_MAINT   = 4'd6,
+    CLS_SCRUB   = 4'd7,
+    CLS_INVALID = 4'd15
   } req_class_e;
 
   // request held in a pipeline stage
@@ -37,14 +40,20 @@ package sbk_bank_pkg;
   } stage_req_t;
 
   // data RAM work decided at D
-  typedef enum logic [2:0] {
-    DOP_NONE    = 3'd0,
-    DOP_READ    = 3'd1,
-    DOP_WRITE   = 3'd2,
-    DOP_RMW     = 3'd3,
-    DOP_FILL    = 3'd4,
-    DOP_CORRECT = 3'd5,
-    DOP_BYPASS  = 3'd6
+  typedef enum logic [3:0] {
+    DOP_NONE    = 4'd0,
+    DOP_READ    = 4'd1,
+    DOP_WRITE   = 4'd2,
+    DOP_RMW     = 4'd3,
+    DOP_FILL    = 4'd4,
+    DOP_CORRECT = 4'd5,
+    DOP_BYPASS  = 4'd6,
+    // line read at D and sent to the victim register at E (clean, relocation victim)
+    DOP_CLEAN   = 4'd7,
+    // line read at D and checked at E, with no response
+    DOP_SCRUB   = 4'd8,
+    // line read at D from one way and written at E into another (relocation)
+    DOP_MOVE    = 4'd9
   } data_op_e;
 
   // response owed by a request that leaves D
@@ -82,7 +91,6 @@ package sbk_bank_pkg;
     MS_RESPOND   = 3'd6
   } mshr_state_e;
 
-  // The engine input is decoded here too, so adding its operations only adds classes.
   function automatic req_class_e decode_class(input logic [SRC_W-1:0] src, input op_e op);
     req_class_e cls;
     cls = CLS_INVALID;
@@ -91,7 +99,13 @@ package sbk_bank_pkg;
     end else if (src == SRC_CORRECT) begin
       if (op == OP_CORRECT) cls = CLS_CORRECT;
     end else if (src == SRC_ENGINE) begin
-      cls = CLS_ENGINE;
+      case (op)
+        OP_PRELOAD:                        cls = CLS_PRELOAD;
+        OP_RELEASE:                        cls = CLS_RELEASE;
+        OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL: cls = CLS_MAINT;
+        OP_SCRUB:                          cls = CLS_SCRUB;
+        default:                           cls = CLS_INVALID;
+      endcase
     end else if (32'(src) < NUM_PORTS) begin
       if (op == OP_READ) cls = CLS_READ;
       else if (op == OP_WRITE) cls = CLS_WRITE;

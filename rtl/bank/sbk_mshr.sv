@@ -28,6 +28,7 @@ module sbk_mshr
     input logic         [       EB_W-1:0] alloc_eb_idx,
     input logic         [LINE_ADDR_W-1:0] alloc_line,
     input logic         [     PART_W-1:0] alloc_part,
+    input logic                           alloc_preload,
     input logic                           merge,
     input logic         [     MSHR_W-1:0] merge_idx,
     input mshr_target_t                   target,
@@ -43,6 +44,8 @@ module sbk_mshr
     output logic         [        LINE_W-1:0] pass_data,
     output mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
     output logic         [   MAX_TARGETS-1:0] pass_target_valid,
+    output logic                              pass_preload,
+    output logic                              pass_failed,
 
     // fill pass requester
     output logic      fill_valid,
@@ -126,6 +129,7 @@ module sbk_mshr
   logic         [MSHRS_PER_BANK-1:0][   MAX_TARGETS-1:0] target_valid;
   mshr_target_t [MSHRS_PER_BANK-1:0]                     emit_target;
   entry_vec_t                                            failed;
+  entry_vec_t                                            preload;
   entry_vec_t                                            emit_last;
   entry_vec_t                                            fill_failed;
   logic         [     MAX_PARTS-1:0][MSHRS_PER_BANK-1:0] owned;
@@ -139,6 +143,7 @@ module sbk_mshr
         .rst_n         (rst_n),
         .alloc         (alloc && alloc_idx == MSHR_W'(i)),
         .merge         (merge && merge_idx == MSHR_W'(i)),
+        .alloc_preload (alloc_preload),
         .alloc_line    (alloc_line),
         .alloc_part    (alloc_part),
         .alloc_source  (alloc_source),
@@ -163,6 +168,7 @@ module sbk_mshr
         .line          (lines[i]),
         .part          (part[i]),
         .eb_idx        (eb_idx[i]),
+        .preload       (preload[i]),
         .visible       (visible[i]),
         .has_read      (has_read[i]),
         .full          (full[i]),
@@ -202,6 +208,8 @@ module sbk_mshr
     pass_data         = data[pass_idx[IDX_W-1:0]];
     pass_targets      = targets[pass_idx[IDX_W-1:0]];
     pass_target_valid = target_valid[pass_idx[IDX_W-1:0]];
+    pass_preload      = preload[pass_idx[IDX_W-1:0]];
+    pass_failed       = failed[pass_idx[IDX_W-1:0]];
   end
 
   // An entry answering its last target this cycle can be allocated again at once.

@@ -8,6 +8,7 @@ module sbk_mshr_entry
     // allocation and merge at D
     input logic                           alloc,
     input logic                           merge,
+    input logic                           alloc_preload,
     input logic         [LINE_ADDR_W-1:0] alloc_line,
     input logic         [     PART_W-1:0] alloc_part,
     input line_source_e                   alloc_source,
@@ -40,6 +41,7 @@ module sbk_mshr_entry
     output logic         [   LINE_ADDR_W-1:0] line,
     output logic         [        PART_W-1:0] part,
     output logic         [          EB_W-1:0] eb_idx,
+    output logic                              preload,
     output logic                              visible,
     output logic                              has_read,
     output logic                              full,
@@ -67,6 +69,7 @@ module sbk_mshr_entry
   logic         [WORDS_PER_LINE-1:0] poison_q;
   logic                              failed_q;
   logic                              has_read_q;
+  logic                              preload_q;
   logic         [       COUNT_W-1:0] count_q;
   logic         [       COUNT_W-1:0] writes_q;
   logic         [      TARGET_W-1:0] next_q;
@@ -74,11 +77,14 @@ module sbk_mshr_entry
   mshr_target_t [   MAX_TARGETS-1:0] targets_q;
 
   logic                              add;
+  logic                              add_target;
   logic         [    LINE_BYTES-1:0] add_bytes;
   logic                              failed_now;
   logic         [       COUNT_W-1:0] first_emit;
 
+  // a preload allocates with no target
   assign add        = alloc || merge;
+  assign add_target = (alloc && !alloc_preload) || merge;
   assign add_bytes  = (add && target.is_write) ? wstrb : '0;
   assign failed_now = failed_q || beat_err;
   assign first_emit = pass_bypass ? writes_q : '0;
@@ -99,7 +105,8 @@ module sbk_mshr_entry
         MS_WAIT_EB:  if (!eb_busy) state_q <= MS_FILL_REQ;
         MS_FILL_REQ: if (ar_done) state_q <= MS_FILL_WAIT;
         MS_FILL_WAIT: begin
-          if (beat && beat_last) state_q <= failed_now ? MS_RESPOND : MS_PASS;
+          // A failed preload still makes its pass, which reports the failure.
+          if (beat && beat_last) state_q <= (failed_now && !preload_q) ? MS_RESPOND : MS_PASS;
         end
         MS_FWD_WAIT: if (forward) state_q <= MS_PASS;
         MS_PASS: begin
@@ -113,6 +120,14 @@ module sbk_mshr_entry
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      preload_q <= 1'b0;
+    end else if (alloc) begin
+      preload_q <= alloc_preload;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       count_q    <= '0;
       writes_q   <= '0;
       has_read_q <= 1'b0;
@@ -120,9 +135,9 @@ module sbk_mshr_entry
       next_q     <= '0;
       beat_q     <= '0;
     end else if (alloc) begin
-      count_q    <= COUNT_W'(1);
-      writes_q   <= COUNT_W'(target.is_write);
-      has_read_q <= !target.is_write;
+      count_q    <= COUNT_W'(!alloc_preload);
+      writes_q   <= COUNT_W'(target.is_write && !alloc_preload);
+      has_read_q <= !target.is_write && !alloc_preload;
       failed_q   <= 1'b0;
       next_q     <= '0;
       beat_q     <= '0;
@@ -148,7 +163,7 @@ module sbk_mshr_entry
       part_q   <= alloc_part;
       eb_idx_q <= alloc_eb_idx;
     end
-    if (add) targets_q[alloc?'0 : count_q[TARGET_W-1:0]] <= target;
+    if (add_target) targets_q[alloc?'0 : count_q[TARGET_W-1:0]] <= target;
   end
 
   // Written bytes always win over fetched or forwarded bytes.
@@ -182,6 +197,7 @@ module sbk_mshr_entry
   assign line     = line_q;
   assign part     = part_q;
   assign eb_idx   = eb_idx_q;
+  assign preload  = preload_q;
   assign visible  = state_q inside {MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS};
   assign has_read = has_read_q;
   assign full     = count_q == COUNT_W'(MAX_TARGETS);

@@ -16,7 +16,11 @@ module sbk_repl
 
     // ranks after touching one way
     input  logic [   WAY_W-1:0]             touch_way,
-    output logic [NUM_WAYS-1:0][RANK_W-1:0] touched_ranks
+    output logic [NUM_WAYS-1:0][RANK_W-1:0] touched_ranks,
+
+    // ranks after moving a group of ways to the oldest ranks
+    input  logic [NUM_WAYS-1:0]             release_ways,
+    output logic [NUM_WAYS-1:0][RANK_W-1:0] released_ranks
 );
 
   logic [NUM_WAYS-1:0]               invalid_in_mask;
@@ -80,6 +84,32 @@ module sbk_repl
         touched_ranks[way] = ranks[way] + RANK_W'(1);
       end else begin
         touched_ranks[way] = ranks[way];
+      end
+    end
+  end
+
+  // A released way takes the rank after every kept way and every released way younger than it;
+  // a kept way counts only the kept ways younger than it. Both orders survive.
+  localparam int unsigned COUNT_W = RANK_W + 1;
+
+  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] younger;
+  logic [ COUNT_W-1:0]               kept_count;
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      for (int other = 0; other < NUM_WAYS; other++) begin
+        younger[way][other] = ranks[other] < ranks[way];
+      end
+    end
+    kept_count = COUNT_W'(NUM_WAYS) - COUNT_W'($countones(release_ways));
+  end
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (release_ways[way]) begin
+        released_ranks[way] = RANK_W'(kept_count + COUNT_W'($countones(younger[way] & release_ways)));
+      end else begin
+        released_ranks[way] = RANK_W'($countones(younger[way] & ~release_ways));
       end
     end
   end

@@ -24,6 +24,11 @@ bind sbk_bank sbk_bank_sva #(
     .dres_reason     (dres.reason),
     .cfg_mask        (cfg.mask),
     .tag_write       (tag_write),
+    .tag_write_ways  (tag_write_ways),
+    .tag_write_row   (tag_write_row),
+    .d_way           (d_way),
+    .release_ways    (u_ctl.eng_release_ways),
+    .pass_failed     (pass_failed),
     .lru_write       (lru_write),
     .lru_write_ranks (lru_write_ranks),
     .mshr_pass       (mshr_pass),
@@ -50,7 +55,8 @@ bind sbk_bank sbk_bank_sva #(
     .fill_issue      (fill_q.issue),
     .correct_valid   (correct_q.valid),
     .correct_issue   (correct_q.issue),
-    .err_lost        (err_lost)
+    .err_lost        (err_lost),
+    .eng             (stat.eng)
 );
 
 bind sbk_mshr sbk_mshr_sva #(

@@ -33,6 +33,11 @@ module sbk_bank_sva
 
     // decisions at D
     input logic                                tag_write,
+    input logic       [NUM_WAYS-1:0]           tag_write_ways,
+    input tag_entry_t [NUM_WAYS-1:0]           tag_write_row,
+    input logic       [   WAY_W-1:0]           d_way,
+    input logic       [NUM_WAYS-1:0]           release_ways,
+    input logic                                pass_failed,
     input logic                                lru_write,
     input logic     [NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
     input logic                                mshr_pass,
@@ -61,7 +66,8 @@ module sbk_bank_sva
     input logic         fill_issue,
     input logic         correct_valid,
     input logic         correct_issue,
-    input logic         err_lost
+    input logic         err_lost,
+    input sbk_eng_rsp_t eng
 );
 
   default clocking @(posedge clk);
@@ -76,6 +82,16 @@ module sbk_bank_sva
       if (32'(ranks[way]) < NUM_WAYS) seen[ranks[way]] = 1'b1;
     end
     return &seen;
+  endfunction
+
+  function automatic logic released_oldest(input logic [NUM_WAYS-1:0][RANK_W-1:0] ranks,
+                                           input logic [NUM_WAYS-1:0] released);
+    logic ok;
+    ok = 1'b1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (released[way] && 32'(ranks[way]) < NUM_WAYS - $countones(released)) ok = 1'b0;
+    end
+    return ok;
   endfunction
 
   function automatic logic one_copy(input tag_entry_t [NUM_WAYS-1:0] row,
@@ -117,29 +133,28 @@ module sbk_bank_sva
   // victim that the D row gives, against the way chosen ahead of D
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_WAYS-1:0][RANK_W-1:0] unused_ranks;
+  logic [NUM_WAYS-1:0][RANK_W-1:0] unused_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sbk_repl #(
       .NUM_WAYS(NUM_WAYS)
   ) u_expected (
-      .valid        (d_valid_ways),
-      .lock         (d_locked_ways),
-      .ranks        (d_ranks),
-      .mask         (d_mask),
-      .bypass       (expected_bypass),
-      .victim_way   (expected_victim),
-      .touch_way    ('0),
-      .touched_ranks(unused_ranks)
+      .valid         (d_valid_ways),
+      .lock          (d_locked_ways),
+      .ranks         (d_ranks),
+      .mask          (d_mask),
+      .bypass        (expected_bypass),
+      .victim_way    (expected_victim),
+      .touch_way     ('0),
+      .touched_ranks (unused_ranks),
+      .release_ways  ('0),
+      .released_ranks(unused_released)
   );
 
   // arbiter handshake
   no_request_before_sweep :
   assert property (!init_done |-> !req_ready)
   else $error("sbk_bank: ready before the reset sweep ended");
-
-  engine_input_idle :
-  assert property (req_valid && req_ready |-> req_src != SRC_ENGINE)
-  else $error("sbk_bank: an engine request arrived, but engine operations are not built");
 
   known_request :
   assert property (req_valid && req_ready |-> decode_class(req_src, req_op) != CLS_INVALID)
@@ -208,9 +223,52 @@ module sbk_bank_sva
                    |-> data_victim && eb_alloc)
   else $error("sbk_bank: dirty victim dropped");
 
+  // engine operations
+  logic move;
+  logic release_pass;
+
+  assign move         = data_valid && data_op == DOP_MOVE;
+  assign release_pass = d_leave && d_req.cls == CLS_RELEASE && dres_accept;
+
+  one_copy_written :
+  assert property (tag_write |-> one_copy(tag_write_row, '0))
+  else $error("sbk_bank: tag write leaves a line in two ways of set %0h", d_req.req.line);
+
+  move_drops_old_way :
+  assert property (move |-> tag_write && tag_write_ways[d_way] && !tag_write_row[d_way].valid
+                   && tag_write_ways[data_way] && tag_write_row[data_way].valid
+                   && tag_write_row[data_way].lock)
+  else $error("sbk_bank: relocation from way %0d to way %0d is not one row write", d_way, data_way);
+
+  move_into_unlocked :
+  assert property (move |-> !d_locked_ways[data_way] && d_hit[d_way])
+  else $error("sbk_bank: relocation into locked way %0d or from a way that misses", data_way);
+
+  release_ranks_permutation :
+  assert property (release_pass |-> lru_write == |release_ways
+                   && (!lru_write || is_permutation(lru_write_ranks)))
+  else $error("sbk_bank: release ranks are not a permutation");
+
+  release_to_oldest :
+  assert property (release_pass && |release_ways |-> released_oldest(lru_write_ranks, release_ways))
+  else $error("sbk_bank: released ways do not hold the oldest ranks");
+
+  release_only_locked :
+  assert property (release_pass |-> (release_ways & ~d_locked_ways) == '0)
+  else $error("sbk_bank: release of a way that holds no locked line");
+
+  engine_result_known :
+  assert property (!$isunknown(eng.valid) && (!eng.valid || !$isunknown(eng)))
+  else $error("sbk_bank: engine result unknown");
+
+  pending_only_for_preload :
+  assert property (eng.valid && eng.pending |-> eng.engine == ENG_LOCK && !eng.fail)
+  else $error("sbk_bank: pending result for engine %0d", eng.engine);
+
   // data RAM, one access per cycle
   data_ram_now_free :
-  assert property (data_valid && (data_op inside {DOP_READ, DOP_WRITE, DOP_RMW, DOP_CORRECT}
+  assert property (data_valid && (data_op inside {DOP_READ, DOP_WRITE, DOP_RMW, DOP_CORRECT,
+                                                  DOP_CLEAN, DOP_SCRUB, DOP_MOVE}
                    || (data_op == DOP_FILL && data_victim)) |-> !book_now)
   else $error("sbk_bank: data RAM booked twice");
 
@@ -227,7 +285,7 @@ module sbk_bank_sva
   else $error("sbk_bank: victim way %0d, the D row gives %0d", data_way, expected_victim);
 
   bypass_as_chosen_at_d :
-  assert property (mshr_pass |-> mshr_pass_bypass == expected_bypass)
+  assert property (mshr_pass && !pass_failed |-> mshr_pass_bypass == expected_bypass)
   else $error("sbk_bank: fill bypass differs from the choice on the D row");
 
   // eviction buffer and victim register
@@ -274,6 +332,12 @@ module sbk_bank_sva
 
   bypass_seen :
   cover property (mshr_pass && mshr_pass_bypass);
+
+  move_seen :
+  cover property (move);
+
+  release_seen :
+  cover property (release_pass && |release_ways);
 
   reject_seen :
   cover property (dres_valid && !dres_accept);

@@ -73,6 +73,33 @@ module sbk_bank_tb;
       .weight   (ctl.weight)
   );
 
+  // counter events against the model, per partition, and the occupancy they add up to against the
+  // lines the model holds
+  function automatic void check_counters(bank_env env);
+    int held[MAX_PARTS];
+    int total_inc;
+    total_inc = 0;
+    for (int p = 0; p < MAX_PARTS; p++) held[p] = 0;
+    for (int s = 0; s < SETS_PER_BANK; s++) begin
+      for (int w = 0; w < NUM_WAYS; w++) if (model.ways[s][w].valid) held[model.ways[s][w].owner]++;
+    end
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      total_inc += env.perf_occ_inc[p];
+      if (env.perf_hit[p] != model.cnt_hit[p] || env.perf_miss[p] != model.cnt_miss[p] ||
+          env.perf_writeback[p] != model.cnt_writeback[p])
+        fail($sformatf("partition %0d counter events: hit %0d miss %0d writeback %0d, expected %0d %0d %0d", p,
+                       env.perf_hit[p], env.perf_miss[p], env.perf_writeback[p], model.cnt_hit[p], model.cnt_miss[p],
+                       model.cnt_writeback[p]));
+      if (env.perf_occ_inc[p] != model.cnt_occ_inc[p] || env.perf_occ_dec[p] != model.cnt_occ_dec[p])
+        fail($sformatf("partition %0d occupancy events: %0d up %0d down, expected %0d up %0d down", p,
+                       env.perf_occ_inc[p], env.perf_occ_dec[p], model.cnt_occ_inc[p], model.cnt_occ_dec[p]));
+      if (int'(env.perf_occ_inc[p]) - int'(env.perf_occ_dec[p]) != held[p])
+        fail($sformatf("partition %0d occupancy from events %0d, the model holds %0d lines of it", p,
+                       int'(env.perf_occ_inc[p]) - int'(env.perf_occ_dec[p]), held[p]));
+    end
+    note($sformatf("counter events checked: %0d occupancy increments over all partitions", total_inc));
+  endfunction
+
   initial begin
     string test;
     int unsigned seed;
@@ -109,11 +136,7 @@ module sbk_bank_tb;
     tests.run(test);
 
     model.end_check();
-    if (env.perf_hits != model.cnt_hit || env.perf_misses != model.cnt_miss || env.perf_installs != model.cnt_install ||
-        env.perf_evicts != model.cnt_evict || env.perf_writebacks != model.cnt_writeback)
-      fail($sformatf("counter events: hit %0d miss %0d install %0d evict %0d writeback %0d, expected %0d %0d %0d %0d %0d",
-                     env.perf_hits, env.perf_misses, env.perf_installs, env.perf_evicts, env.perf_writebacks,
-                     model.cnt_hit, model.cnt_miss, model.cnt_install, model.cnt_evict, model.cnt_writeback));
+    check_counters(env);
     model.report();
     $display("bench: %0d issues, %0d accepts, %0d rejects, %0d responses, %0d fill reads, %0d write-backs, %0d forwards, %0d cycles",
              env.n_issues, env.n_accepts, env.n_rejects, env.n_responses, env.n_fill_reads, env.n_writebacks,

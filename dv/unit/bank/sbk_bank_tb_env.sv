@@ -29,6 +29,12 @@ module sbk_bank_tb_env
   logic [PART_W-1:0] port_rsn_part_q[NUM_PORTS];
   bit                port_stall_q   [NUM_PORTS];
   bit                hold_q;
+  bit                eng_pending_q;
+  sbk_req_t          eng_next_q;
+  bit                eng_blocked_q;
+  reason_e           eng_rsn_q;
+  logic [MSHR_W-1:0] eng_rsn_mshr_q;
+  logic [PART_W-1:0] eng_rsn_part_q;
   int unsigned       wrr_ptr_q;
   bit                xm_valid_q     [XMON_ENTRIES];
   logic [PORT_W-1:0] xm_port_q      [XMON_ENTRIES];
@@ -83,12 +89,14 @@ module sbk_bank_tb_env
   logic [    SRC_W-1:0] arb_src;
   sbk_req_t             arb_req;
   logic [NUM_PORTS-1:0] port_eligible;
+  logic                 eng_eligible;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_eligible[p] = port_pending_q[p] && !port_stall_q[p] &&
           (!port_blocked_q[p] || wake_ok(port_rsn_q[p], port_rsn_mshr_q[p], port_rsn_part_q[p], stat.wake));
     end
+    eng_eligible = eng_pending_q && (!eng_blocked_q || wake_ok(eng_rsn_q, eng_rsn_mshr_q, eng_rsn_part_q, stat.wake));
     arb_valid = 1'b0;
     arb_src = '0;
     arb_req = '0;
@@ -109,6 +117,10 @@ module sbk_bank_tb_env
             arb_valid = 1'b1;
             arb_src = SRC_W'(idx);
             arb_req = port_next_q[idx];
+          end else if (!arb_valid && idx == NUM_PORTS && eng_eligible) begin
+            arb_valid = 1'b1;
+            arb_src = SRC_ENGINE;
+            arb_req = eng_next_q;
           end
         end
       end
@@ -170,6 +182,7 @@ module sbk_bank_tb_env
     pin.data_ready = eb.data_ready;
     pin.data = eb.data;
     pin.perf = evt.perf;
+    pin.eng = stat.eng;
     pin.err = evt.err;
     pin.weight = weight;
   endtask
@@ -189,6 +202,12 @@ module sbk_bank_tb_env
       end
     end
     hold_q <= env.out_hold;
+    eng_pending_q <= env.out_eng_pending;
+    eng_next_q <= env.out_eng_next;
+    eng_blocked_q <= env.out_eng_blocked;
+    eng_rsn_q <= env.out_eng_rsn;
+    eng_rsn_mshr_q <= env.out_eng_rsn_mshr;
+    eng_rsn_part_q <= env.out_eng_rsn_part;
     wrr_ptr_q <= env.out_wrr_ptr;
     for (int k = 0; k < XMON_ENTRIES; k++) begin
       xm_valid_q[k] <= env.xm_valid[k];

@@ -59,6 +59,7 @@ package sbk_bank_tb_env_pkg;
     logic                    data_ready;
     sbk_eb_data_t            data;
     sbk_perf_evt_t           perf;
+    sbk_eng_rsp_t            eng;
     sbk_err_evt_t            err;
     logic [NUM_PORTS:0][WEIGHT_W-1:0] weight;
   endclass
@@ -105,6 +106,14 @@ package sbk_bank_tb_env_pkg;
     data_t wb_data[NUM_PORTS][WBUF_SLOTS];
     strb_t wb_strb[NUM_PORTS][WBUF_SLOTS];
     int unsigned uid_next = 1;
+    // engine input, with the same issue, rewind and wake rules as a port queue
+    sbk_req_t eng_q[$];
+    int unsigned eng_inflight;
+    bit eng_blocked;
+    reason_e eng_rsn;
+    logic [MSHR_W-1:0] eng_rsn_mshr;
+    logic [PART_W-1:0] eng_rsn_part;
+    bit eng_stall = 0;
     sbk_req_t fill_fly[$];
     sbk_req_t corr_fly[$];
     int unsigned wrr_ptr;
@@ -165,7 +174,11 @@ package sbk_bank_tb_env_pkg;
     int unsigned n_responses, n_accepts, n_rejects, n_fill_reads, n_writebacks, n_forwards, n_issues;
     int unsigned n_correct_passes;
     int unsigned err_events[16];
-    int unsigned perf_hits, perf_misses, perf_installs, perf_evicts, perf_writebacks;
+    int unsigned perf_hit[MAX_PARTS], perf_miss[MAX_PARTS], perf_writeback[MAX_PARTS];
+    int unsigned perf_occ_inc[MAX_PARTS], perf_occ_dec[MAX_PARTS];
+    int unsigned last_port_cycle;
+    line_t last_port_line;
+    logic [PART_W-1:0] last_port_part;
 
     // registered outputs, applied by the glue module after each step
     bit out_port_pending[NUM_PORTS];
@@ -176,6 +189,12 @@ package sbk_bank_tb_env_pkg;
     logic [PART_W-1:0] out_port_rsn_part[NUM_PORTS];
     bit out_port_stall[NUM_PORTS];
     bit out_hold;
+    bit out_eng_pending;
+    sbk_req_t out_eng_next;
+    bit out_eng_blocked;
+    reason_e out_eng_rsn;
+    logic [MSHR_W-1:0] out_eng_rsn_mshr;
+    logic [PART_W-1:0] out_eng_rsn_part;
     int unsigned out_wrr_ptr;
     logic out_grant_valid;
     logic [EB_W-1:0] out_grant_idx;
@@ -221,6 +240,12 @@ package sbk_bank_tb_env_pkg;
           wb_strb[p][s] = '0;
         end
       end
+      eng_q.delete();
+      eng_inflight = 0;
+      eng_blocked = 0;
+      eng_rsn = RSN_NONE;
+      eng_rsn_mshr = '0;
+      eng_rsn_part = '0;
       fill_fly.delete();
       corr_fly.delete();
       wrr_ptr = 0;
@@ -319,9 +344,22 @@ package sbk_bank_tb_env_pkg;
       return t.uid;
     endfunction
 
+    // queue an engine request
+    function void push_eng(logic [PORT_W-1:0] engine, op_e op, line_t line, int part, scope_e scope, int way);
+      sbk_req_t r;
+      r = '0;
+      r.op = op;
+      r.line = line;
+      r.part = PART_W'(part);
+      r.port = engine;
+      r.scope = scope;
+      r.way = WAY_W'(way);
+      eng_q.push_back(r);
+    endfunction
+
     function int outstanding();
       int n;
-      n = model.pending.size();
+      n = model.pending.size() + eng_q.size() + model.eng_due.size() + model.preloads_waiting();
       for (int p = 0; p < NUM_PORTS; p++) n += port_q[p].size();
       for (int k = 0; k < EB_ENTRIES; k++) if (ebs_state[k] != EB_FREE) n++;
       n += job_line.size();
@@ -330,7 +368,7 @@ package sbk_bank_tb_env_pkg;
 
     function bit pipeline_idle();
       for (int p = 0; p < NUM_PORTS; p++) if (port_inflight[p] != 0) return 0;
-      return fill_fly.size() == 0 && corr_fly.size() == 0;
+      return fill_fly.size() == 0 && corr_fly.size() == 0 && eng_inflight == 0;
     endfunction
 
     function void clear_logs();
@@ -457,6 +495,9 @@ package sbk_bank_tb_env_pkg;
         if (d.accept) begin
           n_accepts++;
           last_progress = cycle;
+          last_port_cycle = cycle;
+          last_port_line = t.req.line;
+          last_port_part = t.req.part;
           if (model.port_accept(t, o)) begin
             if (!pin.xmon_commit) fail($sformatf("port %0d rtag %0d accepted without a monitor commit", src, t.req.rtag));
             xmon_commit(t, o.xmon_hit);
@@ -481,6 +522,31 @@ package sbk_bank_tb_env_pkg;
         return src;
       end
       if (pin.xmon_commit) fail("monitor commit for an internal pass");
+      if (src == int'(SRC_ENGINE)) begin
+        if (eng_inflight == 0 || eng_q.size() == 0) begin
+          fail("stage D decision for the engine input, which has nothing in flight");
+          return -1;
+        end
+        fr = eng_q[0];
+        o = observe_d(fr.line);
+        if (d.accept) begin
+          n_accepts++;
+          last_progress = cycle;
+          model.eng_accept(fr, o);
+          void'(eng_q.pop_front());
+          eng_inflight--;
+          return -1;
+        end
+        n_rejects++;
+        model.eng_reject(fr, d.reason, int'(d.mshr), o);
+        trace($sformatf("D reject engine op %0d line %h %s", fr.op, fr.line, reason_name(d.reason)));
+        eng_inflight = 0;
+        eng_blocked = 1;
+        eng_rsn = d.reason;
+        eng_rsn_mshr = d.mshr;
+        eng_rsn_part = fr.part;
+        return src;
+      end
       if (src == int'(SRC_FILL)) begin
         if (fill_fly.size() == 0) begin
           fail("stage D decision for the fill requester, which has nothing in flight");
@@ -545,6 +611,14 @@ package sbk_bank_tb_env_pkg;
         if (!issue_cycle.exists(port_q[src][port_inflight[src]].uid)) issue_cycle[port_q[src][port_inflight[src]].uid] = cycle;
         port_inflight[src]++;
         port_blocked[src] = 0;
+      end else if (src == int'(SRC_ENGINE)) begin
+        if (eng_q.size() <= eng_inflight) begin
+          fail("issued the engine input beyond its queue");
+          return;
+        end
+        if (pin.req_req != eng_q[eng_inflight]) fail("issued engine request is not its next");
+        eng_inflight++;
+        eng_blocked = 0;
       end else if (src == int'(SRC_FILL)) begin
         if (pin.req_req.op != OP_FILL) fail($sformatf("fill requester issued opcode %0d", pin.req_req.op));
         fill_fly.push_back(pin.req_req);
@@ -552,7 +626,7 @@ package sbk_bank_tb_env_pkg;
         if (pin.req_req.op != OP_CORRECT) fail($sformatf("correction requester issued opcode %0d", pin.req_req.op));
         corr_fly.push_back(pin.req_req);
       end
-      if (src < NUM_PORTS) begin
+      if (src <= int'(SRC_ENGINE)) begin
         if (src == int'(wrr_ptr)) begin
           wrr_count++;
         end else begin
@@ -711,6 +785,12 @@ package sbk_bank_tb_env_pkg;
         out_port_stall[p] = port_gate[p] || (port_stall_pct != 0 && rng_percent(port_stall_pct));
       end
       out_hold = hold_req;
+      out_eng_pending = eng_q.size() > eng_inflight && !eng_stall;
+      out_eng_next = (eng_q.size() > eng_inflight) ? eng_q[eng_inflight] : '0;
+      out_eng_blocked = eng_blocked;
+      out_eng_rsn = eng_rsn;
+      out_eng_rsn_mshr = eng_rsn_mshr;
+      out_eng_rsn_part = eng_rsn_part;
       out_wrr_ptr = wrr_ptr;
     endfunction
 
@@ -721,10 +801,28 @@ package sbk_bank_tb_env_pkg;
       cycle++;
       check_known();
 
+      // registered events and results of the decision one cycle back
+      if (pin.perf.hit || pin.perf.miss) begin
+        if (pin.perf.hit && pin.perf.miss) fail("counter event is both a hit and a miss");
+        if (last_port_cycle != cycle - 1 || pin.perf.req_line != last_port_line || pin.perf.req_part != last_port_part)
+          fail($sformatf("hit or miss event for line %h partition %0d, the port request performed last cycle was line %h partition %0d @%0d",
+                         pin.perf.req_line, pin.perf.req_part, last_port_line, last_port_part, last_port_cycle));
+      end
+      if (pin.perf.hit) perf_hit[pin.perf.req_part]++;
+      if (pin.perf.miss) perf_miss[pin.perf.req_part]++;
+      if (pin.perf.occ_inc) perf_occ_inc[pin.perf.occ_inc_part]++;
+      for (int w = 0; w < MAX_WAYS; w++) if (pin.perf.occ_dec[w]) perf_occ_dec[pin.perf.occ_dec_part[w]]++;
+      if (pin.perf.writeback) perf_writeback[pin.perf.writeback_part]++;
+      model.check_result(pin.eng);
+
       // stage D and issue
       dropped = -1;
       if (pin.dres.valid) begin
         dropped = handle_dres();
+      end else if (pin.alloc && eng_inflight != 0 && eng_q.size() != 0) begin
+        model.reloc_evict(eng_q[0], observe_d(eng_q[0].line));
+        if (pin.claim) fail("eviction buffer claim without a stage D decision");
+        if (pin.xmon_commit) fail("monitor commit without a stage D decision");
       end else begin
         if (pin.alloc) fail("eviction buffer reservation without a stage D decision");
         if (pin.claim) fail("eviction buffer claim without a stage D decision");
@@ -834,11 +932,6 @@ package sbk_bank_tb_env_pkg;
         trace($sformatf("error event type %0d line %h bank %0d set %0d way %0d", pin.err.etype, pin.err.line,
                         pin.err.bank, pin.err.set, pin.err.way));
       end
-      if (pin.perf.hit) perf_hits++;
-      if (pin.perf.miss) perf_misses++;
-      if (pin.perf.install) perf_installs++;
-      if (pin.perf.evict) perf_evicts++;
-      if (pin.perf.writeback) perf_writebacks++;
 
       eb_step();
       fill_step();
@@ -885,6 +978,9 @@ package sbk_bank_tb_env_pkg;
                pin.wake.quota_free, pin.wake.mshr_busy, pin.wake.eb_free, pin.wake.correct_free);
       $display("fill requester valid %0d; correction valid %0d; bank ready %0d", pin.fill_q_valid, pin.correct_q_valid,
                pin.req_ready);
+      if (eng_q.size() != 0)
+        $display("engine: %0d queued, %0d in flight, blocked %0d on %s (mshr %0d), head op %0d line %h", eng_q.size(),
+                 eng_inflight, eng_blocked, reason_name(eng_rsn), eng_rsn_mshr, eng_q[0].op, eng_q[0].line);
       foreach (model.mshrs[i]) begin
         m = model.mshrs[i];
         if (m.state == M_ACTIVE || m.rsp_left != 0)

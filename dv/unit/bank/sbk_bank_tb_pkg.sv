@@ -290,6 +290,7 @@ package sbk_bank_tb_pkg;
     int          retire_after = -1;
     int          alloc_cycle;
     int          data_cycle = -1;
+    bit          preload;
   endclass
 
   // expected contents of one eviction buffer entry, known when it is reserved
@@ -323,8 +324,19 @@ package sbk_bank_tb_pkg;
     int      stat_hits, stat_misses, stat_merges, stat_installs, stat_evictions;
     int      stat_bypass_fills, stat_bypass_writes, stat_rejects, stat_failed_excl;
     int      stat_fill_errors, stat_forwards;
-    // counter events the bank owes, per the counter rules of the specification
-    int      cnt_hit, cnt_miss, cnt_install, cnt_evict, cnt_writeback;
+    // counter events the bank owes, per partition, per the counter rules of the specification
+    int      cnt_hit[MAX_PARTS], cnt_miss[MAX_PARTS], cnt_writeback[MAX_PARTS];
+    int      cnt_occ_inc[MAX_PARTS], cnt_occ_dec[MAX_PARTS];
+    // engine results the bank owes, in order, each due in the cycle after its decision
+    int      eng_due[$];
+    int      eng_engine[$];
+    bit      eng_pending[$];
+    bit      eng_fail[$];
+    int      stat_preload_locks, stat_relocations, stat_preload_fails, stat_preload_misses;
+    int      stat_releases, stat_cleans, stat_invalidations, stat_scrubs;
+    // set and way of a relocation victim written back while its preload held D
+    int      evicted_set = -1;
+    int      evicted_way = -1;
     int      reject_count[8];
     // each install: set, way, line; read by the victim tests
     int      install_set[$];
@@ -489,7 +501,9 @@ package sbk_bank_tb_pkg;
         if (ways[s][w].tag_err == 2) begin
           note($sformatf("%s: way %0d of set %0d dropped for its uncorrectable tag (line %h)", where, w, s,
                          ways[s][w].line));
+          if (ways[s][w].valid) cnt_occ_dec[ways[s][w].owner]++;
           ways[s][w].valid = 0;
+          ways[s][w].lock = 0;
           ways[s][w].tag_err = 0;
         end
       end
@@ -578,8 +592,8 @@ package sbk_bank_tb_pkg;
         return 0;
       end
 
-      if (w >= 0) cnt_hit++;
-      else cnt_miss++;
+      if (w >= 0) cnt_hit[r.part]++;
+      else cnt_miss[r.part]++;
 
       // failed exclusive write: nothing is performed
       if (is_write && r.excl && !o.xmon_hit) begin
@@ -813,6 +827,13 @@ package sbk_bank_tb_pkg;
       drop_uncorrectable(s, where);
       v = choose_victim(s, m.part);
       m.state = M_RESPOND;
+      if (m.preload) expect_result(ENG_LOCK, 0, m.err || v < 0);
+      if (m.err) begin
+        // a preload whose fill failed: nothing installed, merged requests answered SLVERR
+        expect_no_eb(o, where);
+        respond_all(m, '0, '1, 1, 0);
+        return;
+      end
       if (v < 0) begin
         stat_bypass_fills++;
         trace($sformatf("%s: bypass", where));
@@ -829,10 +850,10 @@ package sbk_bank_tb_pkg;
       end
       old = ways[s][v];
       if (find_way(m.line) >= 0) fail($sformatf("%s: line already present in way %0d", where, find_way(m.line)));
-      cnt_install++;
-      if (old.valid) cnt_evict++;
+      cnt_occ_inc[m.part]++;
+      if (old.valid) cnt_occ_dec[old.owner]++;
       if (old.valid && old.dirty) begin
-        cnt_writeback++;
+        cnt_writeback[old.owner]++;
         reserve_eb(o, old.line, EB_VICTIM, 1, old.data, '1, old.poison, '0, where);
         backing.write(old.line, old.data, '1, old.poison);
         stat_evictions++;
@@ -846,7 +867,7 @@ package sbk_bank_tb_pkg;
       end
       ways[s][v].valid = 1;
       ways[s][v].dirty = (m.wmask != '0);
-      ways[s][v].lock = 0;
+      ways[s][v].lock = m.preload;
       ways[s][v].owner = PART_W'(m.part);
       ways[s][v].line = m.line;
       ways[s][v].data = d;
@@ -886,6 +907,7 @@ package sbk_bank_tb_pkg;
       expect_no_eb(o, "rejected fill pass");
       if (m == null) return;
       s = set_of(m.line);
+      drop_uncorrectable(s, "rejected fill pass");
       v = choose_victim(s, m.part);
       case (reason)
         RSN_EB_FULL: ok = (v < 0) ? (m.wmask != '0) : (ways[s][v].valid && ways[s][v].dirty);
@@ -938,6 +960,10 @@ package sbk_bank_tb_pkg;
       if (!last) return;
       m.data_ready = 1;
       m.data_cycle = cycle;
+      if (m.err && m.preload) begin
+        stat_fill_errors++;
+        return;
+      end
       if (m.err) begin
         stat_fill_errors++;
         m.state = M_RESPOND;
@@ -1049,6 +1075,291 @@ package sbk_bank_tb_pkg;
       return e.accept_cycle;
     endfunction
 
+    // engine results, each due in the cycle after its decision at D
+    function void expect_result(logic [PORT_W-1:0] engine, bit pending, bit failed);
+      eng_due.push_back(cycle + 1);
+      eng_engine.push_back(int'(engine));
+      eng_pending.push_back(pending);
+      eng_fail.push_back(failed);
+    endfunction
+
+    function void check_result(sbk_eng_rsp_t r);
+      if (!r.valid) begin
+        if (eng_due.size() != 0 && eng_due[0] < cycle)
+          fail($sformatf("engine result due @%0d never came", eng_due[0]));
+        while (eng_due.size() != 0 && eng_due[0] < cycle) begin
+          void'(eng_due.pop_front());
+          void'(eng_engine.pop_front());
+          void'(eng_pending.pop_front());
+          void'(eng_fail.pop_front());
+        end
+        return;
+      end
+      if (eng_due.size() == 0 || eng_due[0] != cycle) begin
+        fail($sformatf("engine result (engine %0d pending %0d fail %0d) not expected", r.engine, r.pending, r.fail));
+        return;
+      end
+      if (int'(r.engine) != eng_engine[0] || r.pending != eng_pending[0] || r.fail != eng_fail[0])
+        fail($sformatf("engine result engine %0d pending %0d fail %0d, expected %0d %0d %0d", r.engine, r.pending,
+                       r.fail, eng_engine[0], eng_pending[0], eng_fail[0]));
+      void'(eng_due.pop_front());
+      void'(eng_engine.pop_front());
+      void'(eng_pending.pop_front());
+      void'(eng_fail.pop_front());
+    endfunction
+
+    function int preloads_waiting();
+      int n;
+      n = 0;
+      foreach (mshrs[i]) if (mshrs[i].preload && mshrs[i].state == M_ACTIVE) n++;
+      return n;
+    endfunction
+
+    // miss entry of a preload: fetched like a read miss, with no target
+    function void preload_miss(sbk_req_t r, d_obs_t o, string where);
+      mshr_c m;
+      if (count_busy(-1, 1) >= num_mshrs) fail($sformatf("%s: MSHR allocated while all %0d are held", where, num_mshrs));
+      if (count_busy(int'(r.part), 1) >= eff_quota(int'(r.part)))
+        fail($sformatf("%s: MSHR allocated with partition %0d at its quota", where, r.part));
+      if (o.alloc) fail($sformatf("%s: preload miss reserved an eviction buffer entry", where));
+      m = new();
+      m.ref_id = next_ref++;
+      m.line = r.line;
+      m.part = int'(r.part);
+      m.alloc_cycle = cycle;
+      m.need_fill = 1;
+      m.preload = 1;
+      m.base = backing.read_data(r.line);
+      m.base_poison = backing.read_poison(r.line);
+      if (o.eb_hit && o.eb_full) begin
+        if (!o.claim) fail($sformatf("%s: full eviction buffer entry %0d not claimed", where, o.eb_idx));
+        else begin
+          if (o.claim_idx != o.eb_idx) fail($sformatf("%s: claimed entry %0d, newest is %0d", where, o.claim_idx, o.eb_idx));
+          m.claimed = 1;
+          m.claim_eb = int'(o.claim_idx);
+          bind_idx(m, int'(o.claim_mshr), where);
+        end
+      end else begin
+        if (o.claim) fail($sformatf("%s: claim of entry %0d without a full newest entry", where, o.claim_idx));
+        if (o.eb_hit) begin
+          m.wait_partial = 1;
+          m.partial_eb = int'(o.eb_idx);
+        end
+      end
+      m.ntargets = 0;
+      m.rsp_left = 0;
+      mshrs.push_back(m);
+      stat_preload_misses++;
+    endfunction
+
+    // the way a maintenance or scrub request acts on, -1 for none
+    function int engine_way(sbk_req_t r);
+      int s, w;
+      s = set_of(r.line);
+      if (r.op == OP_SCRUB || r.scope != SCOPE_LINE) begin
+        w = int'(r.way);
+        if (w >= num_ways || !ways[s][w].valid) return -1;
+        if (r.op != OP_SCRUB && r.scope == SCOPE_PART && ways[s][w].owner != r.part) return -1;
+        return w;
+      end
+      return find_way(r.line);
+    endfunction
+
+    // release: the released ways take the oldest ranks, both groups keep their order
+    function void release_ranks(int s, logic [MAX_WAYS-1:0] rel);
+      logic [WAY_W-1:0] old_rank[MAX_WAYS];
+      int kept, n;
+      kept = 0;
+      for (int w = 0; w < num_ways; w++) begin
+        old_rank[w] = ways[s][w].rank;
+        if (!rel[w]) kept++;
+      end
+      for (int w = 0; w < num_ways; w++) begin
+        n = 0;
+        for (int x = 0; x < num_ways; x++) if (rel[x] == rel[w] && old_rank[x] < old_rank[w]) n++;
+        ways[s][w].rank = WAY_W'(rel[w] ? kept + n : n);
+      end
+    endfunction
+
+    // relocation victim written back while the preload holds D
+    function void reloc_evict(sbk_req_t r, d_obs_t o);
+      int s, w, v;
+      way_t old;
+      string where;
+      where = $sformatf("preload line %h relocation victim", r.line);
+      s = set_of(r.line);
+      drop_uncorrectable(s, where);
+      w = find_way(r.line);
+      v = choose_victim(s, int'(r.part));
+      if (r.op != OP_PRELOAD || w < 0 || mask[r.part][w] || (ways[s][w].lock && ways[s][w].owner != r.part) ||
+          v < 0 || !ways[s][v].valid || !ways[s][v].dirty) begin
+        fail($sformatf("%s: write-back at D, which is not a relocation with a dirty victim (way %0d victim %0d)", where,
+                       w, v));
+        expect_no_eb(o, where);
+        return;
+      end
+      old = ways[s][v];
+      cnt_writeback[old.owner]++;
+      reserve_eb(o, old.line, EB_VICTIM, 1, old.data, '1, old.poison, '0, where);
+      backing.write(old.line, old.data, '1, old.poison);
+      stat_evictions++;
+      ways[s][v].dirty = 0;
+      evicted_set = s;
+      evicted_way = v;
+    endfunction
+
+    function void eng_accept(sbk_req_t r, d_obs_t o);
+      int s, w, v;
+      logic [WAY_W-1:0] victim_rank;
+      mshr_c m;
+      bit failed;
+      logic [MAX_WAYS-1:0] rel;
+      string where;
+      where = $sformatf("engine %0d op %0d line %h part %0d way %0d", r.port, r.op, r.line, r.part, r.way);
+      s = set_of(r.line);
+      drop_uncorrectable(s, where);
+      failed = 0;
+      case (r.op)
+        OP_PRELOAD: begin
+          w = find_way(r.line);
+          m = find_active(r.line);
+          if (w < 0) begin
+            if (m != null) fail($sformatf("%s: accepted with a miss entry in flight", where));
+            preload_miss(r, o, where);
+            expect_result(r.port, 1, 0);
+            evicted_set = -1;
+            return;
+          end
+          if (ways[s][w].lock && ways[s][w].owner != r.part) begin
+            failed = 1;
+          end else if (mask[r.part][w]) begin
+            if (ways[s][w].owner != r.part) begin
+              cnt_occ_inc[r.part]++;
+              cnt_occ_dec[ways[s][w].owner]++;
+            end
+            ways[s][w].lock = 1;
+            ways[s][w].owner = r.part;
+            touch(s, w);
+            stat_preload_locks++;
+          end else begin
+            v = choose_victim(s, int'(r.part));
+            if (v < 0) begin
+              failed = 1;
+            end else begin
+              if (ways[s][v].valid && ways[s][v].dirty)
+                fail($sformatf("%s: relocation over dirty way %0d without its write-back", where, v));
+              if (evicted_set >= 0 && (evicted_set != s || evicted_way != v))
+                fail($sformatf("%s: relocation into way %0d, the victim written back was way %0d", where, v, evicted_way));
+              cnt_occ_dec[ways[s][w].owner]++;
+              if (ways[s][v].valid) cnt_occ_dec[ways[s][v].owner]++;
+              cnt_occ_inc[r.part]++;
+              victim_rank = ways[s][v].rank;
+              ways[s][v] = ways[s][w];
+              ways[s][v].lock = 1;
+              ways[s][v].owner = r.part;
+              ways[s][v].flip1 = '0;
+              ways[s][v].tag_err = 0;
+              ways[s][v].rank = victim_rank;
+              ways[s][w].valid = 0;
+              ways[s][w].dirty = 0;
+              ways[s][w].lock = 0;
+              ways[s][w].flip1 = '0;
+              ways[s][w].poison = '0;
+              touch(s, v);
+              stat_relocations++;
+            end
+          end
+          if (failed) stat_preload_fails++;
+          if (evicted_set >= 0 && failed) fail($sformatf("%s: victim written back, then the preload failed", where));
+          evicted_set = -1;
+          expect_no_eb(o, where);
+          expect_result(r.port, 0, failed);
+        end
+        OP_RELEASE: begin
+          rel = '0;
+          for (int x = 0; x < num_ways; x++) begin
+            if (ways[s][x].valid && ways[s][x].lock && ways[s][x].owner == r.part) begin
+              rel[x] = 1;
+              ways[s][x].lock = 0;
+            end
+          end
+          if (rel != '0) release_ranks(s, rel);
+          stat_releases++;
+          expect_no_eb(o, where);
+          expect_result(r.port, 0, 0);
+        end
+        OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL: begin
+          if (r.scope == SCOPE_LINE && find_active(r.line) != null)
+            fail($sformatf("%s: accepted with a miss entry in flight", where));
+          w = engine_way(r);
+          if (w >= 0 && r.op != OP_INVAL && ways[s][w].dirty) begin
+            cnt_writeback[ways[s][w].owner]++;
+            reserve_eb(o, ways[s][w].line, EB_CLEAN, 1, ways[s][w].data, '1, ways[s][w].poison, '0, where);
+            backing.write(ways[s][w].line, ways[s][w].data, '1, ways[s][w].poison);
+            ways[s][w].dirty = 0;
+            stat_cleans++;
+          end else begin
+            expect_no_eb(o, where);
+          end
+          if (w >= 0 && r.op != OP_CLEAN) begin
+            cnt_occ_dec[ways[s][w].owner]++;
+            ways[s][w].valid = 0;
+            ways[s][w].dirty = 0;
+            ways[s][w].lock = 0;
+            ways[s][w].flip1 = '0;
+            ways[s][w].poison = '0;
+            stat_invalidations++;
+          end
+          expect_result(r.port, 0, 0);
+        end
+        OP_SCRUB: begin
+          expect_no_eb(o, where);
+          stat_scrubs++;
+          expect_result(r.port, 0, 0);
+        end
+        default: fail($sformatf("%s: unexpected engine opcode", where));
+      endcase
+    endfunction
+
+    function void eng_reject(sbk_req_t r, reason_e reason, int idx, d_obs_t o);
+      int s, w, v;
+      mshr_c m;
+      bit ok;
+      string where;
+      where = $sformatf("engine %0d op %0d line %h part %0d", r.port, r.op, r.line, r.part);
+      s = set_of(r.line);
+      stat_rejects++;
+      reject_count[reason]++;
+      expect_no_eb(o, where);
+      drop_uncorrectable(s, where);
+      w = find_way(r.line);
+      m = find_active(r.line);
+      ok = 0;
+      case (reason)
+        RSN_LINE_BUSY: ok = (r.op == OP_PRELOAD || (r.scope == SCOPE_LINE && r.op inside {OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL}))
+                            && w < 0 && m != null;
+        RSN_QUOTA: ok = r.op == OP_PRELOAD && w < 0 && m == null && count_busy(int'(r.part), 0) >= eff_quota(int'(r.part));
+        RSN_MSHR_FULL: ok = r.op == OP_PRELOAD && w < 0 && m == null && count_busy(-1, 0) >= num_mshrs;
+        RSN_EB_FULL: begin
+          if (r.op == OP_PRELOAD) begin
+            v = choose_victim(s, int'(r.part));
+            ok = w >= 0 && !mask[r.part][w] && !(ways[s][w].lock && ways[s][w].owner != r.part) && v >= 0 &&
+                 ways[s][v].valid && ways[s][v].dirty;
+          end else begin
+            w = engine_way(r);
+            ok = r.op inside {OP_CLEAN, OP_CLEAN_INVAL} && w >= 0 && ways[s][w].dirty;
+          end
+        end
+        default: ok = 0;
+      endcase
+      if (reason == RSN_LINE_BUSY && m != null) begin
+        if (m.dut_idx < 0) bind_idx(m, idx, where);
+        else if (m.dut_idx != idx) fail($sformatf("%s: LINE_BUSY names MSHR %0d, the line is in MSHR %0d", where, idx, m.dut_idx));
+      end
+      if (evicted_set >= 0) fail($sformatf("%s: rejected after its victim was written back", where));
+      if (!ok) fail($sformatf("%s: rejected %s, which does not hold", where, reason_name(reason)));
+    endfunction
+
     function void end_check();
       exp_c e;
       foreach (pending[k]) begin
@@ -1060,6 +1371,7 @@ package sbk_bank_tb_pkg;
         if (mshrs[i].state == M_ACTIVE)
           fail($sformatf("MSHR for line %h never made its fill pass (data %0d)", mshrs[i].line, mshrs[i].data_ready));
       end
+      if (eng_due.size() != 0) fail($sformatf("%0d engine results never came", eng_due.size()));
       for (int i = 0; i < EB_ENTRIES; i++) begin
         if (eb_expect[i] != null) fail($sformatf("eviction buffer entry %0d never got its data", i));
       end
