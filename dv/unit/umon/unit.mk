@@ -78,3 +78,20 @@ test-umon_elab:
 	    > $(TEST_BUILD)/umon_elab/ctr_$(banks).log 2>&1 \
 	    || { cat $(TEST_BUILD)/umon_elab/ctr_$(banks).log; exit 1; };) \
 	echo "PASS umon_elab: sbk_umon_atd at 9 builds, sbk_umon_ctr at 3"
+
+# $(call umon_ctr_test,NAME,BENCH_TEST,SEED,BANKS[,OPTIONS])
+define umon_ctr_test
+TESTS += umon_ctr_$(1)
+
+test-umon_ctr_$(1):
+	$$(call sim_test,umon_ctr_$(1),tb_umon_ctr,$$(UMON_SIM_FILES) $$(UMON_TB)/tb_umon_ctr.sv,$(3),\
+	  -G NUM_BANKS=$(4) +test=$(2) +seed=$(3) $(5))
+endef
+
+$(eval $(call umon_ctr_test,random,random,31,4))
+$(eval $(call umon_ctr_test,epoch,epoch,32,4))
+$(eval $(call umon_ctr_test,saturation,saturation,33,4))
+$(eval $(call umon_ctr_test,reset,reset,34,4,$(call sim_random_start,sbk_umon_ctr,34)))
+$(eval $(call umon_ctr_test,random_b2,random,35,2))
+$(eval $(call umon_ctr_test,random_b1,random,36,1))
+$(eval $(call umon_ctr_test,epoch_b1,epoch,37,1))
