@@ -7,13 +7,13 @@ module sbk_umon_atd
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  sbk_perf_evt_t                     perf,
-    input  logic [UMON_SLOTS-1:0]             bind_enable,
-    input  logic [UMON_SLOTS-1:0][PART_W-1:0] bind_part,
-    output sbk_umon_evt_t                     evt,
-    output logic                              init_done
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  sbk_perf_evt_t                              perf,
+    input  logic          [UMON_SLOTS-1:0]             bind_enable,
+    input  logic          [UMON_SLOTS-1:0][PART_W-1:0] bind_part,
+    output sbk_umon_evt_t                              evt,
+    output logic                                       init_done
 );
 
   // address split
@@ -44,78 +44,79 @@ module sbk_umon_atd
 
   // one event in flight
   typedef struct packed {
-    logic               valid;
-    logic [ROW_W-1:0]   row;
-    logic [PTAG_W-1:0]  ptag;
+    logic              valid;
+    logic [ROW_W-1:0]  row;
+    logic [PTAG_W-1:0] ptag;
   } event_t;
 
   // a written row kept for forwarding
   typedef struct packed {
-    logic         valid;
+    logic             valid;
     logic [ROW_W-1:0] row;
-    sbk_atd_row_t data;
+    sbk_atd_row_t     data;
   } written_t;
 
   // take
-  logic                         counted;
-  logic [         SET_W-1:0]    set_index;
-  logic [         TAG_W-1:0]    tag;
-  logic [        PTAG_W-1:0]    ptag;
-  logic [    UMON_SLOTS-1:0]    bound;
-  logic [   UMON_SLOT_W-1:0]    slot;
-  logic                         sampled;
-  event_t                       taken;
+  logic                            counted;
+  logic         [       SET_W-1:0] set_index;
+  logic         [       TAG_W-1:0] tag;
+  logic         [      PTAG_W-1:0] ptag;
+  logic         [  UMON_SLOTS-1:0] bound;
+  logic         [ UMON_SLOT_W-1:0] slot;
+  logic                            sampled;
+  event_t                          taken;
 
   // read
-  event_t                       read_q;
-  logic                         read_enable;
-  sbk_atd_row_t                 ram_data;
+  event_t                          read_q;
+  logic                            read_enable;
+  sbk_atd_row_t                    ram_data;
 
   // ram output
-  event_t                       ram_q;
-  logic                         ram_from_write;
-  logic                         ram_from_history1;
-  logic                         ram_from_history2;
+  event_t                          ram_q;
+  logic                            ram_from_write;
+  logic                            ram_from_history1;
+  logic                            ram_from_history2;
 
   // compare
-  event_t                       cmp_q;
-  sbk_atd_row_t                 cmp_ram_q;
-  logic                         cmp_from_write_q;
-  logic                         cmp_from_history1_q;
-  logic                         cmp_from_history2_q;
-  sbk_atd_row_t                 cmp_base;
-  logic         [ATD_ENTRIES-1:0] cmp_match;
-  logic                         cmp_chained;
-  logic                         cmp_same_ptag;
+  event_t                          cmp_q;
+  sbk_atd_row_t                    cmp_ram_q;
+  logic                            cmp_from_write_q;
+  logic                            cmp_from_history1_q;
+  logic                            cmp_from_history2_q;
+  sbk_atd_row_t                    cmp_base;
+  logic         [ ATD_ENTRIES-1:0] cmp_match;
+  logic                            cmp_chained;
+  logic                            cmp_same_ptag;
 
   // update
-  event_t                       upd_q;
-  sbk_atd_row_t                 upd_base_q;
-  logic         [ATD_ENTRIES-1:0] upd_match_q;
-  logic                         upd_chained_q;
-  logic                         upd_same_ptag_q;
-  sbk_atd_row_t                 upd_base;
-  logic         [ATD_ENTRIES-1:0] upd_match;
-  logic                         upd_hit;
-  logic         [ ATD_RANK_W-1:0] upd_hit_rank;
-  logic         [ATD_ENTRIES-1:0] upd_oldest;
-  logic         [ATD_ENTRIES-1:0] upd_select;
-  logic         [ ATD_RANK_W-1:0] upd_touch_rank;
-  sbk_atd_row_t                 upd_row;
+  event_t                          upd_q;
+  sbk_atd_row_t                    upd_base_q;
+  logic         [ ATD_ENTRIES-1:0] upd_match_q;
+  logic         [ ATD_ENTRIES-1:0] upd_chained_q;
+  logic                            upd_chained_row_q;
+  logic                            upd_same_ptag_q;
+  sbk_atd_row_t                    upd_base;
+  logic         [ ATD_ENTRIES-1:0] upd_match;
+  logic                            upd_hit;
+  logic         [  ATD_RANK_W-1:0] upd_hit_rank;
+  logic         [ ATD_ENTRIES-1:0] upd_oldest;
+  logic         [ ATD_ENTRIES-1:0] upd_select;
+  logic         [  ATD_RANK_W-1:0] upd_touch_rank;
+  sbk_atd_row_t                    upd_row;
   logic         [UMON_INDEX_W-1:0] upd_index;
 
   // write and forwarding history
-  written_t                     write_q;
-  logic                         write_enable_q;
-  logic         [ATD_ENTRIES-1:0] write_select_q;
+  written_t                        write_q;
+  logic                            write_enable_q;
+  logic         [ ATD_ENTRIES-1:0] write_select_q;
   logic         [UMON_INDEX_W-1:0] write_index_q;
-  written_t                     history1_q;
-  sbk_atd_row_t                 history2_data_q;
+  written_t                        history1_q;
+  sbk_atd_row_t                    history2_data_q;
 
   // reset sweep
-  logic                         sweep_q;
-  logic         [      ROW_W-1:0] sweep_row_q;
-  logic                         done_q;
+  logic                            sweep_q;
+  logic         [       ROW_W-1:0] sweep_row_q;
+  logic                            done_q;
 
   // take
   assign counted   = perf.hit || perf.miss;
@@ -233,24 +234,31 @@ module sbk_umon_atd
     end else begin
       upd_q.valid <= cmp_q.valid;
     end
-    upd_q.row       <= cmp_q.row;
-    upd_q.ptag      <= cmp_q.ptag;
-    upd_base_q      <= cmp_base;
-    upd_match_q     <= cmp_match;
-    upd_chained_q   <= cmp_chained;
-    upd_same_ptag_q <= cmp_same_ptag;
+    upd_q.row         <= cmp_q.row;
+    upd_q.ptag        <= cmp_q.ptag;
+    upd_base_q        <= cmp_base;
+    upd_match_q       <= cmp_match;
+    upd_chained_q     <= {ATD_ENTRIES{cmp_chained}};
+    upd_chained_row_q <= cmp_chained;
+    upd_same_ptag_q   <= cmp_same_ptag;
   end
 
   // update
   // Back to back on one row, the event ahead sits in the write register. Its row is the base, and
   // its touched entry now holds its own partial tag, so the match is corrected for that entry.
+  // The chained flag is kept once per entry for the ranks and the match, which close the loop
+  // through this stage, so that no buffer tree sits in that loop.
   always_comb begin
-    if (upd_chained_q) begin
-      upd_base  = write_q.data;
-      upd_match = (upd_match_q & ~write_select_q) | (write_select_q & {ATD_ENTRIES{upd_same_ptag_q}});
-    end else begin
-      upd_base  = upd_base_q;
-      upd_match = upd_match_q;
+    upd_base.valid = upd_chained_row_q ? write_q.data.valid : upd_base_q.valid;
+    upd_base.tag   = upd_chained_row_q ? write_q.data.tag : upd_base_q.tag;
+    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
+      if (upd_chained_q[entry]) begin
+        upd_base.rank[entry] = write_q.data.rank[entry];
+        upd_match[entry] = write_select_q[entry] ? upd_same_ptag_q : upd_match_q[entry];
+      end else begin
+        upd_base.rank[entry] = upd_base_q.rank[entry];
+        upd_match[entry] = upd_match_q[entry];
+      end
     end
   end
 
