@@ -89,6 +89,7 @@ module sbk_alloc
   logic                                                                irq_q;
 
   slot_vec_t                                                           participant;
+  logic                                                                capture;
   logic                                                                start;
 
   logic            [UMON_SLOTS-1:0][UTIL_COUNTERS-1:0][UMON_CNT_W-1:0] counters_q;
@@ -140,11 +141,14 @@ module sbk_alloc
     end
   end
 
-  assign start = state_q == ST_IDLE && umon.epoch_end && umon.auto_alloc && |participant;
+  // The snapshot is taken at every epoch end while idle, so that its wide load enable does not
+  // wait for the participant logic.
+  assign capture = state_q == ST_IDLE && umon.epoch_end;
+  assign start   = capture && umon.auto_alloc && |participant;
 
   // snapshot
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (capture) begin
       for (int s = 0; s < UMON_SLOTS; s++) begin
         counters_q[s] <= umon.count[s][UTIL_COUNTERS-1:0];
         old_mask_q[s] <= mask.active[umon.bind_part[s]] & WAY_MASK;

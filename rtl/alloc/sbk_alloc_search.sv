@@ -27,8 +27,14 @@ module sbk_alloc_search
   logic [     SUM_W-1:0] sum_q;
   logic [     SUM_W-1:0] sum_prev_q;
 
-  logic [ PRODUCT_W-1:0] extent_product_q;
-  logic [ PRODUCT_W-1:0] best_product_q;
+  // products for extent j + 1, for either outcome of the comparison of extent j
+  logic [ PRODUCT_W-1:0] taken_extent_product_q;
+  logic [ PRODUCT_W-1:0] kept_extent_product_q;
+  logic [ PRODUCT_W-1:0] taken_best_product_q;
+  logic [ PRODUCT_W-1:0] kept_best_product_q;
+  logic                  taken_q;
+  logic [ PRODUCT_W-1:0] extent_product;
+  logic [ PRODUCT_W-1:0] best_product;
   logic                  take;
 
   logic [     SUM_W-1:0] best_sum_q;
@@ -46,21 +52,23 @@ module sbk_alloc_search
     end
   end
 
-  // S(j) / j beats the best B / b exactly when S(j) x b > B x j. The two products of the next
-  // extent are formed for both outcomes of this comparison, so the compare and the multiply each
-  // get a cycle of their own without stalling the extents.
-  assign take = compare_first || (extent_product_q > best_product_q);
+  // S(j) / j beats the best B / b exactly when S(j) x b > B x j. The products of the next extent
+  // are registered for both outcomes of this comparison and chosen after the register, so that no
+  // multiplier sits behind the comparison and each gets a cycle of its own.
+  assign extent_product = taken_q ? taken_extent_product_q : kept_extent_product_q;
+  assign best_product   = taken_q ? taken_best_product_q : kept_best_product_q;
+  assign take           = compare_first || (extent_product > best_product);
 
   always_ff @(posedge clk) begin
     if (compare) begin
+      taken_q                <= take;
+      taken_extent_product_q <= PRODUCT_W'(sum_q) * PRODUCT_W'(extent);
+      taken_best_product_q   <= PRODUCT_W'(sum_prev_q) * PRODUCT_W'(extent_next);
+      kept_extent_product_q  <= PRODUCT_W'(sum_q) * PRODUCT_W'(best_extent_q);
+      kept_best_product_q    <= PRODUCT_W'(best_sum_q) * PRODUCT_W'(extent_next);
       if (take) begin
-        best_sum_q       <= sum_prev_q;
-        best_extent_q    <= extent;
-        extent_product_q <= PRODUCT_W'(sum_q) * PRODUCT_W'(extent);
-        best_product_q   <= PRODUCT_W'(sum_prev_q) * PRODUCT_W'(extent_next);
-      end else begin
-        extent_product_q <= PRODUCT_W'(sum_q) * PRODUCT_W'(best_extent_q);
-        best_product_q   <= PRODUCT_W'(best_sum_q) * PRODUCT_W'(extent_next);
+        best_sum_q    <= sum_prev_q;
+        best_extent_q <= extent;
       end
     end
   end
