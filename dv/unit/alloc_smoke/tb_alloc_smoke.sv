@@ -433,13 +433,209 @@ module tb_alloc_smoke;
     expect_commit("small", 16'h00C0, expected);
   endtask
 
+
+  // Behavioural model of the allocation for random cases: the loops of the specification as they
+  // read, with 64-bit cross products.
+  function automatic void model_run(output logic err, output logic [MAX_PARTS-1:0] sel,
+                                    output masks_t result);
+    int                  members   [         $];
+    logic [MAX_WAYS-1:0] pool_ways;
+    logic [MAX_WAYS-1:0] pins;
+    logic [MAX_WAYS-1:0] current   [UMON_SLOTS];
+    logic [MAX_WAYS-1:0] assigned  [UMON_SLOTS];
+    logic [MAX_WAYS-1:0] claimed;
+    logic [MAX_WAYS-1:0] left;
+    int                  start     [UMON_SLOTS];
+    int                  ways_left;
+    int                  total;
+    int                  remaining;
+    result = active_q;
+    sel    = '0;
+    err    = 1'b0;
+    for (int s = 0; s < UMON_SLOTS; s++) begin
+      int part;
+      bit first;
+      part  = int'(umon.bind_part[s]);
+      first = 1;
+      for (int lower = 0; lower < s; lower++) begin
+        if (umon.bind_enable[lower] && umon.bind_part[lower] == umon.bind_part[s]) first = 0;
+      end
+      if (umon.bind_enable[s] && part < NUM_PARTITIONS && umon.part_auto[part] && first) begin
+        members.push_back(s);
+      end
+    end
+    if (!umon.auto_alloc || members.size() == 0) return;
+
+    pool_ways = umon.pool & WAY_MASK;
+    pins      = umon.pin & pool_ways;
+    claimed   = '0;
+    left      = pool_ways;
+    foreach (members[i]) begin
+      current[i]  = active_q[umon.bind_part[members[i]]] & pool_ways;
+      assigned[i] = '0;
+    end
+    for (int w = 0; w < MAX_WAYS; w++) begin
+      if (pins[w]) begin
+        bit owned;
+        owned = 0;
+        foreach (members[i]) begin
+          if (!owned && current[i][w]) begin
+            assigned[i][w] = 1'b1;
+            claimed[w]     = 1'b1;
+            owned          = 1;
+          end
+        end
+        if (!owned) left[w] = 1'b0;
+      end
+    end
+    ways_left = $countones(left);
+    total     = 0;
+    foreach (members[i]) begin
+      int minimum;
+      minimum  = int'(umon.min_ways[umon.bind_part[members[i]]]);
+      start[i] = (minimum > $countones(assigned[i])) ? minimum : $countones(assigned[i]);
+      total += start[i];
+    end
+    if (total > ways_left) begin
+      err = 1'b1;
+      return;
+    end
+
+    remaining = ways_left - total;
+    while (remaining > 0) begin
+      longint best_sum   [UMON_SLOTS];
+      int     best_extent[UMON_SLOTS];
+      int     winner;
+      foreach (members[i]) begin
+        longint sum;
+        sum            = 0;
+        best_extent[i] = 0;
+        for (int j = 1; j <= remaining; j++) begin
+          if (start[i] + j <= 16) sum += longint'(umon.count[members[i]][start[i]+j-1]);
+          if (best_extent[i] == 0 || sum * best_extent[i] > best_sum[i] * j) begin
+            best_sum[i]    = sum;
+            best_extent[i] = j;
+          end
+        end
+      end
+      winner = 0;
+      foreach (members[i]) begin
+        if (best_sum[i] * best_extent[winner] > best_sum[winner] * best_extent[i]) winner = i;
+      end
+      if (best_sum[winner] > 0) begin
+        start[winner] += best_extent[winner];
+        remaining -= best_extent[winner];
+      end else begin
+        for (int i = 0; remaining > 0; i = (i + 1) % members.size()) begin
+          start[i]++;
+          remaining--;
+        end
+      end
+    end
+
+    foreach (members[i]) begin
+      for (int w = 0; w < MAX_WAYS; w++) begin
+        if ($countones(assigned[i]) < start[i] && current[i][w] && !claimed[w]) begin
+          assigned[i][w] = 1'b1;
+          claimed[w]     = 1'b1;
+        end
+      end
+    end
+    foreach (members[i]) begin
+      for (int w = 0; w < MAX_WAYS; w++) begin
+        if ($countones(assigned[i]) < start[i] && left[w] && !claimed[w]) begin
+          assigned[i][w] = 1'b1;
+          claimed[w]     = 1'b1;
+        end
+      end
+    end
+    foreach (members[i]) begin
+      int part;
+      part         = int'(umon.bind_part[members[i]]);
+      sel[part]    = 1'b1;
+      result[part] = (active_q[part] & ~pool_ways) | assigned[i];
+    end
+  endfunction
+
+  function automatic logic [MAX_WAYS-1:0] random_ways(input int density);
+    logic [MAX_WAYS-1:0] ways;
+    for (int w = 0; w < MAX_WAYS; w++) ways[w] = ($urandom_range(99) < density);
+    return ways;
+  endfunction
+
+  // counter curves: zero, flat, falling, a cliff, small values that tie, or anything
+  task automatic random_counters(input int slot);
+    int shape;
+    int level;
+    shape = $urandom_range(5);
+    level = $urandom_range(1, 1000);
+    for (int k = 0; k < UMON_COUNTERS; k++) begin
+      case (shape)
+        0: umon.count[slot][k] = '0;
+        1: umon.count[slot][k] = UMON_CNT_W'(level);
+        2: umon.count[slot][k] = UMON_CNT_W'((16 - k) * level);
+        3: umon.count[slot][k] = (k == int'($urandom_range(15))) ? UMON_CNT_W'(level * 8) : '0;
+        4: umon.count[slot][k] = UMON_CNT_W'($urandom_range(3));
+        default: umon.count[slot][k] = ($urandom_range(3) == 0) ? '1 : UMON_CNT_W'($urandom);
+      endcase
+    end
+  endtask
+
+  task automatic case_random(input int epochs);
+    masks_t                 start;
+    masks_t                 expected;
+    logic   [MAX_PARTS-1:0] sel;
+    logic                   err;
+    logic                   err_before;
+    int                     commits_seen;
+    int                     errors_seen;
+    commits_seen = 0;
+    errors_seen  = 0;
+    for (int epoch = 0; epoch < epochs; epoch++) begin
+      clear_inputs();
+      umon.auto_alloc  = ($urandom_range(9) != 0);
+      umon.bind_enable = UMON_SLOTS'($urandom);
+      for (int s = 0; s < UMON_SLOTS; s++) begin
+        umon.bind_part[s] = PART_W'($urandom_range(($urandom_range(1) == 0) ? 3 : MAX_PARTS - 1));
+        random_counters(s);
+      end
+      umon.part_auto = MAX_PARTS'($urandom);
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        umon.min_ways[p] = ($urandom_range(7) == 0) ?
+            (WAY_W + 1)'($urandom) : (WAY_W + 1)'($urandom_range(2));
+      end
+      umon.pool = ($urandom_range(1) == 0) ? 16'hFFFF : random_ways(70);
+      umon.pin  = random_ways($urandom_range(1) == 0 ? 0 : 20);
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        start[p] = ($urandom_range(2) == 0) ? 16'hFFFF : random_ways($urandom_range(100));
+      end
+      load_masks(start);
+      model_run(err, sel, expected);
+      err_before = umon.alloc_err;
+      end_epoch(active_q);
+      if (err) begin
+        errors_seen++;
+        expect_no_change($sformatf("random %0d", epoch), 1'b1, 1, expected);
+      end else if (sel == '0) begin
+        expect_no_change($sformatf("random %0d", epoch), err_before, 0, expected);
+      end else begin
+        commits_seen++;
+        expect_commit($sformatf("random %0d", epoch), sel, expected);
+      end
+    end
+    $display("random: %0d epochs, %0d commits, %0d gave up", epochs, commits_seen, errors_seen);
+    if (commits_seen == 0 || errors_seen == 0) fail("random cases missed a commit or an error");
+  endtask
+
   initial begin
     string test;
+    int    epoch_count;
     errors = 0;
     cycle  = 0;
     load   = 1'b0;
     clear_inputs();
     if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("epochs=%d", epoch_count)) epoch_count = 200;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -459,6 +655,8 @@ module tb_alloc_smoke;
       case_disabled(1'b0);
       case_slot_tie();
       case_longest();
+    end else if (test == "random") begin
+      case_random(epoch_count);
     end else if (test == "small" && NUM_WAYS == 8 && NUM_PARTITIONS == 8) begin
       case_small();
       case_no_participant(1'b0);
