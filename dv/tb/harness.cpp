@@ -2,11 +2,37 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <cstring>
 
 #include "Vsbk_llc.h"
+#include "Vsbk_llc__Dpi.h"
 #include "dut_io.h"
 #include "sbk_llc_regs.h"
 #include "verilated.h"
+
+namespace sbk {
+
+// macro registry, filled by the macro models at time 0
+
+struct MacroRecord {
+  void* scope;
+  std::string name;
+  int rows;
+  int width;
+};
+
+static std::vector<MacroRecord>& macro_records() {
+  static std::vector<MacroRecord> records;
+  return records;
+}
+
+}  // namespace sbk
+
+extern "C" void sbk_macro_register(int rows, int width) {
+  const svScope scope = svGetScope();
+  const char* name = svGetNameFromScope(scope);
+  sbk::macro_records().push_back(sbk::MacroRecord{scope, name ? name : "", rows, width});
+}
 
 namespace sbk {
 
@@ -30,6 +56,7 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
   mc.num_ways = build.num_ways;
   mc.mshrs_per_bank = build.mshrs_per_bank;
   mc.num_partitions = build.num_partitions;
+  mc.umon_sampled_sets = build.umon_sampled_sets;
   model = std::make_unique<CacheModel>(mc);
   model->set_downstream(
       [this](uint64_t line, bool write) { return write ? errors.write_resp(line) : errors.read_resp(line); });
@@ -54,7 +81,7 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
           env.fail("port %d id %d read 0x%llx beat %d: RRESP %d, expected %d", t.port, t.id,
                    (unsigned long long)t.burst.addr, beat, resp, want);
       }
-      if (check_data && good && t.user < build.num_partitions) sb->check_read_beat(t, beat);
+      if (check_data && t.user < build.num_partitions) sb->read_beat(t, beat, good);
       if (t.user >= build.num_partitions)
         for (int lane = 0; lane < 16; lane++)
           if (t.rdata[size_t(beat)][size_t(lane)]) {
@@ -67,9 +94,11 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
       write_done(t);
     };
   }
+  macro_records().clear();
   dut_->clk = 0;
   dut_->rst_n = 0;
   dut_->eval();
+  find_arrays();
 }
 
 Harness::~Harness() {
@@ -154,6 +183,15 @@ void Harness::tick() {
   ctx_->timeInc(1);
   was_in_reset_ = env.in_reset;
   env.cycle++;
+  for (const StuckCell& s : stuck_) {
+    svSetScope(svScope(s.cell.macro->scope));
+    sbk_macro_force(s.cell.row, s.cell.bit, s.value);
+  }
+  if (on_cycle) on_cycle();
+  if (env.cycle >= cycle_limit && !hung_) {
+    hung_ = true;
+    env.fail("cycle limit: the run reached %" PRIu64 " cycles", cycle_limit);
+  }
 
   if (responses_ != seen_responses_ || !busy()) {
     seen_responses_ = responses_;
@@ -166,7 +204,7 @@ void Harness::tick() {
       if (p->busy()) printf("  %s\n", p->describe().c_str());
     if (!mem->idle()) printf("  %s\n", mem->describe().c_str());
   }
-  if (check_data && env.cycle - last_prune_ >= 4096) {
+  if (check_data && env.cycle - last_prune_ >= 512) {
     uint64_t oldest = env.cycle;
     for (auto& p : ports) oldest = std::min(oldest, p->oldest_read_start());
     sb->prune(oldest);
@@ -504,12 +542,240 @@ void Harness::print_result(const char* name, double value, const char* unit, con
 }
 
 std::string Harness::status_line() const {
-  char buf[256];
+  char buf[384];
   snprintf(buf, sizeof buf,
            "cycles %" PRIu64 ", responses %" PRIu64 ", downstream AR %" PRIu64 " AW %" PRIu64
-           ", bytes checked %" PRIu64 " (%" PRIu64 " with several legal values), exact ops %" PRIu64,
-           env.cycle, responses_, mem->ar_count, mem->aw_count, sb->bytes_checked, sb->bytes_ambiguous, exact_ops);
+           ", bytes checked %" PRIu64 " (%" PRIu64 " with several legal values), line requests checked %" PRIu64
+           " (%" PRIu64 " with writes in play, %" PRIu64 " undecided), exact ops %" PRIu64,
+           env.cycle, responses_, mem->ar_count, mem->aw_count, sb->bytes_checked, sb->bytes_ambiguous,
+           sb->lines_checked, sb->lines_ambiguous, sb->lines_undecided, exact_ops);
   return buf;
+}
+
+// check bit codes
+
+static std::vector<uint8_t> data_columns() {
+  std::vector<uint8_t> cols;
+  for (int a = 0; a < 8; a++)
+    for (int b = a + 1; b < 8; b++)
+      for (int c = b + 1; c < 8; c++) cols.push_back(uint8_t((1 << a) | (1 << b) | (1 << c)));
+  for (int k = 0; k < 8; k++) {
+    uint8_t v = 0;
+    for (int i = 0; i < 5; i++) v = uint8_t(v | (1 << ((k + i) % 8)));
+    cols.push_back(v);
+  }
+  return cols;
+}
+
+static std::vector<uint8_t> tag_columns() {
+  const uint8_t late[4] = {0x07, 0x19, 0x2A, 0x54};  // {0,1,2} {0,3,4} {1,3,5} {2,4,6}
+  std::vector<uint8_t> cols;
+  for (int a = 0; a < 7; a++)
+    for (int b = a + 1; b < 7; b++)
+      for (int c = b + 1; c < 7; c++) {
+        const uint8_t v = uint8_t((1 << a) | (1 << b) | (1 << c));
+        if (v != late[0] && v != late[1] && v != late[2] && v != late[3]) cols.push_back(v);
+      }
+  for (uint8_t v : late) cols.push_back(v);
+  for (int a = 0; a < 7; a++)
+    for (int b = a + 1; b < 7; b++) cols.push_back(uint8_t(0x7F & ~((1 << a) | (1 << b))));
+  cols.push_back(0x7F);
+  return cols;
+}
+
+uint8_t secded64_check(uint64_t data) {
+  static const std::vector<uint8_t> cols = data_columns();
+  uint8_t check = 0;
+  for (int i = 0; i < 64; i++)
+    if ((data >> i) & 1) check ^= cols[size_t(i)];
+  return check;
+}
+
+uint8_t secded_tag_check(uint64_t data, int width) {
+  static const std::vector<uint8_t> cols = tag_columns();
+  uint8_t check = 0;
+  for (int i = 0; i < width; i++)
+    if ((data >> i) & 1) check ^= cols[size_t(i)];
+  return check;
+}
+
+// The architecture manual fixes the macros and rows of each array but not the bit order inside a
+// row. The harness takes tile t as rows t*1024 to t*1024+1023 of the data array and column c as
+// row bits c*64 to c*64+63, word w of a data row as row bits w*72 to w*72+71 with the check bits
+// on top, and the entry of way w in a tag row as bits w*E to w*E+E-1 (E = tag_entry_bits()) with
+// the check bits on top. check_data_row() and check_tag_row() test this against the codes, and
+// every injection test calls them first.
+static bool index_after(const std::string& name, const char* key, int& value) {
+  const size_t at = name.find(key);
+  if (at == std::string::npos) return false;
+  value = atoi(name.c_str() + at + strlen(key));
+  return true;
+}
+
+void Harness::find_arrays() {
+  const int rows = 256 * build.num_ways;
+  data_tiles_ = (rows + 1023) / 1024;
+  data_columns_ = 9;
+  tag_columns_ = (build.num_ways * tag_entry_bits() + 63) / 64;
+  data_macros_.assign(size_t(build.num_banks * data_tiles_ * data_columns_), Macro{});
+  tag_macros_.assign(size_t(build.num_banks * tag_columns_), Macro{});
+  int data_found = 0, tag_found = 0;
+  for (const MacroRecord& r : macro_records()) {
+    int bank = 0, tile = 0, column = 0;
+    if (!index_after(r.name, "g_bank[", bank) || !index_after(r.name, "g_tile[", tile) ||
+        !index_after(r.name, "g_column[", column))
+      continue;
+    if (bank < 0 || bank >= build.num_banks) continue;
+    if (r.name.find("u_data_ram") != std::string::npos && r.rows == 1024 && r.width == 64) {
+      if (tile < data_tiles_ && column < data_columns_) {
+        data_macros_[size_t((bank * data_tiles_ + tile) * data_columns_ + column)] = Macro{r.scope, r.rows, r.width};
+        data_found++;
+      }
+    } else if (r.name.find("u_tag_ram") != std::string::npos && r.rows == 256 && r.width == 64) {
+      if (tile == 0 && column < tag_columns_) {
+        tag_macros_[size_t(bank * tag_columns_ + column)] = Macro{r.scope, r.rows, r.width};
+        tag_found++;
+      }
+    }
+  }
+  char buf[200];
+  if (data_found != int(data_macros_.size()) || tag_found != int(tag_macros_.size())) {
+    snprintf(buf, sizeof buf, "found %d of %zu data macros and %d of %zu tag macros among %zu registered", data_found,
+             data_macros_.size(), tag_found, tag_macros_.size(), macro_records().size());
+    array_error_ = buf;
+  } else {
+    array_error_.clear();
+  }
+}
+
+int Harness::tag_data_bits() const {
+  const int bank_bits = build.num_banks == 4 ? 2 : build.num_banks == 2 ? 1 : 0;
+  return (40 - 6 - bank_bits - 8) + 7;  // tag, valid, dirty, lock, owner
+}
+
+bool Harness::tag_cell(int bank, int set, int way, int bit, CellRef& out) {
+  if (!arrays_found()) {
+    env.fail("tag array: %s", array_error_.c_str());
+    return false;
+  }
+  if (bank < 0 || bank >= build.num_banks || set < 0 || set > 255 || way < 0 || way >= build.num_ways || bit < 0 ||
+      bit >= tag_entry_bits()) {
+    env.fail("tag array: no bit %d of bank %d set %d way %d", bit, bank, set, way);
+    return false;
+  }
+  const int pos = way * tag_entry_bits() + bit;
+  out = CellRef{&tag_macros_[size_t(bank * tag_columns_ + pos / 64)], set, pos % 64};
+  return true;
+}
+
+bool Harness::data_cell(int bank, int set, int way, int word, int bit, CellRef& out) {
+  if (!arrays_found()) {
+    env.fail("data array: %s", array_error_.c_str());
+    return false;
+  }
+  if (bank < 0 || bank >= build.num_banks || set < 0 || set > 255 || way < 0 || way >= build.num_ways || word < 0 ||
+      word > 7 || bit < 0 || bit > 71) {
+    env.fail("data array: no bit %d of word %d of bank %d set %d way %d", bit, word, bank, set, way);
+    return false;
+  }
+  const int row = set * build.num_ways + way;
+  const int pos = word * 72 + bit;
+  out = CellRef{&data_macros_[size_t((bank * data_tiles_ + row / 1024) * data_columns_ + pos / 64)], row % 1024,
+                pos % 64};
+  return true;
+}
+
+int Harness::read_cell(const CellRef& c) {
+  svSetScope(svScope(c.macro->scope));
+  return (sbk_macro_read32(c.row, c.bit) & 1);
+}
+
+bool Harness::flip_tag_bit(int bank, int set, int way, int bit) {
+  CellRef c;
+  if (!tag_cell(bank, set, way, bit, c)) return false;
+  svSetScope(svScope(c.macro->scope));
+  sbk_macro_flip(c.row, c.bit);
+  env.note("flip tag bank %d set %d way %d bit %d", bank, set, way, bit);
+  return true;
+}
+
+bool Harness::flip_data_bit(int bank, int set, int way, int word, int bit) {
+  CellRef c;
+  if (!data_cell(bank, set, way, word, bit, c)) return false;
+  svSetScope(svScope(c.macro->scope));
+  sbk_macro_flip(c.row, c.bit);
+  env.note("flip data bank %d set %d way %d word %d bit %d", bank, set, way, word, bit);
+  return true;
+}
+
+bool Harness::stick_tag_bit(int bank, int set, int way, int bit, int value) {
+  CellRef c;
+  if (!tag_cell(bank, set, way, bit, c)) return false;
+  stuck_.push_back(StuckCell{c, value & 1});
+  svSetScope(svScope(c.macro->scope));
+  sbk_macro_force(c.row, c.bit, value & 1);
+  return true;
+}
+
+uint64_t Harness::tag_entry(int bank, int set, int way) {
+  uint64_t v = 0;
+  for (int b = 0; b < tag_entry_bits(); b++) {
+    CellRef c;
+    if (!tag_cell(bank, set, way, b, c)) return 0;
+    v |= uint64_t(read_cell(c)) << b;
+  }
+  return v;
+}
+
+uint64_t Harness::data_word(int bank, int set, int way, int word, int* check) {
+  uint64_t v = 0;
+  int k = 0;
+  for (int b = 0; b < 72; b++) {
+    CellRef c;
+    if (!data_cell(bank, set, way, word, b, c)) return 0;
+    const int bit = read_cell(c);
+    if (b < 64)
+      v |= uint64_t(bit) << b;
+    else
+      k |= bit << (b - 64);
+  }
+  if (check) *check = k;
+  return v;
+}
+
+std::string Harness::check_data_row(int bank, int set, int way, const LineData& line) {
+  if (!arrays_found()) return array_error_;
+  char buf[200];
+  for (int w = 0; w < 8; w++) {
+    uint64_t want = 0;
+    for (int i = 0; i < 8; i++) want |= uint64_t(line[size_t(8 * w + i)]) << (8 * i);
+    int check = 0;
+    const uint64_t got = data_word(bank, set, way, w, &check);
+    if (got != want || check != secded64_check(want)) {
+      snprintf(buf, sizeof buf,
+               "bank %d set %d way %d word %d holds %016llx/%02x, the line's codeword is %016llx/%02x", bank, set,
+               way, w, (unsigned long long)got, check, (unsigned long long)want, secded64_check(want));
+      return buf;
+    }
+  }
+  return "";
+}
+
+std::string Harness::check_tag_row(int bank, int set) {
+  if (!arrays_found()) return array_error_;
+  const int n = tag_data_bits();
+  char buf[160];
+  for (int w = 0; w < build.num_ways; w++) {
+    const uint64_t e = tag_entry(bank, set, w);
+    const uint64_t data = e & ((1ull << n) - 1);
+    const int check = int(e >> n) & 0x7F;
+    if (check != secded_tag_check(data, n)) {
+      snprintf(buf, sizeof buf, "bank %d set %d way %d: entry %010llx has check bits %02x, the code gives %02x", bank,
+               set, w, (unsigned long long)e, check, secded_tag_check(data, n));
+      return buf;
+    }
+  }
+  return "";
 }
 
 }  // namespace sbk

@@ -37,6 +37,11 @@ namespace sbk {
 
 constexpr int kNumPorts = 5;
 
+// check bits of the data word code and of the tag entry code, built from the
+// column rules of the interface specification (Error correction and scrubbing, Codes)
+uint8_t secded64_check(uint64_t data);
+uint8_t secded_tag_check(uint64_t data, int width);
+
 struct Build {
   int num_banks = SBK_NUM_BANKS;
   int num_ways = SBK_NUM_WAYS;
@@ -116,7 +121,56 @@ class Harness {
   void print_result(const char* name, double value, const char* unit, const char* rule, bool pass);
   std::string status_line() const;
 
+  // tag and data arrays through the SRAM macro models, laid out as the architecture manual's RAM
+  // organisation table gives them (see array_layout_note in harness.cpp for what it leaves open)
+  bool arrays_found() const { return array_error_.empty(); }
+  const std::string& array_error() const { return array_error_; }
+  int tag_data_bits() const;
+  int tag_entry_bits() const { return tag_data_bits() + 7; }
+  bool flip_tag_bit(int bank, int set, int way, int bit);
+  bool flip_data_bit(int bank, int set, int way, int word, int bit);
+  uint64_t tag_entry(int bank, int set, int way);
+  uint64_t data_word(int bank, int set, int way, int word, int* check = nullptr);
+  // a stuck cell is written back to its value after every clock edge
+  bool stick_tag_bit(int bank, int set, int way, int bit, int value);
+  void release_stuck() { stuck_.clear(); }
+  // empty when the row holds the encoding of the line, else what differs
+  std::string check_data_row(int bank, int set, int way, const LineData& line);
+  std::string check_tag_row(int bank, int set);
+
+  // every cycle after the clock edge
+  std::function<void()> on_cycle;
+  // a run that reaches this cycle count fails, whatever it is waiting for
+  uint64_t cycle_limit = 20000000;
+
  private:
+  struct Macro {
+    void* scope = nullptr;
+    int rows = 0;
+    int width = 0;
+  };
+  struct CellRef {
+    const Macro* macro;
+    int row;
+    int bit;
+  };
+  struct StuckCell {
+    CellRef cell;
+    int value;
+  };
+  void find_arrays();
+  bool tag_cell(int bank, int set, int way, int bit, CellRef& out);
+  bool data_cell(int bank, int set, int way, int word, int bit, CellRef& out);
+  int read_cell(const CellRef& c);
+  std::vector<Macro> data_macros_;  // bank, tile, column
+  std::vector<Macro> tag_macros_;   // bank, column
+  int data_tiles_ = 0;
+  int data_columns_ = 0;
+  int tag_columns_ = 0;
+  std::string array_error_ = "arrays not searched";
+  std::vector<StuckCell> stuck_;
+
+
   void write_done(AxiTxn& t);
   void reset_checks();
 

@@ -13,7 +13,7 @@ TB_CFLAGS := -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL_DIR)) -I$(
 # the model's run-once code stays unoptimized, which keeps a coverage build short
 TB_VFLAGS := --cc --exe --build --build-jobs 2 -j 2 --top-module $(TOP) --assert \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
-  --x-assign unique --x-initial unique -Wno-fatal \
+  --x-assign unique --x-initial unique -Wno-fatal +define+SBK_MACRO_DPI \
   -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES))
 ifeq ($(TB_COVERAGE),1)
 TB_VFLAGS += --coverage-line --coverage-user
@@ -70,7 +70,8 @@ test-$(1): $(TB_BUILD)/$(2)/sbk_tb
 	  $(call tb_coverage_arg,$(1))
 endef
 
-TB_TESTS := \
+# fragments of this folder that sort before this one add their tests to TB_TESTS
+TB_TESTS += \
   top_smoke:default:1 \
   top_directed:default:2 \
   top_bursts:default:3 \

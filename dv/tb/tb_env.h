@@ -8,6 +8,9 @@
 
 namespace sbk {
 
+// thrown by fail() once a run has stop_after errors, so that no failing run goes on
+struct StopRun {};
+
 class Env {
  public:
   uint64_t cycle = 0;
@@ -25,6 +28,10 @@ class Env {
     if (failures <= max_printed) printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, buf);
     if (failures == max_printed) printf("ERROR further errors not printed\n");
     if (first_error.empty()) first_error = buf;
+    if (failures >= stop_after) {
+      printf("ERROR stopping after %d errors\n", failures);
+      throw StopRun{};
+    }
   }
 
   void note(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
@@ -43,6 +50,7 @@ class Env {
   int failures = 0;
   std::string first_error;
   int max_printed = 40;
+  int stop_after = 10;
 };
 
 inline uint64_t env_rand(Env& env, uint64_t n) { return env.rng() % n; }

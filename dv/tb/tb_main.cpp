@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -53,11 +54,16 @@ int main(int argc, char** argv) {
   Harness h(argc, argv, seed);
   if (verbose) h.env.verbose = atoi(verbose);
   if (const char* m = plusarg(argc, argv, "max_errors")) h.env.max_printed = atoi(m);
+  if (const char* m = plusarg(argc, argv, "stop_after")) h.env.stop_after = std::max(1, atoi(m));
+  if (const char* m = plusarg(argc, argv, "cycle_limit")) h.cycle_limit = strtoull(m, nullptr, 0);
   if (const char* c = plusarg(argc, argv, "coverage")) h.coverage_file = c;
   h.check_first_reset_cycle = strstr(name, "reset") != nullptr;
   printf("test %s, seed %" PRIu64 ", build: %s\n", name, seed, h.build.name().c_str());
-  if (h.reset(8)) test_registry()[name](h);
-  if (!h.failed() && h.busy()) h.env.fail("test ended with transactions outstanding");
+  try {
+    if (h.reset(8)) test_registry()[name](h);
+    if (!h.failed() && h.busy()) h.env.fail("test ended with transactions outstanding");
+  } catch (const StopRun&) {
+  }
   printf("%s\n", h.status_line().c_str());
   if (h.failed()) {
     printf("TEST %s FAILED (%d errors; first: %s)\n", name, h.env.failures, h.env.first_error.c_str());

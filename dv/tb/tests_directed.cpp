@@ -451,3 +451,47 @@ static void test_errors(Harness& h) {
 SBK_TEST("top_errors", test_errors);
 
 }  // namespace sbk
+
+namespace sbk {
+
+// whole-line reads and writes of a few lines from every port, so that reads meet writes of their
+// own line in flight and each returned line must be one state of it
+static void test_line_atomic(Harness& h) {
+  std::vector<uint64_t> lines;
+  for (int bank = 0; bank < h.build.num_banks; bank++)
+    for (int t = 0; t < 3; t++) lines.push_back(h.line_in(bank, 9, 0x40 + uint64_t(t)));
+  for (uint64_t line : lines) h.issue(h.make_write(0, 1, 0, line_burst(line)));
+  if (!h.quiesce()) return;
+  for (auto& p : h.ports) {
+    p->knobs.r_ready = 0.8;
+    p->knobs.b_ready = 0.8;
+  }
+  std::vector<TrafficMix> mixes(kNumPorts);
+  for (TrafficMix& m : mixes) {
+    m.lines = lines;
+    m.write_share = 0.45;
+    m.incr = 1.0;
+    m.wrap = 0.0;
+    m.narrow = 0.0;
+    m.unaligned = 0.0;
+    m.long_incr = 0.0;
+    m.short_len = 1;
+    m.sparse_strobes = 0.0;
+    m.within_line = true;
+  }
+  TrafficRunner runner(h, mixes);
+  // every burst is one whole line
+  runner.shape = [](AxiBurst& b) {
+    b.addr &= ~uint64_t(63);
+    b.len = 3;
+    b.size = 4;
+  };
+  runner.start(1500);
+  runner.run(400000);
+  printf("line requests checked %" PRIu64 ", with writes in play %" PRIu64 "\n", h.sb->lines_checked,
+         h.sb->lines_ambiguous);
+  if (h.sb->lines_ambiguous < 500) h.env.fail("only %" PRIu64 " reads met writes in play", h.sb->lines_ambiguous);
+}
+SBK_TEST("top_line_atomic", test_line_atomic);
+
+}  // namespace sbk

@@ -103,7 +103,8 @@ void TrafficRunner::step() {
       exclusive_pair(int(p));
       continue;
     }
-    const AxiBurst b = random_burst(h_.env, mix);
+    AxiBurst b = random_burst(h_.env, mix);
+    if (shape) shape(b);
     const int id = int(env_rand(h_.env, uint64_t(mix.ids)));
     const int user = mix.partitions[env_rand(h_.env, mix.partitions.size())];
     const bool lock = h_.env.chance(mix.exclusive_shared) && !(b.burst == kFixed && b.len > 0);

@@ -37,6 +37,8 @@ class TrafficRunner {
   bool finished() const;
   bool run(uint64_t limit);
   std::function<void()> every_cycle;
+  // applied to every random burst before it is issued
+  std::function<void(AxiBurst&)> shape;
   uint64_t exclusive_ok = 0;
   uint64_t exclusive_failed = 0;
   uint64_t exclusive_shared_ok = 0;

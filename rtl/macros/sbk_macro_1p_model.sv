@@ -32,6 +32,35 @@ module sbk_macro_1p_model #(
     end
   end
 
+`ifdef SBK_MACRO_DPI
+  // fault injection for the C++ testbench: each instance registers its scope at time 0, and the
+  // harness then calls the exported functions inside that scope
+  import "DPI-C" context function void sbk_macro_register(
+    input int rows,
+    input int width
+  );
+
+  export "DPI-C" function sbk_macro_flip;
+  export "DPI-C" function sbk_macro_force;
+  export "DPI-C" function sbk_macro_read32;
+
+  function automatic void sbk_macro_flip(input int row, input int bit_index);
+    memory[row][bit_index] = ~memory[row][bit_index];
+  endfunction
+
+  function automatic void sbk_macro_force(input int row, input int bit_index, input int value);
+    memory[row][bit_index] = value[0];
+  endfunction
+
+  function automatic int sbk_macro_read32(input int row, input int lsb);
+    logic [WIDTH+31:0] padded;
+    padded = {32'b0, memory[row]};
+    return int'(padded[lsb+:32]);
+  endfunction
+
+  initial sbk_macro_register(ROWS, WIDTH);
+`endif
+
   // macro pins tied as the datasheet requires
   tie_check :
   assert property (@(posedge clk) delay_select && !bist_enable)
