@@ -465,6 +465,7 @@ HIT and MISS count every port line request that reaches a bank, including failed
 Requests answered SLVERR for an uncorrectable tag entry count in neither.
 Engine, fill, correction and scrub passes count in neither.
 HIT, MISS and WB are 32-bit and wrap, and CNT_CLEAR clears them.
+The counters follow the serialization point by a few cycles, so software reads them after the traffic it counts has drained.
 OCC is never cleared except by reset.
 
 Ordering and outcome
@@ -649,7 +650,8 @@ After reset every entry is invalid and entry i has rank i.
 
 Every port line request that counts in HIT or MISS, whose set is sampled and whose partition is bound to an enabled slot, updates that slot's directory once, in serialization order.
 A slot that is disabled, or bound to a partition at or above ``NUM_PARTITIONS``, sees no update.
-Two slots bound to the same partition both update.
+When several enabled slots are bound to the same partition, only the lowest-numbered of them is updated, and the others keep their directories and counters unchanged.
+The binding is read a few cycles after the serialization point, so a UMON_BIND write changes the slots that see a request only when no request of the partitions involved is in flight.
 
 * When a valid entry holds the request's partial tag at rank k, counter C(k+1) is incremented and the entry is touched (rank 0, lower ranks plus one).
 * Otherwise the miss counter is incremented and the partial tag replaces the entry of rank 15, which is then touched.
@@ -667,6 +669,7 @@ Writing EPOCH_LEN does not restart the running epoch, and if the running count a
 At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
 An event in that same cycle is applied to the halved value.
 A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is.
+An event for that slot in the cycle of the clear is lost.
 
 Allocation engine
 -----------------
@@ -790,6 +793,7 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
      - every valid line owned by PARTITION; nothing for a partition at or above ``NUM_PARTITIONS``
 
 Range and partition operations run in all banks at once.
+A partition operation visits every way of every set, so it takes 256 x ``NUM_WAYS`` engine requests in each bank.
 A range request whose line has a miss entry in flight waits until the line is installed and then acts on it.
 MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE are set when every line has been acted on and every write-back that the command made has its B, so cleaned data is in memory when DONE is seen.
 DONE is cleared when the next command starts.
