@@ -471,7 +471,7 @@ Builds with fewer ways or banks use fewer rows or narrower tag rows of the same 
 
 Row layouts are fixed, because error injection in the testbench relies on them:
 
-* A data row is ``{set, way}`` (set times ``NUM_WAYS`` plus way, with ``log2(NUM_WAYS)`` way bits rounded up), and word w of the line occupies row bits ``w*72`` to ``w*72+71``, data in the low 64 bits and check bits in the high 8.
+* A data row is ``{set, way}``, that is set x 2^k + way with k the number of way index bits (4 at 16 ways, 3 at 8), and word w of the line occupies row bits ``w*72`` to ``w*72+71``, data in the low 64 bits and check bits in the high 8.
   The wrapper places row r in macro row group r / 1024 at address r mod 1024, and column c holds row bits ``c*64`` to ``c*64+63``.
 * A tag row holds way w at bits ``w*E`` to ``w*E+E-1``, where E is the entry width plus 7 check bits (38, 39 or 40).
   Inside an entry the tag sits at the bottom, followed by valid, dirty, lock and the 4-bit owner, and the check bits are on top.
