@@ -3,11 +3,11 @@ module sbk_umon_ctr
 #(
     parameter int unsigned NUM_BANKS = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          init_done,
-    input sbk_umon_evt_t [NUM_BANKS-1:0] evt,
-    sbk_umon_if.counters                 umon
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                init_done,
+    input sbk_umon_evt_t       [NUM_BANKS-1:0] evt,
+          sbk_umon_if.counters                 umon
 );
 
   localparam int unsigned ADD_W = $clog2(NUM_BANKS + 1);
@@ -20,11 +20,31 @@ module sbk_umon_ctr
   logic [   CYCLE_W-1:0]                                    cycle_q;
   logic                                                     epoch_end;
 
+  // The add is at most NUM_BANKS, so it goes into the low bits and the rest takes only a carry.
+  // The carry flips each high bit whose lower high bits are all one, a wide AND per bit that
+  // synthesis builds as a tree instead of a ripple chain.
+  localparam int unsigned LOW_W = 3;
+  localparam int unsigned HIGH_W = UMON_CNT_W - LOW_W;
+
   function automatic logic [UMON_CNT_W-1:0] saturating_add(input logic [UMON_CNT_W-1:0] value,
                                                            input logic [ADD_W-1:0] amount);
-    logic [UMON_CNT_W:0] sum;
-    sum = {1'b0, value} + (UMON_CNT_W + 1)'(amount);
-    return sum[UMON_CNT_W] ? '1 : sum[UMON_CNT_W-1:0];
+    logic [LOW_W:0]    low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] ones_below;
+    low  = {1'b0, value[LOW_W-1:0]} + (LOW_W + 1)'(amount);
+    high = value[UMON_CNT_W-1:LOW_W];
+    for (int bit_index = 0; bit_index < HIGH_W; bit_index++) begin
+      ones_below[bit_index] = 1'b1;
+      for (int lower = 0; lower < bit_index; lower++) begin
+        ones_below[bit_index] = ones_below[bit_index] && high[lower];
+      end
+    end
+    if (!low[LOW_W]) begin
+      return {high, low[LOW_W-1:0]};
+    end else if (&high) begin
+      return '1;
+    end
+    return {high ^ ones_below, low[LOW_W-1:0]};
   endfunction
 
   // events of this cycle per counter
@@ -45,8 +65,7 @@ module sbk_umon_ctr
   // epoch timer
   // The epoch lasts max(EPOCH_LEN, 65536) cycles. cycle_q is the position of this cycle in the
   // epoch, from 1, so a length written below the running count ends the epoch at once.
-  assign epoch_end = init_done && cycle_q[CYCLE_W-1:MIN_EPOCH_W] != '0 &&
-      cycle_q >= umon.epoch_len;
+  assign epoch_end = init_done && cycle_q[CYCLE_W-1:MIN_EPOCH_W] != '0 && cycle_q >= umon.epoch_len;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -205,20 +205,22 @@ module tb_umon_ctr
     end
   endtask
 
-  // every bank on one counter until it saturates, then on
+  // banks on one counter at random until it saturates, then on, so that every carry and add
+  // amount meets the high bits
   task automatic run_saturation();
-    longint needed;
+    int unsigned after;
     umon.epoch_len = '1;
-    needed = (COUNT_MAX + NUM_BANKS - 1) / NUM_BANKS + 100;
-    for (longint i = 0; i < needed; i++) begin
+    after = 0;
+    while (after < 200) begin
       @(negedge clk);
       for (int b = 0; b < NUM_BANKS; b++) begin
-        evt[b].valid = 1'b1;
+        evt[b].valid = chance(75);
         evt[b].slot  = UMON_SLOT_W'(3);
         evt[b].index = UMON_INDEX_W'(7);
       end
       umon.read_slot  = UMON_SLOT_W'(3);
       umon.read_index = UMON_INDEX_W'(7);
+      if (model[3][7] == COUNT_MAX) after++;
     end
     @(negedge clk);
     evt = '0;
@@ -322,7 +324,7 @@ module tb_umon_ctr
 
   // cycle watchdog
   initial begin
-    repeat (6000000) @(posedge clk);
+    repeat (30000000) @(posedge clk);
     $fatal(1, "FAIL tb_umon_ctr: watchdog");
   end
 

@@ -95,3 +95,4 @@ $(eval $(call umon_ctr_test,reset,reset,34,4,$(call sim_random_start,sbk_umon_ct
 $(eval $(call umon_ctr_test,random_b2,random,35,2))
 $(eval $(call umon_ctr_test,random_b1,random,36,1))
 $(eval $(call umon_ctr_test,epoch_b1,epoch,37,1))
+$(eval $(call umon_ctr_test,saturation_b2,saturation,38,2))
