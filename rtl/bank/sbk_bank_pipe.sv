@@ -415,6 +415,7 @@ module sbk_bank_pipe
   logic       [   WAY_W-1:0] way_victim;
   logic       [   WAY_W-1:0] way_hit_index;
   logic       [   WAY_W-1:0] way_next;
+  logic       [   WAY_W-1:0] way_line_next;
   // only the victim choice of the replacement unit is used here
   /* verilator lint_off UNUSEDSIGNAL */
   ranks_t                    way_touched;
@@ -474,6 +475,8 @@ module sbk_bank_pipe
       .released_ranks(way_released)
   );
 
+  assign way_line_next = (c_behind_fill && !respec_from_d) ? d_way : way_hit_index;
+
   always_comb begin
     way_hit_index = '0;
     for (int way = NUM_WAYS - 1; way >= 0; way--) begin
@@ -482,8 +485,8 @@ module sbk_bank_pipe
     case (way_cls)
       CLS_FILL:              way_next = way_victim;
       CLS_CORRECT, CLS_SCRUB: way_next = way_given;
-      CLS_MAINT:             way_next = (way_scope == SCOPE_LINE) ? way_hit_index : way_given;
-      default:               way_next = (c_behind_fill && !respec_from_d) ? d_way : way_hit_index;
+      CLS_MAINT:             way_next = (way_scope == SCOPE_LINE) ? way_line_next : way_given;
+      default:               way_next = way_line_next;
     endcase
   end
 

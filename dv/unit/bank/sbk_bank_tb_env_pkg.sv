@@ -89,6 +89,8 @@ package sbk_bank_tb_env_pkg;
     bit port_gate[NUM_PORTS];
     // a gated port opens this many cycles after the next fill pass issue (-1: not armed)
     int gate_on_fill[NUM_PORTS];
+    // the same, after the next engine request issue
+    int gate_on_engine[NUM_PORTS];
     int unsigned ungate_at[NUM_PORTS];
 
     bank_pins pin;
@@ -220,6 +222,7 @@ package sbk_bank_tb_env_pkg;
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_gate[p] = 0;
         gate_on_fill[p] = -1;
+        gate_on_engine[p] = -1;
         ungate_at[p] = 0;
       end
       reset();
@@ -833,6 +836,10 @@ package sbk_bank_tb_env_pkg;
         if (pin.req_valid && pin.req_ready && pin.req_src == SRC_FILL && gate_on_fill[p] >= 0) begin
           ungate_at[p] = cycle + gate_on_fill[p];
           gate_on_fill[p] = -1;
+        end
+        if (pin.req_valid && pin.req_ready && pin.req_src == SRC_ENGINE && gate_on_engine[p] >= 0) begin
+          ungate_at[p] = cycle + gate_on_engine[p];
+          gate_on_engine[p] = -1;
         end
         if (ungate_at[p] != 0 && cycle >= ungate_at[p]) begin
           port_gate[p] = 0;

@@ -827,7 +827,10 @@ package sbk_bank_tb_pkg;
       drop_uncorrectable(s, where);
       v = choose_victim(s, m.part);
       m.state = M_RESPOND;
-      if (m.preload) expect_result(ENG_LOCK, 0, m.err || v < 0);
+      if (m.preload) begin
+        expect_result(ENG_LOCK, 0, m.err || v < 0);
+        if (m.err || v < 0) stat_preload_fails++;
+      end
       if (m.err) begin
         // a preload whose fill failed: nothing installed, merged requests answered SLVERR
         expect_no_eb(o, where);
@@ -1413,6 +1416,9 @@ package sbk_bank_tb_pkg;
                stat_forwards, stat_fill_errors, stat_failed_excl, stat_rejects, reject_count[RSN_MSHR_FULL],
                reject_count[RSN_QUOTA], reject_count[RSN_TARGETS_FULL], reject_count[RSN_LINE_BUSY],
                reject_count[RSN_TAG_ECC], reject_count[RSN_EB_FULL]);
+      $display("model: preload locks %0d relocations %0d misses %0d fails %0d; releases %0d cleans %0d invalidations %0d scrubs %0d",
+               stat_preload_locks, stat_relocations, stat_preload_misses, stat_preload_fails, stat_releases, stat_cleans,
+               stat_invalidations, stat_scrubs);
     endfunction
   endclass
 

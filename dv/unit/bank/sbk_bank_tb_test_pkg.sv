@@ -1081,6 +1081,414 @@ package sbk_bank_tb_test_pkg;
       end
     endtask
 
+    // engine requests
+
+    task eng_req(logic [PORT_W-1:0] engine, op_e op, line_t line, int part, scope_e scope = SCOPE_LINE,
+                 int way = 0);
+      if (scope == SCOPE_LINE && op != OP_RELEASE && op != OP_SCRUB) touched[line] = 1;
+      env.push_eng(engine, op, line, part, scope, way);
+    endtask
+
+    task preload(line_t line, int part);
+      eng_req(ENG_LOCK, OP_PRELOAD, line, part);
+    endtask
+
+    task release_set(int set, int part);
+      eng_req(ENG_LOCK, OP_RELEASE, ln(0, set), part, SCOPE_SET_WAY);
+    endtask
+
+    task maint_line(op_e op, line_t line);
+      eng_req(ENG_MAINT, op, line, 0);
+    endtask
+
+    task maint_way(op_e op, int set, int way, scope_e scope = SCOPE_SET_WAY, int part = 0);
+      eng_req(ENG_MAINT, op, ln(0, set), part, scope, way);
+    endtask
+
+    task scrub(int set, int way);
+      eng_req(ENG_SCRUB, OP_SCRUB, ln(0, set), 0, SCOPE_SET_WAY, way);
+    endtask
+
+    task wait_fill_read(line_t l);
+      int guard;
+      guard = 0;
+      while (model.find_active(l) == null || !model.find_active(l).ar_seen) begin
+        tick();
+        if (++guard > 2000) begin
+          fail($sformatf("no fill read for line %h", l));
+          return;
+        end
+      end
+    endtask
+
+    // a port read of the preloaded line enters A this many cycles after the preload
+    task preload_then_read(line_t l, int part, int delay, output int gap);
+      int ei, pi;
+      env.clear_logs();
+      env.port_gate[0] = 1;
+      env.gate_on_engine[0] = delay;
+      rd(0, l, 0, 1);
+      preload(l, part);
+      wr(0, l, byte_at(delay + 3, 8'hA0 + 8'(delay)), strb_at(delay + 3), 0, 2);
+      rd(0, l, 0, 3);
+      wait_idle();
+      ei = ilog_find(int'(SRC_ENGINE), l, 0);
+      pi = ilog_find(0, l, 0);
+      gap = (ei >= 0 && pi >= 0) ? int'(env.ilog_cycle[pi]) - int'(env.ilog_cycle[ei]) : -1;
+    endtask
+
+    // preload: lock in place, lock by another, relocation with dirty and clean victims, a full
+    // mask, merges into a preload miss, a preload behind a port miss, the quota
+    task test_preload();
+      int locks, relocs, fails, busy, quota_rejects, evictions, gap;
+      int behind[int];
+      line_t a, b, g, h, q1, q2;
+
+      // lock in place, owner change, then another partition's preload fails
+      a = ln(3000, 10);
+      rd(0, a, 0);
+      wait_idle();
+      locks = model.stat_preload_locks;
+      fails = model.stat_preload_fails;
+      preload(a, 1);
+      wait_idle();
+      preload(a, 2);
+      preload(a, 1);
+      wait_idle();
+      if (model.stat_preload_locks != locks + 2) fail("preload: a hit in the mask was not locked twice");
+      if (model.stat_preload_fails != fails + 1) fail("preload: the line locked by another partition did not fail");
+
+      // relocation out of another partition's way, with a dirty victim, and reads right behind it
+      set_mask(3, 16'h00F0);
+      set_mask(5, 16'h000F);
+      for (int rep = 0; rep < 6; rep++) begin
+        int set;
+        set = 20 + rep;
+        b = ln(3100, set);
+        wr(1, b, rng_data(), '1, 5);
+        wait_idle();
+        for (int w = 4; w < 8; w++) begin
+          if (rep % 2 == 0) wr(1, ln(3100 + w, set), rng_data(), rand_strb(50), 3);
+          else rd(1, ln(3100 + w, set), 3);
+          wait_idle();
+        end
+        relocs = model.stat_relocations;
+        evictions = model.stat_evictions;
+        preload_then_read(b, 3, rep % 3, gap);
+        behind[gap]++;
+        if (model.stat_relocations != relocs + 1) fail($sformatf("preload: line %h was not relocated", b));
+        if (rep % 2 == 0 && model.stat_evictions != evictions + 1)
+          fail($sformatf("preload: relocation of line %h wrote back no dirty victim", b));
+      end
+      foreach (behind[k]) note($sformatf("preload: port request entered A %0d cycles after the relocation %0d times", k, behind[k]));
+      if (!behind.exists(1)) fail("preload: no read entered A one cycle after a relocation");
+
+      // relocation into an invalid way of the mask
+      b = ln(3200, 30);
+      rd(1, b, 5);
+      wait_idle();
+      relocs = model.stat_relocations;
+      preload(b, 3);
+      rd(2, b, 0);
+      wait_idle();
+      if (model.stat_relocations != relocs + 1) fail("preload: relocation into an invalid way did not happen");
+
+      // every way of the mask locked: fills bypass, preloads fail, no locked line is evicted
+      set_mask(4, 16'h0300);
+      preload(ln(3300, 40), 4);
+      preload(ln(3301, 40), 4);
+      wait_idle();
+      fails = model.stat_preload_fails;
+      rd(0, ln(3302, 40), 4);
+      wr(1, ln(3303, 40), rng_data(), rand_strb(0), 4);
+      preload(ln(3304, 40), 4);
+      rd(2, ln(3305, 40), 0);
+      wait_idle();
+      preload(ln(3305, 40), 4);
+      wait_idle();
+      if (model.stat_preload_fails != fails + 2) fail("preload: a full locked mask did not fail two preloads");
+      rd(3, ln(3300, 40), 4);
+      rd(3, ln(3301, 40), 4);
+      wait_idle();
+
+      // port misses merge into a preload miss and are answered at its fill pass
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      for (int rep = 0; rep < 2; rep++) begin
+        g = ln(3400 + rep, 50);
+        env.hold_fill = 1;
+        preload(g, 1);
+        wait_fill_read(g);
+        if (!model.find_active(g).preload) fail("preload: the miss entry is not the preload's");
+        wr(1, g, rng_data(), rand_strb(20), 0, 1);
+        rd(2, g, 0, 1);
+        if (rep == 1) rd(3, g, 2, 1);
+        tick(20);
+        env.hold_fill = 0;
+        wait_idle();
+      end
+      preload(ln(3400, 50), 2);
+      wait_idle();
+
+      // a preload that meets a port miss in flight waits for the install, then locks
+      busy = model.reject_count[RSN_LINE_BUSY];
+      locks = model.stat_preload_locks;
+      h = ln(3500, 60);
+      env.hold_fill = 1;
+      rd(0, h, 0);
+      wait_fill_read(h);
+      preload(h, 1);
+      tick(30);
+      env.hold_fill = 0;
+      wait_idle();
+      if (model.reject_count[RSN_LINE_BUSY] == busy) fail("preload: no preload met a miss entry in flight");
+      if (model.stat_preload_locks != locks + 1) fail("preload: the line was not locked after its install");
+
+      // quota: a second preload miss waits for the first entry
+      set_quota(1, 1);
+      quota_rejects = model.reject_count[RSN_QUOTA];
+      q1 = ln(3600, 61);
+      q2 = ln(3601, 62);
+      env.hold_fill = 1;
+      preload(q1, 1);
+      wait_fill_read(q1);
+      preload(q2, 1);
+      tick(20);
+      env.hold_fill = 0;
+      wait_idle();
+      if (model.reject_count[RSN_QUOTA] == quota_rejects) fail("preload: the second preload miss met no quota");
+      set_quota(1, mshrs_per_bank);
+      readback();
+    endtask
+
+    // release: locked lines go to the oldest ranks and become victims, while fills race with it
+    task test_release();
+      int set;
+      set_mask(6, 16'h00F0);
+      set_mask(7, 16'h0003);
+      for (int rep = 0; rep < 4; rep++) begin
+        set = 70 + rep;
+        preload(ln(4000, set), 7);
+        for (int w = 0; w < 4; w++) preload(ln(4001 + w, set), 6);
+        wait_idle();
+        for (int w = 0; w < 4; w++) wr(w % NUM_PORTS, ln(4001 + w, set), rng_data(), rand_strb(30), 0);
+        rd(0, ln(4001 + rep, set), 6);
+        wait_idle();
+        // every way of the mask is locked, so this miss bypasses
+        rd(1, ln(4010, set), 6);
+        wait_idle();
+        env.fill_lat_min = 0;
+        env.fill_lat_max = 0;
+        env.hold_fill = 1;
+        for (int k = 0; k < 3; k++) rd(k, ln(4020 + k, set), 6);
+        for (int k = 0; k < 3; k++) wait_fill_read(ln(4020 + k, set));
+        release_set(set, 6);
+        tick(rep);
+        env.hold_fill = 0;
+        wait_idle();
+        // the released lines are evicted oldest first
+        for (int k = 0; k < 5; k++) begin
+          rd(k % NUM_PORTS, ln(4030 + k, set), 6);
+          wait_idle();
+        end
+        // the other partition's lock survives
+        release_set(set, 6);
+        rd(2, ln(4040, set), 7);
+        rd(3, ln(4041, set), 7);
+        wait_idle();
+      end
+      readback();
+    endtask
+
+    // clean, invalidate and clean-invalidate by line, set and way, and partition
+    task test_maint();
+      line_t l;
+      int set, busy, eb_rejects, cleans, invals;
+      op_e ops[3];
+      ops[0] = OP_CLEAN;
+      ops[1] = OP_INVAL;
+      ops[2] = OP_CLEAN_INVAL;
+      set_mask(2, 16'h0004);
+      for (int k = 0; k < 3; k++) begin
+        set = 80 + k;
+        cleans = model.stat_cleans;
+        invals = model.stat_invalidations;
+        // by line: dirty, clean, absent and locked
+        wr(0, ln(5000, set), rng_data(), rand_strb(30));
+        rd(1, ln(5001, set));
+        wr(2, ln(5002, set), rng_data(), rand_strb(30));
+        wait_idle();
+        preload(ln(5002, set), 2);
+        wait_idle();
+        maint_line(ops[k], ln(5000, set));
+        maint_line(ops[k], ln(5001, set));
+        maint_line(ops[k], ln(5009, set));
+        maint_line(ops[k], ln(5002, set));
+        wait_idle();
+        // the line after the operation, then written and read again
+        rd(3, ln(5000, set));
+        wait_idle();
+        wr(4, ln(5000, set), rng_data(), rand_strb(30));
+        wait_idle();
+        // by set and way: dirty, clean, locked and invalid ways
+        set = 90 + k;
+        for (int w = 0; w < 4; w++) begin
+          if (w == 1) rd(w, ln(5010 + w, set));
+          else wr(w, ln(5010 + w, set), rng_data(), rand_strb(30));
+          wait_idle();
+        end
+        preload(ln(5012, set), 1);
+        wait_idle();
+        for (int w = 0; w < 6; w++) maint_way(ops[k], set, w);
+        maint_way(ops[k], set, num_ways < MAX_WAYS ? num_ways + 1 : 3);
+        wait_idle();
+        // by partition: only the ways the partition owns
+        set = 100 + k;
+        for (int w = 0; w < 4; w++) begin
+          wr(w, ln(5020 + w, set), rng_data(), rand_strb(30), w % 2);
+          wait_idle();
+        end
+        for (int w = 0; w < 5; w++) maint_way(ops[k], set, w, SCOPE_PART, 1);
+        wait_idle();
+        if (k != 1 && model.stat_cleans == cleans) fail($sformatf("maintenance op %0d cleaned no line", ops[k]));
+        if (k != 0 && model.stat_invalidations == invals) fail($sformatf("maintenance op %0d invalidated no line", ops[k]));
+      end
+
+      // a line request meets a miss entry in flight and acts on the installed line
+      busy = model.reject_count[RSN_LINE_BUSY];
+      l = ln(5100, 110);
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      env.hold_fill = 1;
+      wr(0, l, rng_data(), rand_strb(0));
+      wait_fill_read(l);
+      maint_line(OP_CLEAN, l);
+      tick(20);
+      env.hold_fill = 0;
+      wait_idle();
+      if (model.reject_count[RSN_LINE_BUSY] == busy) fail("maintenance: no line request met a miss entry in flight");
+
+      // no eviction buffer entry: the clean waits
+      eb_rejects = model.reject_count[RSN_EB_FULL];
+      wr(1, ln(5101, 111), rng_data(), '1);
+      wait_idle();
+      env.eb_grant_pct = 0;
+      maint_line(OP_CLEAN_INVAL, ln(5101, 111));
+      tick(40);
+      env.eb_grant_pct = 100;
+      wait_idle();
+      if (model.reject_count[RSN_EB_FULL] == eb_rejects) fail("maintenance: no clean met a missing eviction buffer grant");
+      readback();
+    endtask
+
+    // scrub: single and double data errors, single and double tag errors, no LRU change
+    task test_scrub();
+      line_t x, y, z;
+      int set, corr, uncorr, tcorr, tuncorr, passes;
+      if (!find_rams()) return;
+      set = 120;
+      x = ln(6000, set);
+      y = ln(6001, set);
+      z = ln(6002, set);
+      wr(0, x, rng_data(), '1);
+      wait_idle();
+      wr(1, y, rng_data(), '1);
+      wait_idle();
+      rd(2, z);
+      wait_idle();
+      learn_word_offsets(x);
+      corr = env.err_events[ERR_DATA_CORR];
+      uncorr = env.err_events[ERR_DATA_UNCORR];
+      passes = env.n_correct_passes;
+      quiesce();
+      flip_data(x, 3, 1);
+      flip_data(y, 5, 2);
+      resume();
+      for (int w = 0; w < 5; w++) scrub(set, w);
+      wait_idle();
+      if (env.err_events[ERR_DATA_CORR] != corr + 1)
+        fail($sformatf("scrub: %0d corrected data words logged, 1 was planted", env.err_events[ERR_DATA_CORR] - corr));
+      if (env.err_events[ERR_DATA_UNCORR] != uncorr + 1)
+        fail($sformatf("scrub: %0d uncorrectable data words logged, 1 was planted", env.err_events[ERR_DATA_UNCORR] - uncorr));
+      if (env.n_correct_passes != passes + 1) fail("scrub: the corrected word queued no correction pass");
+      // a second scrub finds the single error gone and the poison still there
+      for (int w = 0; w < 2; w++) scrub(set, w);
+      wait_idle();
+      if (env.err_events[ERR_DATA_CORR] != corr + 1) fail("scrub: the corrected word was not rewritten");
+      if (env.err_events[ERR_DATA_UNCORR] != uncorr + 2) fail("scrub: the poisoned word was not found again");
+      // the ranks are as the writes left them: the oldest way of a three-way mask is x's
+      set_mask(8, 16'h0007);
+      wr(3, ln(6003, set), rng_data(), '1, 8);
+      wait_idle();
+      if (model.evicted_line.size() == 0 || model.evicted_line[$] != x)
+        fail("scrub: the line written first was not the victim");
+
+      // tag errors in the set of a scrub
+      tcorr = env.err_events[ERR_TAG_CORR];
+      tuncorr = env.err_events[ERR_TAG_UNCORR];
+      for (int k = 0; k < 2; k++) begin
+        set = 121 + k;
+        for (int w = 0; w < 3; w++) begin
+          wr(w, ln(6010 + w, set), rng_data(), '1, 0);
+          wait_idle();
+        end
+        quiesce();
+        flip_tag(set, 1, k + 1);
+        resume();
+        scrub(set, 0);
+        wait_idle();
+        scrub(set, 1);
+        wait_idle();
+      end
+      if (env.err_events[ERR_TAG_CORR] != tcorr + 1)
+        fail($sformatf("scrub: %0d corrected tag entries logged, 1 was planted", env.err_events[ERR_TAG_CORR] - tcorr));
+      if (env.err_events[ERR_TAG_UNCORR] != tuncorr + 1)
+        fail($sformatf("scrub: %0d uncorrectable tag entries logged, 1 was planted", env.err_events[ERR_TAG_UNCORR] - tuncorr));
+      readback();
+    endtask
+
+    // engine requests of every kind among random port traffic on a few sets
+    task test_rand_engine(int n);
+      int sets[$];
+      int s;
+      line_t l;
+      for (int i = 0; i < 3; i++) begin
+        do s = 130 + rng_below(100); while (s inside {sets});
+        sets.push_back(s);
+      end
+      set_mask(0, all_ways());
+      set_mask(1, all_ways() & 16'h00FF);
+      set_mask(2, all_ways() & 16'h0F0F);
+      set_mask(3, all_ways() & 16'hF000);
+      env.fill_lat_min = 4;
+      env.fill_lat_max = 40;
+      env.eb_b_lat_min = 4;
+      env.eb_b_lat_max = 60;
+      for (int i = 0; i < n; i++) begin
+        s = sets[rng_below(sets.size())];
+        l = ln(7000 + rng_below(num_ways + 6), s);
+        case (rng_below(10))
+          0: preload(l, rng_below(4));
+          1: if (rng_percent(40)) release_set(s, rng_below(4));
+          2: begin
+            op_e op;
+            op = op_e'(int'(OP_CLEAN) + rng_below(3));
+            case (rng_below(3))
+              0: maint_line(op, l);
+              1: maint_way(op, s, rng_below(num_ways));
+              default: maint_way(op, s, rng_below(num_ways), SCOPE_PART, rng_below(4));
+            endcase
+          end
+          3: scrub(s, rng_below(num_ways));
+          4, 5, 6: rd(rng_below(NUM_PORTS), l, rng_below(4), rng_below(4));
+          default: wr(rng_below(NUM_PORTS), l, rng_data(), rand_strb(30), rng_below(4), rng_below(4));
+        endcase
+        if (rng_percent(30)) tick(rng_below(6));
+      end
+      wait_idle();
+      readback();
+    endtask
+
     task run(string test);
       case (test)
         "smoke": test_smoke();
@@ -1107,6 +1515,11 @@ package sbk_bank_tb_test_pkg;
         "rand_masks": test_rand(2);
         "rand_quota": test_rand(3);
         "rand_oneway": test_rand(4);
+        "preload": test_preload();
+        "release": test_release();
+        "maint": test_maint();
+        "scrub": test_scrub();
+        "rand_engine": test_rand_engine(3000);
         default: fail($sformatf("unknown test %s", test));
       endcase
       wait_idle();

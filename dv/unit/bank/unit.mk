@@ -63,6 +63,14 @@ $(eval $(call bank_test,rand_quota_small,rand_quota,6,$(BANK_SMALL)))
 $(eval $(call bank_test,rand_oneway,rand_oneway,8,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_ecc,rand_ecc,7,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_ecc_small,rand_ecc,9,$(BANK_SMALL)))
+$(eval $(call bank_test,preload,preload,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,preload_small,preload,2,$(BANK_SMALL)))
+$(eval $(call bank_test,release,release,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,maint,maint,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,maint_small,maint,2,$(BANK_SMALL)))
+$(eval $(call bank_test,scrub,scrub,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,rand_engine,rand_engine,10,$(BANK_DEFAULT)))
+$(eval $(call bank_test,rand_engine_small,rand_engine,11,$(BANK_SMALL)))
 
 # the same bench built by Verilator, which the coverage run needs
 TESTS += bank_verilator
