@@ -31,13 +31,13 @@ module sbk_eng_walk
   logic                   bank_empty;
   logic [LINE_ADDR_W-1:0] final_line;
 
-  // The range is widened by one bit, so a first line past the top of the address space or a last
-  // line below zero shows up in the top bit and makes this bank's share empty.
+  // The range is widened by one bit, so a first line past the top of the address space compares
+  // above every last line, and a last line below zero shows up in the top bit.
   assign first_base = ((first_line >> BANK_BITS) << BANK_BITS) | BANK;
   assign last_base  = ((last_line >> BANK_BITS) << BANK_BITS) | BANK;
   assign bank_first = {1'b0, first_base} + ((first_base < first_line) ? STRIDE : '0);
   assign bank_last  = {1'b0, last_base} - ((last_base > last_line) ? STRIDE : '0);
-  assign bank_empty = bank_first[LINE_ADDR_W] || bank_last[LINE_ADDR_W] || bank_first > bank_last;
+  assign bank_empty = bank_last[LINE_ADDR_W] || bank_first > bank_last;
 
   // cursor
   always_ff @(posedge clk) begin
