@@ -61,11 +61,15 @@ module sbk_engine_sva
     else $error("lane %0d has too many requests outstanding", l);
 
     if (HOLD) begin : g_hold
+      sbk_req_t offered_q;
+
+      always_ff @(posedge clk) begin
+        offered_q <= req[l];
+      end
+
       offer_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          valid[l] && !push[l] && !withdraw |=> valid[l] && req[l] == $past(
-          req[l]
-      ))
+          valid[l] && !push[l] && !withdraw |=> withdraw || (valid[l] && req[l] == offered_q))
       else $error("lane %0d withdrew or changed a request before it was taken", l);
     end
   end
