@@ -271,9 +271,10 @@ static void test_alloc_commit_fill(Harness& h) {
   if (t->done) h.env.fail("engine commit: the read finished before the engine committed");
   finish_read(h, t, mark, "engine commit with a fill in flight");
   check_masks(h, "engine commit");
-  printf("engine commit: interrupt %" PRIu64 " cycles after the epoch end, fill sent %" PRIu64
-         " cycles before it, line installed in way %d\n",
-         seen - end_due, end_due - fill_at, h.model->find_way(y));
+  if (seen && fill_at)
+    printf("engine commit: interrupt %" PRIu64 " cycles after the epoch end, fill sent %" PRIu64
+           " cycles before it, line installed in way %d\n",
+           seen - end_due, end_due - fill_at, h.model->find_way(y));
   h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 20;
   h.quiesce();
 }
@@ -429,9 +430,14 @@ static void test_isolation_umon(Harness& h) {
     m.narrow = 0.2;
     m.short_len = 4;
   }
-  TrafficRunner run(h, mixes);
-  run.start(2000);
-  run.run(4000000);
+  // rounds of traffic until at least two epoch ends have halved the counters under it
+  int rounds = 0;
+  while (h.env.cycle - start < 2 * kEpochLength + 10000 && !h.hung()) {
+    TrafficRunner run(h, mixes);
+    run.start(2000);
+    run.run(4000000);
+    rounds++;
+  }
   h.quiesce();
   uint64_t extra = 0, other_fills = 0;
   std::set<uint64_t> mine_set(working.begin(), working.end());
@@ -447,9 +453,9 @@ static void test_isolation_umon(Harness& h) {
   for (int k = 0; k < 17; k++) slot0 += h.reg_read(SBK_UMON_CNT_OFFSET(0, k));
   for (int p = 0; p < 5; p++)
     if (h.reg_read(SBK_MASK_ACTIVE_OFFSET(p)) != h.model->active_mask(p)) h.env.fail("isolation: MASK_ACTIVE[%d] changed", p);
-  printf("isolation with monitors: %" PRIu64 " cycles (%" PRIu64 " epochs of 65,536), %" PRIu64
+  printf("isolation with monitors: %d rounds in %" PRIu64 " cycles (%" PRIu64 " epochs of 65,536), %" PRIu64
          " fills for the other partitions, slot 0 counters sum to %u\n",
-         cycles, cycles / kEpochLength, other_fills, slot0);
+         rounds, cycles, cycles / kEpochLength, other_fills, slot0);
   expect(h, other_fills > 1000, "isolation: the other partitions did not stream");
   expect(h, slot0 > 0, "isolation: the monitor of partition 0 counted nothing");
   h.print_result("isolation extra misses with monitors running", double(extra), "misses", "0", extra == 0);
