@@ -14,6 +14,11 @@ module sbk_regs_sva
     input logic                  pslverr,
     input logic                  commit,
     input logic                  shadow_write,
+    input logic                  lock_cmd_valid,
+    input logic [           1:0] lock_cmd,
+    input logic                  maint_cmd_valid,
+    input logic [UMON_SLOTS-1:0] bind_write,
+    input logic                  count_clear,
     input logic                  irq_err,
     input logic                  irq_epoch,
     input logic                  irq_done
@@ -22,9 +27,15 @@ module sbk_regs_sva
   logic                             out_of_reset_q;
   logic [APB_ADDR_W+APB_DATA_W+4:0] request;
   logic                             read_data_unknown;
+  logic                             write_access;
+  logic [                      5:0] commands;
 
   assign request = {paddr, pwrite, pwdata, pstrb};
   assign read_data_unknown = $isunknown(prdata);
+  assign write_access = psel && penable && pwrite;
+  assign commands = {
+    commit, shadow_write, lock_cmd_valid, maint_cmd_valid, |bind_write, count_clear
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,6 +82,31 @@ module sbk_regs_sva
   a_shadow_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write |-> psel && penable && pwrite);
 
+  a_lock_cmd_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_cmd_valid |-> write_access);
+
+  a_lock_cmd_not_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_cmd_valid |-> lock_cmd != 2'd0);
+
+  a_maint_cmd_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_cmd_valid |-> write_access);
+
+  a_bind_write_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_write != '0 |-> write_access);
+
+  a_bind_write_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_write));
+
+  a_count_clear_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) count_clear |-> write_access);
+
+  // one register per access, and an access phase never follows another at once
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commands));
+
+  a_commands_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) commands != '0 |=> commands == '0);
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({irq_err, irq_epoch, irq_done}));
 
@@ -78,26 +114,39 @@ module sbk_regs_sva
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pwrite);
   c_write :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite);
+  c_lock_cmd :
+  cover property (@(posedge clk) disable iff (!rst_n) lock_cmd_valid);
+  c_maint_cmd :
+  cover property (@(posedge clk) disable iff (!rst_n) maint_cmd_valid);
+  c_bind_write :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_write != '0);
+  c_count_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) count_clear);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable ##1 psel && !penable);
 
 endmodule
 
 bind sbk_regs sbk_regs_sva u_regs_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .paddr       (apb.paddr),
-    .psel        (apb.psel),
-    .penable     (apb.penable),
-    .pwrite      (apb.pwrite),
-    .pwdata      (apb.pwdata),
-    .pstrb       (apb.pstrb),
-    .pready      (apb.pready),
-    .prdata      (apb.prdata),
-    .pslverr     (apb.pslverr),
-    .commit      (mask.commit),
-    .shadow_write(mask.shadow_write),
-    .irq_err     (irq_err),
-    .irq_epoch   (irq_epoch),
-    .irq_done    (irq_done)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .paddr          (apb.paddr),
+    .psel           (apb.psel),
+    .penable        (apb.penable),
+    .pwrite         (apb.pwrite),
+    .pwdata         (apb.pwdata),
+    .pstrb          (apb.pstrb),
+    .pready         (apb.pready),
+    .prdata         (apb.prdata),
+    .pslverr        (apb.pslverr),
+    .commit         (mask.commit),
+    .shadow_write   (mask.shadow_write),
+    .lock_cmd_valid (ctl.lock_cmd_valid),
+    .lock_cmd       (ctl.lock_cmd),
+    .maint_cmd_valid(ctl.maint_cmd_valid),
+    .bind_write     (umon.bind_write),
+    .count_clear    (count_clear),
+    .irq_err        (irq_err),
+    .irq_epoch      (irq_epoch),
+    .irq_done       (irq_done)
 );

@@ -13,10 +13,12 @@ module sbk_regs
     input logic rst_n,
     input logic init_done,
 
-    sbk_apb_if.slave apb,
-    sbk_cfg_if.regs  cfg,
-    sbk_mask_if.regs mask,
-    sbk_evt_if.sink  evt [NUM_EVT_SOURCES],
+    sbk_apb_if.slave   apb,
+    sbk_cfg_if.regs    cfg,
+    sbk_mask_if.regs   mask,
+    sbk_umon_if.regs   umon,
+    sbk_engctl_if.regs ctl,
+    sbk_evt_if.sink    evt [NUM_EVT_SOURCES],
 
     output logic irq_err,
     output logic irq_epoch,
@@ -28,6 +30,12 @@ module sbk_regs
   localparam int unsigned COUNT_W = REG_W + 1;
   localparam int unsigned EVENT_COUNT_W = $clog2(NUM_EVT_SOURCES + 1);
   localparam logic [REG_W-1:0] WAY_MASK = REG_W'((33'(1) << NUM_WAYS) - 33'(1));
+  localparam logic [REG_W-1:0] EPOCH_MIN = REG_W'(65536);
+  localparam int unsigned HIGH_ADDR_W = ADDR_W - REG_W;
+  localparam int unsigned MIN_WAYS_W = WAY_W + 1;
+  localparam int unsigned WORD_INDEX_W = REG_ADDR_W - 2;
+  localparam int unsigned UMON_SLOT_WORDS = REG_UMON_CNT_STRIDE0 / 4;
+  localparam int unsigned UMON_WORDS = REG_UMON_CNT_COUNT0 * UMON_SLOT_WORDS;
 
   localparam logic [REG_W-1:0] BUILD0 =
       (REG_W'(NUM_WAYS) << REG_BUILD0_NUM_WAYS_LSB) |
@@ -75,14 +83,22 @@ module sbk_regs
     return address >= offset && address < offset + REG_ADDR_W'(4 * count);
   endfunction
 
-  function automatic logic [REG_ADDR_W-3:0] entry(input logic [REG_ADDR_W-1:0] address,
-                                                  input logic [REG_ADDR_W-1:0] offset);
-    return (REG_ADDR_W - 2)'((address - offset) >> 2);
+  function automatic logic [WORD_INDEX_W-1:0] entry(input logic [REG_ADDR_W-1:0] address,
+                                                    input logic [REG_ADDR_W-1:0] offset);
+    return WORD_INDEX_W'((address - offset) >> 2);
   endfunction
 
   function automatic logic [REG_W-1:0] saturate(input logic [COUNT_W-1:0] sum);
     return sum[REG_W] ? '1 : sum[REG_W-1:0];
   endfunction
+
+  // status registers read in the access phase
+  typedef struct packed {
+    logic status;
+    logic irq_status;
+    logic lock_status;
+    logic maint_status;
+  } live_select_t;
 
   // apb access
   logic                                          ready_q;
@@ -93,6 +109,13 @@ module sbk_regs
   logic         [          REG_W-1:0]            strobe_bits;
   logic         [          REG_W-1:0]            command;
   logic         [          REG_W-1:0]            read_data;
+  logic         [          REG_W-1:0]            read_q;
+  logic         [          REG_W-1:0]            status_word;
+  logic         [          REG_W-1:0]            lock_status_word;
+  logic         [          REG_W-1:0]            maint_status_word;
+  live_select_t                                  live_select;
+  live_select_t                                  live_select_q;
+  logic         [          REG_W-1:0]            live_data;
 
   // register storage
   logic         [          REG_W-1:0]            ctrl_q;
@@ -128,6 +151,17 @@ module sbk_regs
   logic         [          REG_W-1:0]            uncorr_count_q;
   logic         [    LINE_ADDR_W-1:0]            log_line;
 
+  // counters and monitor reads
+  logic         [      MAX_PARTS-1:0][REG_W-1:0] occupancy;
+  logic         [      MAX_PARTS-1:0][REG_W-1:0] hits;
+  logic         [      MAX_PARTS-1:0][REG_W-1:0] misses;
+  logic         [      MAX_PARTS-1:0][REG_W-1:0] writebacks;
+  logic                                          count_clear;
+  logic         [   WORD_INDEX_W-1:0]            umon_word;
+  logic         [   WORD_INDEX_W-1:0]            umon_offset;
+  logic         [    UMON_SLOT_W-1:0]            umon_slot;
+  logic                                          umon_hit;
+
   // protection and the byte offset within a register are ignored
   logic                                          unused_apb;
   assign unused_apb = ^{apb.pprot, apb.paddr[1:0]};
@@ -161,7 +195,42 @@ module sbk_regs
 
   assign apb.pready  = ready_q && rst_n;
   assign apb.pslverr = 1'b0;
-  assign apb.prdata  = read_access ? read_data : '0;
+
+  // Read data is taken from paddr in every cycle of an access before the completing one, so the
+  // read mux ends in a register. The status levels are narrow and are read in the access phase
+  // itself through a select taken at the same time, so STATUS.INIT_DONE never lags the ports.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q        <= '0;
+      live_select_q <= '0;
+    end else if (apb.psel && !access) begin
+      read_q        <= read_data;
+      live_select_q <= live_select;
+    end
+  end
+
+  assign live_select.status = at(address, REG_STATUS_OFFSET);
+  assign live_select.irq_status = at(address, REG_IRQ_STATUS_OFFSET);
+  assign live_select.lock_status = at(address, REG_LOCK_STATUS_OFFSET);
+  assign live_select.maint_status = at(address, REG_MAINT_STATUS_OFFSET);
+
+  assign status_word = (REG_W'(init_done) << REG_STATUS_INIT_DONE_LSB) |
+      (REG_W'(ctl.lock_busy) << REG_STATUS_LOCK_BUSY_LSB) |
+      (REG_W'(ctl.maint_busy) << REG_STATUS_MAINT_BUSY_LSB) |
+      (REG_W'(umon.alloc_busy) << REG_STATUS_ALLOC_BUSY_LSB) |
+      (REG_W'(umon.alloc_err) << REG_STATUS_ALLOC_ERR_LSB) |
+      (REG_W'(ctl.scrub_busy) << REG_STATUS_SCRUB_BUSY_LSB);
+  assign lock_status_word = (REG_W'(ctl.lock_busy) << REG_LOCK_STATUS_BUSY_LSB) |
+      (REG_W'(ctl.lock_done) << REG_LOCK_STATUS_DONE_LSB);
+  assign maint_status_word = (REG_W'(ctl.maint_busy) << REG_MAINT_STATUS_BUSY_LSB) |
+      (REG_W'(ctl.maint_done) << REG_MAINT_STATUS_DONE_LSB);
+
+  assign live_data = ({REG_W{live_select_q.status}} & status_word) |
+      ({REG_W{live_select_q.irq_status}} & irq_status_q) |
+      ({REG_W{live_select_q.lock_status}} & lock_status_word) |
+      ({REG_W{live_select_q.maint_status}} & maint_status_word);
+
+  assign apb.prdata = read_access ? (read_q | live_data) : '0;
 
   // plain read-write registers
   always_ff @(posedge clk) begin
@@ -286,6 +355,48 @@ module sbk_regs
     assign cfg.weight[source] = (weight == '0) ? WEIGHT_W'(1) : weight;
   end
 
+  // monitor and allocation settings
+  for (genvar slot = 0; slot < UMON_SLOTS; slot++) begin : g_umon_out
+    assign umon.bind_enable[slot] = umon_bind_q[slot][REG_UMON_BIND_ENABLE_LSB];
+    assign umon.bind_part[slot] = umon_bind_q[slot][REG_UMON_BIND_PARTITION_LSB+:PART_W];
+    assign umon.bind_write[slot] = write_access && at(
+        address, REG_UMON_BIND_OFFSET + REG_ADDR_W'(REG_UMON_BIND_STRIDE * slot)
+    );
+  end
+
+  for (genvar part = 0; part < MAX_PARTS; part++) begin : g_alloc_out
+    assign umon.min_ways[part]  = part_cfg_q[part][REG_PART_CFG_MIN_WAYS_LSB+:MIN_WAYS_W];
+    assign umon.part_auto[part] = part_cfg_q[part][REG_PART_CFG_AUTO_LSB];
+  end
+
+  // the effective values of the epoch length and the scrub interval
+  assign umon.epoch_len = (epoch_len_q < EPOCH_MIN) ? EPOCH_MIN : epoch_len_q;
+  assign umon.auto_alloc = ctrl_q[REG_CTRL_AUTO_ALLOC_EN_LSB];
+  assign umon.pool = MAX_WAYS'(alloc_pool_q);
+  assign umon.pin = MAX_WAYS'(alloc_pin_q);
+
+  assign ctl.scrub_enable = ctrl_q[REG_CTRL_SCRUB_EN_LSB];
+  assign ctl.scrub_interval = (scrub_interval_q == '0) ? REG_W'(1) : scrub_interval_q;
+
+  // engine commands
+  assign ctl.lock_cmd_valid = write_access && at(
+      address, REG_LOCK_CMD_OFFSET
+  ) && command[REG_LOCK_CMD_CMD_LSB+:REG_LOCK_CMD_CMD_WIDTH] != '0;
+  assign ctl.lock_cmd = command[REG_LOCK_CMD_CMD_LSB+:REG_LOCK_CMD_CMD_WIDTH];
+  assign ctl.lock_part = command[REG_LOCK_CMD_PARTITION_LSB+:PART_W];
+  assign ctl.lock_start = {lock_start_hi_q[HIGH_ADDR_W-1:0], lock_start_lo_q};
+  assign ctl.lock_end = {lock_end_hi_q[HIGH_ADDR_W-1:0], lock_end_lo_q};
+
+  assign ctl.maint_cmd_valid = write_access && at(address, REG_MAINT_CMD_OFFSET);
+  assign ctl.maint_op = command[REG_MAINT_CMD_OP_LSB+:REG_MAINT_CMD_OP_WIDTH];
+  assign ctl.maint_scope = command[REG_MAINT_CMD_SCOPE_LSB+:REG_MAINT_CMD_SCOPE_WIDTH];
+  assign ctl.maint_part = command[REG_MAINT_CMD_PARTITION_LSB+:PART_W];
+  assign ctl.maint_bank = command[REG_MAINT_CMD_BANK_LSB+:BANK_W];
+  assign ctl.maint_set = command[REG_MAINT_CMD_SET_LSB+:SET_W];
+  assign ctl.maint_way = command[REG_MAINT_CMD_WAY_LSB+:WAY_W];
+  assign ctl.maint_start = {maint_start_hi_q[HIGH_ADDR_W-1:0], maint_start_lo_q};
+  assign ctl.maint_end = {maint_end_hi_q[HIGH_ADDR_W-1:0], maint_end_lo_q};
+
   // mask table access
   assign mask.shadow_write = write_access && in_range(
       address, REG_MASK_SHADOW_OFFSET, NUM_PARTITIONS
@@ -298,13 +409,38 @@ module sbk_regs
       address, REG_COMMIT_OFFSET
   ) && command[REG_COMMIT_COMMIT_LSB];
 
-  // error events of this cycle, lowest source first
-  // performance events are left to the counter block
-  logic [NUM_EVT_SOURCES-1:0] unused_perf;
+  // per-partition counters from the bank events
+  sbk_perf_evt_t [NUM_BANKS-1:0] perf_event;
 
-  for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_err_event
-    assign err_event[source]   = evt[source].err;
-    assign unused_perf[source] = ^evt[source].perf;
+  assign count_clear = write_access && at(
+      address, REG_CNT_CLEAR_OFFSET
+  ) && command[REG_CNT_CLEAR_CLEAR_LSB];
+
+  sbk_perf #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_perf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .perf      (perf_event),
+      .clear     (count_clear),
+      .occupancy (occupancy),
+      .hits      (hits),
+      .misses    (misses),
+      .writebacks(writebacks)
+  );
+
+  // error events of this cycle, lowest source first
+  for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_event
+    assign err_event[source] = evt[source].err;
+    if (source < NUM_BANKS) begin : g_bank
+      assign perf_event[source] = evt[source].perf;
+    end else begin : g_other
+      // only the banks count
+      logic unused_perf;
+      assign unused_perf = ^evt[source].perf;
+    end
   end
 
   always_comb begin
@@ -344,6 +480,9 @@ module sbk_regs
         endcase
       end
     end
+    irq_set[REG_IRQ_STATUS_EPOCH_LSB]      = umon.epoch_irq;
+    irq_set[REG_IRQ_STATUS_LOCK_DONE_LSB]  = ctl.lock_done_event;
+    irq_set[REG_IRQ_STATUS_MAINT_DONE_LSB] = ctl.maint_done_event;
   end
 
   assign err_clear = write_access && at(
@@ -388,72 +527,81 @@ module sbk_regs
   assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_EPOCH_BITS) && rst_n;
   assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_DONE_BITS) && rst_n;
 
-  // read data; counters and engine status of units not yet present read 0
+  // UMON_CNT slot and counter; the slot stride of 18 words is split with compares
+  always_comb begin
+    umon_word = entry(address, REG_UMON_CNT_OFFSET);
+    umon_slot = '0;
+    for (int slot = 1; slot < UMON_SLOTS; slot++) begin
+      if (umon_word >= WORD_INDEX_W'(slot * UMON_SLOT_WORDS)) umon_slot = UMON_SLOT_W'(slot);
+    end
+    umon_offset = umon_word - WORD_INDEX_W'(umon_slot) * WORD_INDEX_W'(UMON_SLOT_WORDS);
+    umon_hit = in_range(address, REG_UMON_CNT_OFFSET, UMON_WORDS) &&
+        umon_offset < WORD_INDEX_W'(UMON_COUNTERS);
+  end
+
+  assign umon.read_slot  = umon_hit ? umon_slot : '0;
+  assign umon.read_index = umon_hit ? UMON_INDEX_W'(umon_offset) : '0;
+
+  // registered read data of the address in paddr; the decodes are exclusive, so the terms are ORed
   always_comb begin
     read_data = '0;
-    if (at(address, REG_ID_OFFSET)) begin
-      read_data = REG_ID_RESET;
-    end else if (at(address, REG_BUILD0_OFFSET)) begin
-      read_data = BUILD0;
-    end else if (at(address, REG_BUILD1_OFFSET)) begin
-      read_data = BUILD1;
-    end else if (at(address, REG_STATUS_OFFSET)) begin
-      read_data = REG_W'(init_done) << REG_STATUS_INIT_DONE_LSB;
-    end else if (at(address, REG_CTRL_OFFSET)) begin
-      read_data = ctrl_q;
-    end else if (at(address, REG_IRQ_STATUS_OFFSET)) begin
-      read_data = irq_status_q;
-    end else if (at(address, REG_IRQ_ENABLE_OFFSET)) begin
-      read_data = irq_enable_q;
-    end else if (at(address, REG_WEIGHT_OFFSET)) begin
-      read_data = weight_q;
-    end else if (at(address, REG_ERR_INFO_OFFSET)) begin
-      read_data = (REG_W'(log_q.valid) << REG_ERR_INFO_VALID_LSB) |
+    if (at(address, REG_ID_OFFSET)) read_data |= REG_ID_RESET;
+    if (at(address, REG_BUILD0_OFFSET)) read_data |= BUILD0;
+    if (at(address, REG_BUILD1_OFFSET)) read_data |= BUILD1;
+    if (at(address, REG_CTRL_OFFSET)) read_data |= ctrl_q;
+    if (at(address, REG_IRQ_ENABLE_OFFSET)) read_data |= irq_enable_q;
+    if (at(address, REG_WEIGHT_OFFSET)) read_data |= weight_q;
+    if (at(address, REG_ERR_INFO_OFFSET)) begin
+      read_data |= (REG_W'(log_q.valid) << REG_ERR_INFO_VALID_LSB) |
           (REG_W'(log_q.etype) << REG_ERR_INFO_TYPE_LSB) |
           (REG_W'(log_q.bank) << REG_ERR_INFO_BANK_LSB) |
           (REG_W'(log_q.set) << REG_ERR_INFO_SET_LSB) |
           (REG_W'(log_q.way) << REG_ERR_INFO_WAY_LSB);
-    end else if (at(address, REG_ERR_ADDR_LO_OFFSET)) begin
-      read_data = REG_W'({log_line, {OFFSET_W{1'b0}}});
-    end else if (at(address, REG_ERR_ADDR_HI_OFFSET)) begin
-      read_data = REG_W'(log_line[LINE_ADDR_W-1:REG_W-OFFSET_W]);
-    end else if (at(address, REG_ERR_CORR_CNT_OFFSET)) begin
-      read_data = corr_count_q;
-    end else if (at(address, REG_ERR_UNCORR_CNT_OFFSET)) begin
-      read_data = uncorr_count_q;
-    end else if (at(address, REG_EPOCH_LEN_OFFSET)) begin
-      read_data = epoch_len_q;
-    end else if (at(address, REG_ALLOC_POOL_OFFSET)) begin
-      read_data = alloc_pool_q;
-    end else if (at(address, REG_ALLOC_PIN_OFFSET)) begin
-      read_data = alloc_pin_q;
-    end else if (at(address, REG_SCRUB_INTERVAL_OFFSET)) begin
-      read_data = scrub_interval_q;
-    end else if (in_range(address, REG_MASK_SHADOW_OFFSET, REG_MASK_SHADOW_COUNT)) begin
-      read_data = REG_W'(mask.shadow[PART_W'(entry(address, REG_MASK_SHADOW_OFFSET))]);
-    end else if (in_range(address, REG_MASK_ACTIVE_OFFSET, REG_MASK_ACTIVE_COUNT)) begin
-      read_data = REG_W'(mask.active[PART_W'(entry(address, REG_MASK_ACTIVE_OFFSET))]);
-    end else if (in_range(address, REG_PART_CFG_OFFSET, REG_PART_CFG_COUNT)) begin
-      read_data = part_cfg_q[PART_W'(entry(address, REG_PART_CFG_OFFSET))];
-    end else if (in_range(address, REG_UMON_BIND_OFFSET, REG_UMON_BIND_COUNT)) begin
-      read_data = umon_bind_q[UMON_SLOT_W'(entry(address, REG_UMON_BIND_OFFSET))];
-    end else if (at(address, REG_LOCK_START_LO_OFFSET)) begin
-      read_data = lock_start_lo_q;
-    end else if (at(address, REG_LOCK_START_HI_OFFSET)) begin
-      read_data = lock_start_hi_q;
-    end else if (at(address, REG_LOCK_END_LO_OFFSET)) begin
-      read_data = lock_end_lo_q;
-    end else if (at(address, REG_LOCK_END_HI_OFFSET)) begin
-      read_data = lock_end_hi_q;
-    end else if (at(address, REG_MAINT_START_LO_OFFSET)) begin
-      read_data = maint_start_lo_q;
-    end else if (at(address, REG_MAINT_START_HI_OFFSET)) begin
-      read_data = maint_start_hi_q;
-    end else if (at(address, REG_MAINT_END_LO_OFFSET)) begin
-      read_data = maint_end_lo_q;
-    end else if (at(address, REG_MAINT_END_HI_OFFSET)) begin
-      read_data = maint_end_hi_q;
     end
+    if (at(address, REG_ERR_ADDR_LO_OFFSET)) read_data |= REG_W'({log_line, {OFFSET_W{1'b0}}});
+    if (at(address, REG_ERR_ADDR_HI_OFFSET)) begin
+      read_data |= REG_W'(log_line[LINE_ADDR_W-1:REG_W-OFFSET_W]);
+    end
+    if (at(address, REG_ERR_CORR_CNT_OFFSET)) read_data |= corr_count_q;
+    if (at(address, REG_ERR_UNCORR_CNT_OFFSET)) read_data |= uncorr_count_q;
+    if (at(address, REG_EPOCH_LEN_OFFSET)) read_data |= epoch_len_q;
+    if (at(address, REG_ALLOC_POOL_OFFSET)) read_data |= alloc_pool_q;
+    if (at(address, REG_ALLOC_PIN_OFFSET)) read_data |= alloc_pin_q;
+    if (at(address, REG_SCRUB_INTERVAL_OFFSET)) read_data |= scrub_interval_q;
+    if (in_range(address, REG_MASK_SHADOW_OFFSET, REG_MASK_SHADOW_COUNT)) begin
+      read_data |= REG_W'(mask.shadow[PART_W'(entry(address, REG_MASK_SHADOW_OFFSET))]);
+    end
+    if (in_range(address, REG_MASK_ACTIVE_OFFSET, REG_MASK_ACTIVE_COUNT)) begin
+      read_data |= REG_W'(mask.active[PART_W'(entry(address, REG_MASK_ACTIVE_OFFSET))]);
+    end
+    if (in_range(address, REG_PART_CFG_OFFSET, REG_PART_CFG_COUNT)) begin
+      read_data |= part_cfg_q[PART_W'(entry(address, REG_PART_CFG_OFFSET))];
+    end
+    if (in_range(address, REG_UMON_BIND_OFFSET, REG_UMON_BIND_COUNT)) begin
+      read_data |= umon_bind_q[UMON_SLOT_W'(entry(address, REG_UMON_BIND_OFFSET))];
+    end
+    if (at(address, REG_LOCK_START_LO_OFFSET)) read_data |= lock_start_lo_q;
+    if (at(address, REG_LOCK_START_HI_OFFSET)) read_data |= lock_start_hi_q;
+    if (at(address, REG_LOCK_END_LO_OFFSET)) read_data |= lock_end_lo_q;
+    if (at(address, REG_LOCK_END_HI_OFFSET)) read_data |= lock_end_hi_q;
+    if (at(address, REG_LOCK_FAIL_CNT_OFFSET)) read_data |= ctl.lock_fail_count;
+    if (at(address, REG_MAINT_START_LO_OFFSET)) read_data |= maint_start_lo_q;
+    if (at(address, REG_MAINT_START_HI_OFFSET)) read_data |= maint_start_hi_q;
+    if (at(address, REG_MAINT_END_LO_OFFSET)) read_data |= maint_end_lo_q;
+    if (at(address, REG_MAINT_END_HI_OFFSET)) read_data |= maint_end_hi_q;
+    if (in_range(address, REG_OCC_OFFSET, REG_OCC_COUNT)) begin
+      read_data |= occupancy[PART_W'(entry(address, REG_OCC_OFFSET))];
+    end
+    if (in_range(address, REG_HIT_OFFSET, REG_HIT_COUNT)) begin
+      read_data |= hits[PART_W'(entry(address, REG_HIT_OFFSET))];
+    end
+    if (in_range(address, REG_MISS_OFFSET, REG_MISS_COUNT)) begin
+      read_data |= misses[PART_W'(entry(address, REG_MISS_OFFSET))];
+    end
+    if (in_range(address, REG_WB_OFFSET, REG_WB_COUNT)) begin
+      read_data |= writebacks[PART_W'(entry(address, REG_WB_OFFSET))];
+    end
+    if (umon_hit) read_data |= REG_W'(umon.read_data);
   end
 
 endmodule

@@ -260,6 +260,8 @@ module sbk_llc
   // unit interconnect
   sbk_cfg_if cfg ();
   sbk_mask_if mask_bus ();
+  sbk_umon_if umon_bus ();
+  sbk_engctl_if engctl ();
   sbk_evt_if evt_bus[NUM_EVT_SOURCES] ();
 
   sbk_bank_req_if bank_req[NUM_BANKS] ();
@@ -344,9 +346,9 @@ module sbk_llc
   sbk_evict #(
       .NUM_BANKS(NUM_BANKS)
   ) u_evict (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .eb   (eb_bus),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eb        (eb_bus),
       .wdone     (eb_rsp),
       .wb        (wb_bus),
       .clean_busy(clean_busy)
@@ -369,6 +371,61 @@ module sbk_llc
   assign mask_bus.alloc_part_sel = '0;
   assign mask_bus.alloc_mask     = '0;
 
+  // monitor counters and allocation engine idle until they are present
+  logic unused_umon;
+
+  assign umon_bus.read_data = '0;
+  assign umon_bus.epoch_end = 1'b0;
+  assign umon_bus.count = '0;
+  assign umon_bus.alloc_busy = 1'b0;
+  assign umon_bus.alloc_err = 1'b0;
+  assign umon_bus.epoch_irq = 1'b0;
+  assign unused_umon = ^{
+      umon_bus.bind_enable,
+      umon_bus.bind_part,
+      umon_bus.bind_write,
+      umon_bus.epoch_len,
+      umon_bus.auto_alloc,
+      umon_bus.pool,
+      umon_bus.pin,
+      umon_bus.min_ways,
+      umon_bus.part_auto,
+      umon_bus.read_slot,
+      umon_bus.read_index,
+      umon_bus.epoch_end,
+      umon_bus.count
+  };
+
+  // lock, maintenance and scrub engines idle until they are present
+  logic unused_engctl;
+
+  assign engctl.lock_busy = 1'b0;
+  assign engctl.lock_done = 1'b0;
+  assign engctl.lock_done_event = 1'b0;
+  assign engctl.lock_fail_count = '0;
+  assign engctl.maint_busy = 1'b0;
+  assign engctl.maint_done = 1'b0;
+  assign engctl.maint_done_event = 1'b0;
+  assign engctl.scrub_busy = 1'b0;
+  assign unused_engctl = ^{
+      engctl.lock_cmd_valid,
+      engctl.lock_cmd,
+      engctl.lock_part,
+      engctl.lock_start,
+      engctl.lock_end,
+      engctl.maint_cmd_valid,
+      engctl.maint_op,
+      engctl.maint_scope,
+      engctl.maint_part,
+      engctl.maint_bank,
+      engctl.maint_set,
+      engctl.maint_way,
+      engctl.maint_start,
+      engctl.maint_end,
+      engctl.scrub_enable,
+      engctl.scrub_interval
+  };
+
   sbk_regs #(
       .NUM_BANKS        (NUM_BANKS),
       .NUM_WAYS         (NUM_WAYS),
@@ -383,6 +440,8 @@ module sbk_llc
       .apb      (apb),
       .cfg      (cfg),
       .mask     (mask_bus),
+      .umon     (umon_bus),
+      .ctl      (engctl),
       .evt      (evt_bus),
       .irq_err  (irq_err),
       .irq_epoch(irq_epoch),

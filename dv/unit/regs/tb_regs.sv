@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 
 // Expected values come from the register table through sbk_regs_pkg (offsets, access, reset, used
-// bits, field positions) and from the interface specification's rules, modelled below.
+// bits, field positions) and from the interface specification's rules, modelled below. The
+// testbench stands in for the monitor counters and the engines.
 module tb_regs;
   import sbk_pkg::*;
   import sbk_regs_pkg::*;
@@ -16,6 +17,8 @@ module tb_regs;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned RANDOM_ACCESSES = 6000;
   localparam logic [31:0] WAY_MASK = 32'((33'(1) << NUM_WAYS) - 33'(1));
+  localparam longint LINES = longint'(NUM_BANKS) * 256 * longint'(NUM_WAYS);
+  localparam int unsigned UMON_SLOT_WORDS = REG_UMON_CNT_STRIDE0 / 4;
 
   typedef logic [REG_ADDR_W-1:0] addr_t;
 
@@ -31,16 +34,65 @@ module tb_regs;
   logic [MAX_PARTS-1:0][MAX_WAYS-1:0] alloc_mask;
   sbk_err_evt_t err_drive[NUM_EVT_SOURCES];
   sbk_err_evt_t no_events[NUM_EVT_SOURCES] = '{default: '0};
+  sbk_perf_evt_t perf_drive[NUM_EVT_SOURCES];
+
+  // what the engines and the allocation engine report
+  typedef struct {
+    bit          lock_busy;
+    bit          lock_done;
+    logic [31:0] lock_fail_count;
+    bit          maint_busy;
+    bit          maint_done;
+    bit          scrub_busy;
+    bit          alloc_busy;
+    bit          alloc_err;
+  } unit_status_t;
+
+  // one-cycle events of the units, set in the access phase of the next access
+  typedef struct {
+    bit epoch;
+    bit lock_done;
+    bit maint_done;
+  } unit_events_t;
+
+  unit_status_t status_drive;
+  unit_events_t unit_event_drive;
+  unit_events_t pending_unit_events;
+  logic [UMON_CNT_W-1:0] umon_counts[UMON_SLOTS][UMON_COUNTERS];
 
   sbk_apb_if apb ();
   sbk_cfg_if cfg ();
   sbk_mask_if mask_bus ();
+  sbk_umon_if umon_bus ();
+  sbk_engctl_if engctl ();
   sbk_evt_if evt_bus[NUM_EVT_SOURCES] ();
 
   for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_evt
     assign evt_bus[source].err  = err_drive[source];
-    assign evt_bus[source].perf = '0;
+    assign evt_bus[source].perf = perf_drive[source];
   end
+
+  // counter block stand-in, read like the real one in the same cycle
+  always_comb begin
+    umon_bus.read_data = '0;
+    if (umon_bus.read_index < UMON_INDEX_W'(UMON_COUNTERS)) begin
+      umon_bus.read_data = umon_counts[umon_bus.read_slot][umon_bus.read_index];
+    end
+  end
+
+  assign umon_bus.epoch_end        = 1'b0;
+  assign umon_bus.count            = '0;
+  assign umon_bus.alloc_busy       = status_drive.alloc_busy;
+  assign umon_bus.alloc_err        = status_drive.alloc_err;
+  assign umon_bus.epoch_irq        = unit_event_drive.epoch;
+  assign engctl.lock_busy          = status_drive.lock_busy;
+  assign engctl.lock_done          = status_drive.lock_done;
+  assign engctl.lock_fail_count    = status_drive.lock_fail_count;
+  assign engctl.lock_done_event    = unit_event_drive.lock_done;
+  assign engctl.maint_busy         = status_drive.maint_busy;
+  assign engctl.maint_done         = status_drive.maint_done;
+  assign engctl.maint_done_event   = unit_event_drive.maint_done;
+  assign engctl.scrub_busy         = status_drive.scrub_busy;
 
   assign mask_bus.alloc_commit   = alloc_commit;
   assign mask_bus.alloc_part_sel = alloc_part_sel;
@@ -60,6 +112,8 @@ module tb_regs;
       .apb      (apb),
       .cfg      (cfg),
       .mask     (mask_bus),
+      .umon     (umon_bus),
+      .ctl      (engctl),
       .evt      (evt_bus),
       .irq_err  (irq_err),
       .irq_epoch(irq_epoch),
@@ -118,6 +172,94 @@ module tb_regs;
       REG_MISS_OFFSET,
       REG_WB_OFFSET
   };
+
+  // counter model, written from the bus and the bank events in the always block below
+  logic [31:0] occ_model[MAX_PARTS];
+  logic [31:0] hit_model[MAX_PARTS];
+  logic [31:0] miss_model[MAX_PARTS];
+  logic [31:0] writeback_model[MAX_PARTS];
+
+  // bank events and unit events that the next access drives in its setup or access phase
+  sbk_perf_evt_t setup_perf[NUM_EVT_SOURCES];
+  sbk_perf_evt_t access_perf[NUM_EVT_SOURCES];
+
+  // commands seen at the outputs and commands the model expects
+  typedef struct packed {
+    logic [1:0]        cmd;
+    logic [PART_W-1:0] part;
+    logic [ADDR_W-1:0] start;
+    logic [ADDR_W-1:0] last;
+  } lock_cmd_t;
+
+  typedef struct packed {
+    logic [1:0]        op;
+    logic [1:0]        scope;
+    logic [PART_W-1:0] part;
+    logic [BANK_W-1:0] bank;
+    logic [SET_W-1:0]  set;
+    logic [WAY_W-1:0]  way;
+    logic [ADDR_W-1:0] start;
+    logic [ADDR_W-1:0] last;
+  } maint_cmd_t;
+
+  lock_cmd_t lock_seen[$];
+  lock_cmd_t lock_expected[$];
+  maint_cmd_t maint_seen[$];
+  maint_cmd_t maint_expected[$];
+  logic [UMON_SLOTS-1:0] bind_seen[$];
+  logic [UMON_SLOTS-1:0] bind_expected[$];
+
+  always @(posedge clk) begin
+    if (engctl.lock_cmd_valid) begin
+      lock_seen.push_back({engctl.lock_cmd, engctl.lock_part, engctl.lock_start, engctl.lock_end});
+    end
+    if (engctl.maint_cmd_valid) begin
+      maint_seen.push_back({
+        engctl.maint_op,
+        engctl.maint_scope,
+        engctl.maint_part,
+        engctl.maint_bank,
+        engctl.maint_set,
+        engctl.maint_way,
+        engctl.maint_start,
+        engctl.maint_end
+      });
+    end
+    if (umon_bus.bind_write != '0) bind_seen.push_back(umon_bus.bind_write);
+  end
+
+  // A CNT_CLEAR access clears HIT, MISS and WB before the bank events of its own cycle count.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int part = 0; part < MAX_PARTS; part++) begin
+        occ_model[part]       = '0;
+        hit_model[part]       = '0;
+        miss_model[part]      = '0;
+        writeback_model[part] = '0;
+      end
+    end else begin
+      if (apb.psel && apb.penable && apb.pwrite &&
+          {apb.paddr[REG_ADDR_W-1:2], 2'b00} == REG_CNT_CLEAR_OFFSET &&
+          ((apb.pwdata & strobe_bits(apb.pstrb)) >> REG_CNT_CLEAR_CLEAR_LSB & 1)) begin
+        for (int part = 0; part < MAX_PARTS; part++) begin
+          hit_model[part]       = '0;
+          miss_model[part]      = '0;
+          writeback_model[part] = '0;
+        end
+      end
+      for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+        sbk_perf_evt_t event_record;
+        event_record = perf_drive[bank];
+        if (event_record.hit) hit_model[event_record.req_part]++;
+        if (event_record.miss) miss_model[event_record.req_part]++;
+        if (event_record.writeback) writeback_model[event_record.writeback_part]++;
+        if (event_record.occ_inc) occ_model[event_record.occ_inc_part]++;
+        for (int way = 0; way < int'(NUM_WAYS); way++) begin
+          if (event_record.occ_dec[way]) occ_model[event_record.occ_dec_part[way]]--;
+        end
+      end
+    end
+  end
 
   // error log model
   bit log_valid;
@@ -190,12 +332,56 @@ module tb_regs;
     log_event    = '0;
     corr_count   = 0;
     uncorr_count = 0;
+    lock_expected.delete();
+    maint_expected.delete();
+    bind_expected.delete();
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] address_pair(addr_t low, addr_t high);
+    return {model[high][7:0], model[low]};
+  endfunction
+
+  function automatic logic [31:0] status_value();
+    return (32'(init_done) << REG_STATUS_INIT_DONE_LSB) |
+        (32'(status_drive.lock_busy) << REG_STATUS_LOCK_BUSY_LSB) |
+        (32'(status_drive.maint_busy) << REG_STATUS_MAINT_BUSY_LSB) |
+        (32'(status_drive.alloc_busy) << REG_STATUS_ALLOC_BUSY_LSB) |
+        (32'(status_drive.alloc_err) << REG_STATUS_ALLOC_ERR_LSB) |
+        (32'(status_drive.scrub_busy) << REG_STATUS_SCRUB_BUSY_LSB);
+  endfunction
+
+  function automatic logic [31:0] counter_read(addr_t offset, addr_t base, logic [31:0] values[MAX_PARTS]);
+    int part;
+    part = partition_of(offset, base);
+    return part < int'(NUM_PARTITIONS) ? values[part] : '0;
   endfunction
 
   function automatic logic [31:0] expected_read(addr_t offset);
     if (!access_of.exists(offset)) return '0;
     if (access_of[offset] == REG_ACCESS_WO) return '0;
-    if (offset == REG_STATUS_OFFSET) return 32'(init_done) << REG_STATUS_INIT_DONE_LSB;
+    if (offset == REG_STATUS_OFFSET) return status_value();
+    if (offset == REG_LOCK_STATUS_OFFSET) begin
+      return (32'(status_drive.lock_busy) << REG_LOCK_STATUS_BUSY_LSB) |
+          (32'(status_drive.lock_done) << REG_LOCK_STATUS_DONE_LSB);
+    end
+    if (offset == REG_LOCK_FAIL_CNT_OFFSET) return status_drive.lock_fail_count;
+    if (offset == REG_MAINT_STATUS_OFFSET) begin
+      return (32'(status_drive.maint_busy) << REG_MAINT_STATUS_BUSY_LSB) |
+          (32'(status_drive.maint_done) << REG_MAINT_STATUS_DONE_LSB);
+    end
+    if (is_partition_array(offset, REG_OCC_OFFSET)) return counter_read(offset, REG_OCC_OFFSET, occ_model);
+    if (is_partition_array(offset, REG_HIT_OFFSET)) return counter_read(offset, REG_HIT_OFFSET, hit_model);
+    if (is_partition_array(offset, REG_MISS_OFFSET)) begin
+      return counter_read(offset, REG_MISS_OFFSET, miss_model);
+    end
+    if (is_partition_array(offset, REG_WB_OFFSET)) begin
+      return counter_read(offset, REG_WB_OFFSET, writeback_model);
+    end
+    if (offset >= REG_UMON_CNT_OFFSET && offset < REG_UMON_CNT_OFFSET + addr_t'(4 * UMON_SLOTS * UMON_SLOT_WORDS)) begin
+      int word;
+      word = int'(offset - REG_UMON_CNT_OFFSET) / 4;
+      return 32'(umon_counts[word/UMON_SLOT_WORDS][word%UMON_SLOT_WORDS]);
+    end
     if (offset == REG_ERR_INFO_OFFSET) begin
       if (!log_valid) return '0;
       return (32'(1) << REG_ERR_INFO_VALID_LSB) | (32'(log_event.etype) << REG_ERR_INFO_TYPE_LSB) |
@@ -223,6 +409,9 @@ module tb_regs;
       REG_ACCESS_RW: begin
         model[offset] =
             build_value(offset, ((model[offset] & ~bits) | (data & bits)) & used_of[offset]);
+        if (offset >= REG_UMON_BIND_OFFSET && offset < REG_UMON_BIND_OFFSET + addr_t'(4 * UMON_SLOTS)) begin
+          bind_expected.push_back(UMON_SLOTS'(1) << ((offset - REG_UMON_BIND_OFFSET) >> 2));
+        end
       end
       REG_ACCESS_RW1C: model[offset] = model[offset] & ~(data & bits & used_of[offset]);
       REG_ACCESS_WO: begin
@@ -231,6 +420,26 @@ module tb_regs;
             model[REG_MASK_ACTIVE_OFFSET+addr_t'(4*part)] =
                 model[REG_MASK_SHADOW_OFFSET+addr_t'(4*part)];
           end
+        end
+        if (offset == REG_LOCK_CMD_OFFSET && ((data & bits) >> REG_LOCK_CMD_CMD_LSB & 3) != 0) begin
+          lock_expected.push_back({
+            2'((data & bits) >> REG_LOCK_CMD_CMD_LSB),
+            PART_W'((data & bits) >> REG_LOCK_CMD_PARTITION_LSB),
+            address_pair(REG_LOCK_START_LO_OFFSET, REG_LOCK_START_HI_OFFSET),
+            address_pair(REG_LOCK_END_LO_OFFSET, REG_LOCK_END_HI_OFFSET)
+          });
+        end
+        if (offset == REG_MAINT_CMD_OFFSET) begin
+          maint_expected.push_back({
+            2'((data & bits) >> REG_MAINT_CMD_OP_LSB),
+            2'((data & bits) >> REG_MAINT_CMD_SCOPE_LSB),
+            PART_W'((data & bits) >> REG_MAINT_CMD_PARTITION_LSB),
+            BANK_W'((data & bits) >> REG_MAINT_CMD_BANK_LSB),
+            SET_W'((data & bits) >> REG_MAINT_CMD_SET_LSB),
+            WAY_W'((data & bits) >> REG_MAINT_CMD_WAY_LSB),
+            address_pair(REG_MAINT_START_LO_OFFSET, REG_MAINT_START_HI_OFFSET),
+            address_pair(REG_MAINT_END_LO_OFFSET, REG_MAINT_END_HI_OFFSET)
+          });
         end
         if (offset == REG_ERR_CLEAR_OFFSET && (data & bits) >> REG_ERR_CLEAR_CLEAR_LSB & 1) begin
           log_valid    = 1'b0;
@@ -245,9 +454,13 @@ module tb_regs;
   endfunction
 
   // error events, applied after any clear of the same cycle
-  function automatic void model_events(sbk_err_evt_t events[NUM_EVT_SOURCES]);
+  function automatic void model_events(sbk_err_evt_t events[NUM_EVT_SOURCES],
+                                      unit_events_t unit_events);
     logic [31:0] irq_bits;
     irq_bits = '0;
+    irq_bits[REG_IRQ_STATUS_EPOCH_LSB] = unit_events.epoch;
+    irq_bits[REG_IRQ_STATUS_LOCK_DONE_LSB] = unit_events.lock_done;
+    irq_bits[REG_IRQ_STATUS_MAINT_DONE_LSB] = unit_events.maint_done;
     for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
       if (events[source].valid && events[source].etype != ERR_NONE) begin
         if (!log_valid) begin
@@ -305,6 +518,78 @@ module tb_regs;
     return quota;
   endfunction
 
+  // settings that the monitors, the allocation engine and the engines take from the registers
+  task automatic check_unit_settings();
+    logic [31:0] ctrl;
+    logic [31:0] epoch_len;
+    logic [31:0] interval;
+    ctrl = model[REG_CTRL_OFFSET];
+    epoch_len = model[REG_EPOCH_LEN_OFFSET];
+    interval = model[REG_SCRUB_INTERVAL_OFFSET];
+    expect_equal("auto_alloc", 32'(umon_bus.auto_alloc), 32'(ctrl[REG_CTRL_AUTO_ALLOC_EN_LSB]));
+    expect_equal("scrub_enable", 32'(engctl.scrub_enable), 32'(ctrl[REG_CTRL_SCRUB_EN_LSB]));
+    expect_equal("epoch_len", umon_bus.epoch_len, epoch_len < 65536 ? 32'd65536 : epoch_len);
+    expect_equal("scrub_interval", engctl.scrub_interval, interval == 0 ? 32'd1 : interval);
+    expect_equal("pool", 32'(umon_bus.pool), model[REG_ALLOC_POOL_OFFSET]);
+    expect_equal("pin", 32'(umon_bus.pin), model[REG_ALLOC_PIN_OFFSET]);
+    for (int slot = 0; slot < UMON_SLOTS; slot++) begin
+      logic [31:0] binding;
+      binding = model[REG_UMON_BIND_OFFSET+addr_t'(4*slot)];
+      expect_equal($sformatf("bind_enable[%0d]", slot), 32'(umon_bus.bind_enable[slot]),
+                   32'(binding[REG_UMON_BIND_ENABLE_LSB]));
+      expect_equal($sformatf("bind_part[%0d]", slot), 32'(umon_bus.bind_part[slot]),
+                   32'(binding[REG_UMON_BIND_PARTITION_LSB+:REG_UMON_BIND_PARTITION_WIDTH]));
+    end
+    checks++;
+    if (engctl.lock_start !== address_pair(REG_LOCK_START_LO_OFFSET, REG_LOCK_START_HI_OFFSET) ||
+        engctl.lock_end !== address_pair(REG_LOCK_END_LO_OFFSET, REG_LOCK_END_HI_OFFSET) ||
+        engctl.maint_start !== address_pair(REG_MAINT_START_LO_OFFSET, REG_MAINT_START_HI_OFFSET) ||
+        engctl.maint_end !== address_pair(REG_MAINT_END_LO_OFFSET, REG_MAINT_END_HI_OFFSET)) begin
+      fail($sformatf("engine addresses %h %h %h %h", engctl.lock_start, engctl.lock_end,
+                     engctl.maint_start, engctl.maint_end));
+    end
+  endtask
+
+  // every pulse seen since the last check against the ones the model expects
+  task automatic check_commands();
+    checks++;
+    if (lock_seen.size() != lock_expected.size()) begin
+      fail($sformatf("%0d lock commands, expected %0d", lock_seen.size(), lock_expected.size()));
+    end else begin
+      foreach (lock_seen[index]) begin
+        if (lock_seen[index] !== lock_expected[index]) begin
+          fail($sformatf("lock command %h, expected %h", lock_seen[index], lock_expected[index]));
+        end
+      end
+    end
+    if (maint_seen.size() != maint_expected.size()) begin
+      fail($sformatf("%0d maintenance commands, expected %0d", maint_seen.size(),
+                     maint_expected.size()));
+    end else begin
+      foreach (maint_seen[index]) begin
+        if (maint_seen[index] !== maint_expected[index]) begin
+          fail($sformatf("maintenance command %h, expected %h", maint_seen[index],
+                         maint_expected[index]));
+        end
+      end
+    end
+    if (bind_seen.size() != bind_expected.size()) begin
+      fail($sformatf("%0d bind writes, expected %0d", bind_seen.size(), bind_expected.size()));
+    end else begin
+      foreach (bind_seen[index]) begin
+        if (bind_seen[index] !== bind_expected[index]) begin
+          fail($sformatf("bind write %b, expected %b", bind_seen[index], bind_expected[index]));
+        end
+      end
+    end
+    lock_seen.delete();
+    lock_expected.delete();
+    maint_seen.delete();
+    maint_expected.delete();
+    bind_seen.delete();
+    bind_expected.delete();
+  endtask
+
   task automatic check_outputs();
     logic [31:0] status;
     logic [31:0] enable;
@@ -318,13 +603,23 @@ module tb_regs;
                    source)));
     end
     for (int part = 0; part < MAX_PARTS; part++) begin
+      logic [31:0] part_cfg;
+      part_cfg = model[REG_PART_CFG_OFFSET+addr_t'(4*part)];
       expect_equal($sformatf("quota[%0d]", part), 32'(cfg.quota[part]), 32'(effective_quota(part)));
       expect_equal($sformatf("mask[%0d]", part), 32'(cfg.mask[part]),
                    model[REG_MASK_ACTIVE_OFFSET+addr_t'(4*part)]);
+      expect_equal($sformatf("min_ways[%0d]", part), 32'(umon_bus.min_ways[part]),
+                   32'(part_cfg[REG_PART_CFG_MIN_WAYS_LSB+:REG_PART_CFG_MIN_WAYS_WIDTH]));
+      expect_equal($sformatf("part_auto[%0d]", part), 32'(umon_bus.part_auto[part]),
+                   32'(part_cfg[REG_PART_CFG_AUTO_LSB]));
     end
+    check_unit_settings();
+    check_commands();
   endtask
 
-  // apb requester; an access holds its signals until the next access or the next falling edge
+  // apb requester; an access holds its signals until the next access or the next falling edge,
+  // and a new access counts itself only at its own falling edge, so that a caller that idles
+  // up to that edge cannot keep the last access phase alive
   task automatic apb_release_later();
     int mine;
     mine = access_seq;
@@ -343,8 +638,8 @@ module tb_regs;
                             input logic [31:0] data, input logic [3:0] strobe,
                             output logic [31:0] read_data,
                             input sbk_err_evt_t events[NUM_EVT_SOURCES]);
-    access_seq++;
     @(negedge clk);
+    access_seq++;
     apb.psel    = 1'b1;
     apb.penable = 1'b0;
     apb.pwrite  = write;
@@ -352,9 +647,12 @@ module tb_regs;
     apb.pwdata  = data;
     apb.pstrb   = write ? strobe : 4'b0;
     apb.pprot   = 3'($urandom);
+    foreach (perf_drive[source]) perf_drive[source] = setup_perf[source];
     @(negedge clk);
     apb.penable = 1'b1;
     foreach (err_drive[source]) err_drive[source] = events[source];
+    foreach (perf_drive[source]) perf_drive[source] = access_perf[source];
+    unit_event_drive = pending_unit_events;
     #1;
     checks++;
     if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0) begin
@@ -363,9 +661,14 @@ module tb_regs;
     read_data = apb.prdata;
     @(posedge clk);
     if (write) model_write({paddr[REG_ADDR_W-1:2], 2'b00}, data, strobe);
-    model_events(events);
+    model_events(events, pending_unit_events);
     #1;
     foreach (err_drive[source]) err_drive[source] = '0;
+    foreach (perf_drive[source]) perf_drive[source] = '0;
+    foreach (setup_perf[source]) setup_perf[source] = '0;
+    foreach (access_perf[source]) access_perf[source] = '0;
+    unit_event_drive = '{default: 0};
+    pending_unit_events = '{default: 0};
     apb_release_later();
     check_outputs();
   endtask
@@ -397,6 +700,13 @@ module tb_regs;
     alloc_part_sel = '0;
     alloc_mask     = '0;
     foreach (err_drive[source]) err_drive[source] = '0;
+    foreach (perf_drive[source]) perf_drive[source] = '0;
+    foreach (setup_perf[source]) setup_perf[source] = '0;
+    foreach (access_perf[source]) access_perf[source] = '0;
+    unit_event_drive = '{default: 0};
+    pending_unit_events = '{default: 0};
+    status_drive = '{default: 0};
+    foreach (umon_counts[slot, index]) umon_counts[slot][index] = '0;
     repeat (cycles) begin
       @(negedge clk);
       checks++;
@@ -405,6 +715,7 @@ module tb_regs;
       end
     end
     build_model();
+    check_commands();
     rst_n = 1'b1;
   endtask
 
@@ -444,6 +755,8 @@ module tb_regs;
         check_reg(paddr);
       end
       if ($urandom_range(15) == 0) init_done = ~init_done;
+      if ($urandom_range(15) == 0) status_drive = random_status();
+      if ($urandom_range(63) == 0) randomize_umon_counts();
     end
     check_all();
   endtask
@@ -461,8 +774,8 @@ module tb_regs;
       for (int part = 0; part < MAX_PARTS; part++) engine_mask[part] = MAX_WAYS'($urandom);
 
       // the engine pulse shares the access phase of COMMIT, or comes alone
-      access_seq++;
       @(negedge clk);
+      access_seq++;
       apb.psel    = 1'b1;
       apb.penable = 1'b0;
       apb.pwrite  = 1'b1;
@@ -547,6 +860,372 @@ module tb_regs;
     check_reg(REG_ERR_ADDR_HI_OFFSET);
   endtask
 
+  // status levels of the units
+  function automatic unit_status_t random_status();
+    unit_status_t status;
+    status.lock_busy       = 1'($urandom);
+    status.lock_done       = 1'($urandom);
+    status.lock_fail_count = $urandom_range(3) == 0 ? 32'hFFFF_FFFF : $urandom;
+    status.maint_busy      = 1'($urandom);
+    status.maint_done      = 1'($urandom);
+    status.scrub_busy      = 1'($urandom);
+    status.alloc_busy      = 1'($urandom);
+    status.alloc_err       = 1'($urandom);
+    return status;
+  endfunction
+
+  task automatic randomize_umon_counts();
+    foreach (umon_counts[slot, index]) begin
+      umon_counts[slot][index] = $urandom_range(7) == 0 ? '1 : UMON_CNT_W'($urandom);
+    end
+  endtask
+
+  // a random bank event; occupancy leaves only partitions whose model count allows it
+  function automatic sbk_perf_evt_t random_perf(ref longint available[MAX_PARTS],
+                                                ref longint total, input int inc_weight,
+                                                input int dec_density);
+    sbk_perf_evt_t event_record;
+    int kind;
+    event_record = '0;
+    event_record.req_part = PART_W'($urandom_range(NUM_PARTITIONS - 1));
+    event_record.req_line = LINE_ADDR_W'({$urandom, $urandom});
+    kind = $urandom_range(2);
+    event_record.hit = kind == 1;
+    event_record.miss = kind == 2;
+    if ($urandom_range(99) < inc_weight && total < LINES) begin
+      event_record.occ_inc = 1'b1;
+      event_record.occ_inc_part = PART_W'($urandom_range(NUM_PARTITIONS - 1));
+      total++;
+    end
+    event_record.writeback = 1'($urandom);
+    event_record.writeback_part = PART_W'($urandom_range(NUM_PARTITIONS - 1));
+    // the owners of ways not flagged are noise that must be ignored
+    for (int way = 0; way < MAX_WAYS; way++) begin
+      event_record.occ_dec_part[way] = PART_W'($urandom);
+    end
+    for (int way = 0; way < int'(NUM_WAYS); way++) begin
+      if ($urandom_range(99) < dec_density) begin
+        int part;
+        part = $urandom_range(NUM_PARTITIONS - 1);
+        for (int step = 0; step < int'(NUM_PARTITIONS) && available[part] == 0; step++) begin
+          part = (part + 1) % int'(NUM_PARTITIONS);
+        end
+        if (available[part] != 0) begin
+          available[part]--;
+          total--;
+          event_record.occ_dec[way] = 1'b1;
+          event_record.occ_dec_part[way] = PART_W'(part);
+        end
+      end
+    end
+    return event_record;
+  endfunction
+
+  // one cycle's events of every bank, drawn against the model as it stands
+  function automatic void random_bank_events(output sbk_perf_evt_t events[NUM_EVT_SOURCES],
+                                             input int inc_weight, input int dec_density);
+    longint available[MAX_PARTS];
+    longint total;
+    total = 0;
+    for (int part = 0; part < MAX_PARTS; part++) begin
+      available[part] = longint'(occ_model[part]);
+      total += available[part];
+    end
+    foreach (events[source]) events[source] = '0;
+    for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+      events[bank] = random_perf(available, total, inc_weight, dec_density);
+    end
+  endfunction
+
+  // Drive bank events at every falling edge. The model sees them at the next rising edge, one
+  // cycle ahead of the falling edge that draws the next ones.
+  task automatic drive_bank_events(input int cycles, input int inc_weight, input int dec_density);
+    sbk_perf_evt_t events[NUM_EVT_SOURCES];
+    repeat (cycles) begin
+      @(negedge clk);
+      random_bank_events(events, inc_weight, dec_density);
+      foreach (perf_drive[source]) perf_drive[source] = events[source];
+    end
+    @(negedge clk);
+    foreach (perf_drive[source]) perf_drive[source] = '0;
+  endtask
+
+  task automatic check_counters();
+    idle(2);
+    for (int part = 0; part < MAX_PARTS; part++) begin
+      check_reg(REG_OCC_OFFSET + addr_t'(4 * part));
+      check_reg(REG_HIT_OFFSET + addr_t'(4 * part));
+      check_reg(REG_MISS_OFFSET + addr_t'(4 * part));
+      check_reg(REG_WB_OFFSET + addr_t'(4 * part));
+    end
+  endtask
+
+  // writes to the command registers and their address registers
+  task automatic test_commands();
+    addr_t targets[] = '{
+        REG_LOCK_CMD_OFFSET,
+        REG_LOCK_START_LO_OFFSET,
+        REG_LOCK_START_HI_OFFSET,
+        REG_LOCK_END_LO_OFFSET,
+        REG_LOCK_END_HI_OFFSET,
+        REG_MAINT_CMD_OFFSET,
+        REG_MAINT_START_LO_OFFSET,
+        REG_MAINT_START_HI_OFFSET,
+        REG_MAINT_END_LO_OFFSET,
+        REG_MAINT_END_HI_OFFSET,
+        REG_UMON_BIND_OFFSET,
+        REG_CTRL_OFFSET,
+        REG_EPOCH_LEN_OFFSET,
+        REG_SCRUB_INTERVAL_OFFSET,
+        REG_ALLOC_POOL_OFFSET,
+        REG_ALLOC_PIN_OFFSET,
+        REG_PART_CFG_OFFSET
+    };
+    for (int count = 0; count < 3000; count++) begin
+      addr_t target;
+      logic [31:0] data;
+      target = targets[$urandom_range(targets.size() - 1)];
+      if (target == REG_UMON_BIND_OFFSET) target += addr_t'(4 * $urandom_range(UMON_SLOTS - 1));
+      if (target == REG_PART_CFG_OFFSET) target += addr_t'(4 * $urandom_range(MAX_PARTS - 1));
+      data = $urandom;
+      // short lengths and intervals, and command fields at their ends
+      if (target == REG_EPOCH_LEN_OFFSET && $urandom_range(1)) data = $urandom_range(70000);
+      if (target == REG_SCRUB_INTERVAL_OFFSET && $urandom_range(1)) data = $urandom_range(2);
+      if ((target == REG_LOCK_CMD_OFFSET || target == REG_MAINT_CMD_OFFSET) && $urandom_range(3) == 0) begin
+        data = $urandom_range(1) ? 32'h0 : 32'hFFFF_FFFF;
+      end
+      if ($urandom_range(4) == 0) begin
+        check_reg(target);
+      end else begin
+        write_reg(target, data, $urandom_range(3) == 0 ? 4'($urandom) : 4'hF);
+      end
+    end
+    check_all();
+  endtask
+
+  // status levels, and the unit events of IRQ_STATUS against clears in the same cycle
+  task automatic test_status();
+    addr_t status_regs[] = '{
+        REG_STATUS_OFFSET,
+        REG_LOCK_STATUS_OFFSET,
+        REG_LOCK_FAIL_CNT_OFFSET,
+        REG_MAINT_STATUS_OFFSET
+    };
+    logic [31:0] ignored;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      status_drive = '{default: 0};
+      case (bit_index)
+        0: status_drive.lock_busy = 1'b1;
+        1: status_drive.lock_done = 1'b1;
+        2: status_drive.maint_busy = 1'b1;
+        3: status_drive.maint_done = 1'b1;
+        4: status_drive.scrub_busy = 1'b1;
+        5: status_drive.alloc_busy = 1'b1;
+        6: status_drive.alloc_err = 1'b1;
+        default: status_drive.lock_fail_count = 32'h8000_0001;
+      endcase
+      foreach (status_regs[index]) check_reg(status_regs[index]);
+    end
+    for (int round = 0; round < 300; round++) begin
+      status_drive = random_status();
+      if ($urandom_range(3) == 0) init_done = ~init_done;
+      check_reg(status_regs[$urandom_range(status_regs.size() - 1)]);
+    end
+
+    // a status register shows its level in the access phase, whatever it was in the setup phase
+    for (int round = 0; round < 200; round++) begin
+      addr_t target;
+      logic [31:0] value;
+      logic [31:0] expected;
+      bit irq_round;
+      irq_round = $urandom_range(3) == 0;
+      target = irq_round ? REG_IRQ_STATUS_OFFSET : status_regs[$urandom_range(status_regs.size() - 1)];
+      if (target == REG_LOCK_FAIL_CNT_OFFSET) target = REG_STATUS_OFFSET;
+      status_drive = random_status();
+      @(negedge clk);
+      access_seq++;
+      apb.psel    = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite  = 1'b0;
+      apb.paddr   = target;
+      apb.pstrb   = 4'b0;
+      if (irq_round) begin
+        unit_event_drive.epoch      = 1'($urandom);
+        unit_event_drive.lock_done  = 1'($urandom);
+        unit_event_drive.maint_done = 1'($urandom);
+      end
+      @(posedge clk);
+      model_events(no_events, unit_event_drive);
+      @(negedge clk);
+      apb.penable = 1'b1;
+      unit_event_drive = '{default: 0};
+      status_drive = random_status();
+      if ($urandom_range(3) == 0) init_done = ~init_done;
+      expected = expected_read(target);
+      #1;
+      value = apb.prdata;
+      expect_equal($sformatf("register %h read in its access phase", target), value, expected);
+      @(posedge clk);
+      #1;
+      apb_release_later();
+      check_outputs();
+    end
+
+    write_reg(REG_IRQ_ENABLE_OFFSET, 32'hFF);
+    for (int round = 0; round < 400; round++) begin
+      int kind;
+      pending_unit_events.epoch      = $urandom_range(2) == 0;
+      pending_unit_events.lock_done  = $urandom_range(2) == 0;
+      pending_unit_events.maint_done = $urandom_range(2) == 0;
+      kind = $urandom_range(3);
+      case (kind)
+        0: apb_access(1'b1, REG_IRQ_STATUS_OFFSET, 32'hFF, 4'h1, ignored, no_events);
+        1: apb_access(1'b1, REG_IRQ_STATUS_OFFSET, $urandom, 4'($urandom), ignored, no_events);
+        2: apb_access(1'b1, REG_IRQ_ENABLE_OFFSET, $urandom, 4'($urandom), ignored, no_events);
+        default: apb_access(1'b0, REG_IRQ_STATUS_OFFSET, '0, '0, ignored, no_events);
+      endcase
+      if ($urandom_range(2) == 0) check_reg(REG_IRQ_STATUS_OFFSET);
+    end
+
+    // each event against a clear of its own bit in the same cycle
+    for (int bit_index = REG_IRQ_STATUS_EPOCH_LSB; bit_index <= REG_IRQ_STATUS_MAINT_DONE_LSB; bit_index++) begin
+      write_reg(REG_IRQ_STATUS_OFFSET, 32'hFF);
+      check_reg(REG_IRQ_STATUS_OFFSET);
+      pending_unit_events.epoch      = bit_index == REG_IRQ_STATUS_EPOCH_LSB;
+      pending_unit_events.lock_done  = bit_index == REG_IRQ_STATUS_LOCK_DONE_LSB;
+      pending_unit_events.maint_done = bit_index == REG_IRQ_STATUS_MAINT_DONE_LSB;
+      apb_access(1'b1, REG_IRQ_STATUS_OFFSET, 32'(1) << bit_index, 4'hF, ignored, no_events);
+      expect_equal("event against its clear", expected_read(REG_IRQ_STATUS_OFFSET),
+                   32'(1) << bit_index);
+      check_reg(REG_IRQ_STATUS_OFFSET);
+      write_reg(REG_IRQ_STATUS_OFFSET, 32'(1) << bit_index);
+      check_reg(REG_IRQ_STATUS_OFFSET);
+    end
+    write_reg(REG_IRQ_ENABLE_OFFSET, 32'h0);
+  endtask
+
+  // monitor counters through the read port of the counter block
+  task automatic test_umon_read();
+    for (int round = 0; round < 4; round++) begin
+      addr_t order[$];
+      randomize_umon_counts();
+      for (int offset = REG_UMON_CNT_OFFSET; offset < 'h800; offset += 4) order.push_back(addr_t'(offset));
+      order.shuffle();
+      foreach (order[index]) begin
+        check_reg(order[index]);
+        // a change between reads is seen by the next one
+        if ($urandom_range(15) == 0) randomize_umon_counts();
+      end
+    end
+  endtask
+
+  // per-partition counters
+  task automatic test_counters();
+    logic [31:0] ignored;
+    sbk_perf_evt_t events[NUM_EVT_SOURCES];
+
+    // lines arrive, then mixed traffic with sparse and dense removal
+    drive_bank_events(300, 90, 0);
+    check_counters();
+    for (int round = 0; round < 6; round++) begin
+      drive_bank_events(200, 60, round % 2 == 0 ? 5 : 40);
+      check_counters();
+    end
+
+    // every way of every bank leaves in one cycle, each from its own owner
+    drive_bank_events(100, 100, 0);
+    for (int cycles = 0; cycles < 20; cycles++) begin
+      drive_bank_events(1, 0, 100);
+    end
+    check_counters();
+
+    // clears under traffic: events in the cycles before a clear are cleared, and those of its
+    // own cycle count
+    fork
+      drive_bank_events(600, 50, 10);
+      begin
+        repeat (40) begin
+          idle($urandom_range(5));
+          write_reg(REG_CNT_CLEAR_OFFSET, $urandom_range(3) == 0 ? 32'h2 : 32'h1, 4'($urandom_range(1, 15)));
+        end
+      end
+    join
+    check_counters();
+
+    // the same, one event at a time on partition 0 and partition NUM_PARTITIONS-1
+    for (int phase = 0; phase < 3; phase++) begin
+      write_reg(REG_CNT_CLEAR_OFFSET, 32'h1);
+      foreach (events[source]) events[source] = '0;
+      events[0].hit = 1'b1;
+      events[0].req_part = '0;
+      if (NUM_BANKS > 1) begin
+        events[NUM_BANKS-1].miss = 1'b1;
+        events[NUM_BANKS-1].req_part = PART_W'(NUM_PARTITIONS - 1);
+      end
+      events[NUM_BANKS-1].writeback = 1'b1;
+      events[NUM_BANKS-1].writeback_part = PART_W'(NUM_PARTITIONS - 1);
+      if (phase == 0) setup_perf = events;
+      if (phase == 1) access_perf = events;
+      if (phase == 2) begin
+        setup_perf = events;
+        access_perf = events;
+      end
+      apb_access(1'b1, REG_CNT_CLEAR_OFFSET, 32'h1, 4'h1, ignored, no_events);
+      expect_equal("hits after a clear", hit_model[0], phase == 0 ? 32'd0 : 32'd1);
+      check_counters();
+    end
+
+    // an event is read by an access whose setup phase is two cycles after it
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] value;
+      int part;
+      part = $urandom_range(NUM_PARTITIONS - 1);
+      @(negedge clk);
+      foreach (perf_drive[source]) perf_drive[source] = '0;
+      perf_drive[0].hit = 1'b1;
+      perf_drive[0].req_part = PART_W'(part);
+      perf_drive[0].occ_inc = 1'b1;
+      perf_drive[0].occ_inc_part = PART_W'(part);
+      @(negedge clk);
+      perf_drive[0] = '0;
+      apb_access(1'b0, REG_HIT_OFFSET + addr_t'(4 * part), '0, '0, value, no_events);
+      expect_equal("hit read two cycles after its event", value, hit_model[part]);
+      apb_access(1'b0, REG_OCC_OFFSET + addr_t'(4 * part), '0, '0, value, no_events);
+      expect_equal("occupancy read after its event", value, occ_model[part]);
+    end
+
+    // wrap: the counters of the first and last partition start just below 2**32
+    idle(2);
+    force u_regs.u_perf.g_part[0].g_built.hit_q = 32'hFFFF_FFFD;
+    force u_regs.u_perf.g_part[0].g_built.miss_q = 32'hFFFF_FFFE;
+    force u_regs.u_perf.g_part[NUM_PARTITIONS-1].g_built.writeback_q = 32'hFFFF_FFFC;
+    @(negedge clk);
+    release u_regs.u_perf.g_part[0].g_built.hit_q;
+    release u_regs.u_perf.g_part[0].g_built.miss_q;
+    release u_regs.u_perf.g_part[NUM_PARTITIONS-1].g_built.writeback_q;
+    hit_model[0] = 32'hFFFF_FFFD;
+    miss_model[0] = 32'hFFFF_FFFE;
+    writeback_model[NUM_PARTITIONS-1] = 32'hFFFF_FFFC;
+    check_counters();
+    for (int cycles = 0; cycles < 3; cycles++) begin
+      @(negedge clk);
+      foreach (perf_drive[source]) perf_drive[source] = '0;
+      for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+        perf_drive[bank].hit = bank % 2 == 0;
+        perf_drive[bank].miss = bank % 2 == 1 || NUM_BANKS == 1;
+        perf_drive[bank].hit = perf_drive[bank].hit && !perf_drive[bank].miss;
+        perf_drive[bank].req_part = '0;
+        perf_drive[bank].writeback = 1'b1;
+        perf_drive[bank].writeback_part = PART_W'(NUM_PARTITIONS - 1);
+      end
+    end
+    @(negedge clk);
+    foreach (perf_drive[source]) perf_drive[source] = '0;
+    check_counters();
+    drive_bank_events(100, 50, 20);
+    check_counters();
+  endtask
+
   // reset in mid-traffic, then an access in the first cycle after it
   task automatic test_reset_mid_traffic();
     logic [31:0] value;
@@ -554,6 +1233,7 @@ module tb_regs;
     for (int round = 0; round < 20; round++) begin
       for (int count = 0; count < 30; count++) begin
         foreach (events[source]) events[source] = random_event(1'b1);
+        random_bank_events(access_perf, 80, 5);
         apb_access(1'b1, random_mapped(), $urandom, 4'($urandom), value, events);
       end
       write_reg(REG_COMMIT_OFFSET, 32'h1);
@@ -578,6 +1258,12 @@ module tb_regs;
     apb.pstrb      = '0;
     apb.pprot      = '0;
     foreach (err_drive[source]) err_drive[source] = '0;
+    foreach (perf_drive[source]) perf_drive[source] = '0;
+    foreach (setup_perf[source]) setup_perf[source] = '0;
+    foreach (access_perf[source]) access_perf[source] = '0;
+    status_drive = '{default: 0};
+    unit_event_drive = '{default: 0};
+    pending_unit_events = '{default: 0};
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     reset_dut(4);
 
@@ -587,12 +1273,20 @@ module tb_regs;
       "commit_race": test_commit_race();
       "error_log": test_error_log();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "commands": test_commands();
+      "status": test_status();
+      "umon_read": test_umon_read();
+      "counters": test_counters();
       "all": begin
         test_reset_values();
         test_random_access();
         test_commit_race();
         test_error_log();
         test_reset_mid_traffic();
+        test_commands();
+        test_status();
+        test_umon_read();
+        test_counters();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
