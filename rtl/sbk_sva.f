@@ -9,6 +9,7 @@ checkers/sbk_port_b_sva.sv
 checkers/sbk_port_queue_sva.sv
 checkers/sbk_port_rrb_sva.sv
 checkers/sbk_port_sva.sv
+checkers/sbk_perf_sva.sv
 checkers/sbk_regs_sva.sv
 checkers/sbk_rsp_router_sva.sv
 checkers/sbk_sram_1p_sva.sv
