@@ -33,8 +33,9 @@ module sbk_eng_queue
   logic     [NUM_ENGINES-1:0] request;
   sbk_req_t [NUM_ENGINES-1:0] offered;
   logic     [   ENGINE_W-1:0] last_grant;
-  logic     [   ENGINE_W-1:0] grant_index;
-  logic                       grant_found;
+  logic     [NUM_ENGINES-1:0] after_last;
+  logic     [NUM_ENGINES-1:0] pick;
+  logic     [   ENGINE_W-1:0] pick_index;
   logic     [NUM_ENGINES-1:0] grant;
   logic                       push;
   sbk_req_t                   push_req;
@@ -61,28 +62,30 @@ module sbk_eng_queue
   assign request = {scrub.valid, maint.valid, lock.valid};
   assign offered = {scrub.req, maint.req, lock.req};
 
+  // the lowest requester after the last grant, else the lowest requester
   always_comb begin
-    grant_found = 1'b0;
-    grant_index = '0;
-    for (int offset = 1; offset <= NUM_ENGINES; offset++) begin
-      int candidate;
-      candidate = int'(last_grant) + offset;
-      if (candidate >= NUM_ENGINES) begin
-        candidate -= NUM_ENGINES;
-      end
-      if (!grant_found && request[candidate]) begin
-        grant_found = 1'b1;
-        grant_index = ENGINE_W'(candidate);
-      end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      after_last[engine] = request[engine] && engine > int'(last_grant);
+    end
+    if (after_last != '0) begin
+      pick = after_last & (~after_last + 1'b1);
+    end else begin
+      pick = request & (~request + 1'b1);
     end
   end
 
-  assign push = space && grant_found;
-  assign push_req = offered[grant_index];
+  assign push  = space && request != '0;
+  assign grant = push ? pick : '0;
 
   always_comb begin
-    grant = '0;
-    grant[grant_index] = push;
+    pick_index = '0;
+    push_req   = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (pick[engine]) begin
+        pick_index = ENGINE_W'(engine);
+        push_req   = offered[engine];
+      end
+    end
   end
 
   assign lock.ready  = grant[ENGINE_W'(ENG_LOCK)];
@@ -121,7 +124,7 @@ module sbk_eng_queue
     end else begin
       if (push) begin
         tail       <= tail + 1'b1;
-        last_grant <= grant_index;
+        last_grant <= pick_index;
       end
       if (accept) begin
         commit_ptr <= commit_ptr + 1'b1;
