@@ -538,6 +538,9 @@ module tb_engine
                 "preload long");
     run_preload(1, 40'h100, 40'h13f, "preload one line");
     run_preload(2, 40'h1000, 40'h0fff, "preload empty");
+    run_preload(2, 40'h0, 40'h7f, "preload lines 0 and 1");
+    run_preload(2, 40'h3f, 40'h0, "preload line 0");
+    run_preload(2, 40'hff_ffff_ff80, 40'hff_ffff_ffff, "preload last two lines");
     for (int i = 0; i < 12; i++) begin
       longint start_addr, end_addr;
       random_range(i, rnd(1, 200), start_addr, end_addr);
@@ -776,6 +779,7 @@ module tb_engine
               "range clean");
     run_maint(MOP_CLEAN_INVAL, SCP_RANGE, 0, 0, 0, 0, 40'h5_0040, 40'h5_0040, "range one line");
     run_maint(MOP_INVAL, SCP_RANGE, 0, 0, 0, 0, 40'h5_0040, 40'h5_003f, "range empty");
+    run_maint(MOP_INVAL, SCP_RANGE, 0, 0, 0, 0, 40'h0, 40'h40, "range lines 0 and 1");
     for (int i = 0; i < 12; i++) begin
       longint start_addr, end_addr;
       random_range(i, rnd(1, 300), start_addr, end_addr);
@@ -1074,6 +1078,31 @@ module tb_engine
     check_scrub_walk(position, "concurrent scrub");
   endtask
 
+  // a reset in the middle of every engine's work leaves nothing behind
+  task automatic test_reset();
+    busy_knobs();
+    for (int round = 0; round < 4; round++) begin
+      reset_dut(20);
+      ctl.lock_start <= ADDR_W'(40'hC_0000);
+      ctl.lock_end <= ADDR_W'(40'hC_0000 + 64 * 2000);
+      ctl.maint_start <= ADDR_W'(40'hD_0000);
+      ctl.maint_end <= ADDR_W'(40'hD_0000 + 64 * 2000);
+      ctl.scrub_interval <= 32'd1;
+      ctl.scrub_enable <= 1'b1;
+      @(posedge clk);
+      lock_command(round % 2 == 0 ? CMD_PRELOAD : CMD_RELEASE, 1);
+      maint_command(MOP_CLEAN, round % 2 == 0 ? SCP_RANGE : SCP_PARTITION, 1, 0, 0, 0);
+      settle(rnd(5, 200));
+    end
+    reset_dut(20);
+    if (ctl.lock_busy || ctl.maint_busy || ctl.scrub_busy || ctl.lock_done || ctl.maint_done ||
+        ctl.lock_fail_count != '0)
+      fail("status not cleared by reset");
+    run_preload(1, 40'hE_0000, 40'hE_0000 + 64 * 100, "preload after reset");
+    run_maint(MOP_CLEAN_INVAL, SCP_RANGE, 0, 0, 0, 0, 40'hE_0000, 40'hE_0000 + 64 * 100,
+              "range after reset");
+  endtask
+
   // one request per cycle through each bank's queue, and an equal share for three engines
   task automatic test_throughput();
     longint unsigned start_cycle;
@@ -1163,6 +1192,7 @@ module tb_engine
     if (test_name == "throughput" || test_name == "all") test_throughput();
     if (test_name == "init_hold" || test_name == "all") test_init_hold();
     if (test_name == "concurrent" || test_name == "all") test_concurrent();
+    if (test_name == "reset" || test_name == "all") test_reset();
 
     if (finals[LOCK] + finals[MAINT] + finals[SCRUB] + lock_events + maint_events == 0)
       fail("no engine request completed");

@@ -34,6 +34,11 @@ $(eval $(call engine_test,scrub,scrub,9))
 $(eval $(call engine_test,throughput,throughput,10))
 $(eval $(call engine_test,init_hold,init_hold,11))
 $(eval $(call engine_test,concurrent,concurrent,12))
+$(eval $(call engine_test,reset,reset,16))
+
+# other queue depths
+$(eval $(call engine_test,concurrent_depth_2,concurrent,17,-G DEPTH=2))
+$(eval $(call engine_test,concurrent_depth_8,concurrent,18,-G DEPTH=8))
 
 # partition IDs 12 to 15 outside the build
 $(eval $(call engine_test,lock_ignore,lock_ignore,13,-G NUM_PARTITIONS=12))
