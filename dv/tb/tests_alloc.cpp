@@ -284,6 +284,8 @@ namespace {
 
 struct StallRun {
   std::vector<uint64_t> trace;
+  uint64_t init_done = 0;
+  uint64_t preload_end = 0;
   std::array<uint32_t, 5> masks{};
   uint64_t epoch_at = 0;  // cycle of the interrupt, counted from the window start
   uint64_t beats = 0;
@@ -293,6 +295,8 @@ struct StallRun {
 // first epoch end of a 65,536-cycle epoch
 StallRun stall_run(Harness& h, bool realloc) {
   StallRun out;
+  // both runs start from the same knobs, or the loading of the working set differs
+  for (auto& p : h.ports) p->knobs = MasterKnobs{};
   h.reset(8);
   h.model->set_sampled_sets(h.build.umon_sampled_sets);
   h.reg_write(SBK_IRQ_ENABLE_OFFSET, SBK_IRQ_ENABLE_EPOCH_MASK);
@@ -309,6 +313,8 @@ StallRun stall_run(Harness& h, bool realloc) {
   h.drain();
   h.quiesce();
 
+  out.init_done = h.init_done_cycle() - h.reset_release_cycle();
+  out.preload_end = h.env.cycle - h.init_done_cycle();
   const uint64_t window_start = h.init_done_cycle() + kEpochLength - 3000;
   const uint64_t window = 8000;
   if (h.env.cycle >= window_start) {
@@ -321,6 +327,8 @@ StallRun stall_run(Harness& h, bool realloc) {
     p->knobs.r_ready = 1.0;
   }
   std::mt19937_64 rng(1234);
+  uint64_t beats0 = 0;
+  for (auto& p : h.ports) beats0 += p->r_beats();
   const uint64_t ar0 = h.mem->ar_count;
   bool irq_was = h.dut()->irq_epoch;
   for (uint64_t c = 0; c < window && !h.hung(); c++) {
@@ -346,6 +354,7 @@ StallRun stall_run(Harness& h, bool realloc) {
     irq_was = d->irq_epoch;
   }
   for (auto& p : h.ports) out.beats += p->r_beats();
+  out.beats -= beats0;
   h.drain();
   h.quiesce();
   if (h.mem->ar_count != ar0) h.env.fail("stall: %" PRIu64 " downstream reads in a hit-only window", h.mem->ar_count - ar0);
@@ -381,7 +390,23 @@ static void test_realloc_stall(Harness& h) {
   printf("stall: window of %zu cycles, epoch interrupt at +%" PRIu64 " (engine) and +%" PRIu64
          " (no engine), %" PRIu64 " R beats with the engine, masks 1 to 4 after it: 0x%04x 0x%04x 0x%04x 0x%04x\n",
          n, moved.epoch_at, quiet.epoch_at, moved.beats, moved.masks[1], moved.masks[2], moved.masks[3], moved.masks[4]);
-  if (differ) printf("stall: first differing cycle +%" PRIu64 "\n", first);
+  printf("stall: INIT_DONE read %" PRIu64 " and %" PRIu64 " cycles after reset, working set loaded %" PRIu64 " and %" PRIu64
+         " cycles after INIT_DONE\n",
+         quiet.init_done, moved.init_done, quiet.preload_end, moved.preload_end);
+  if (differ) {
+    printf("stall: first differing cycle +%" PRIu64 "; per port AR, R, RLAST and RID, without and with the engine:\n", first);
+    for (size_t c = first; c < std::min(n, size_t(first) + 4); c++) {
+      printf("  +%zu", c);
+      for (const StallRun* r : {&quiet, &moved}) {
+        printf("  |");
+        for (int p = 0; p < kNumPorts; p++) {
+          const uint64_t w = r->trace[c] >> (7 * p);
+          printf(" %d%d%d/%2d", int(w & 1), int((w >> 1) & 1), int((w >> 2) & 1), int((w >> 3) & 15));
+        }
+      }
+      printf("\n");
+    }
+  }
   h.print_result("reallocation stall cycles", double(differ), "cycles", "0", differ == 0);
   if (differ) h.env.fail("reallocation: %" PRIu64 " cycles differ in the port handshakes", differ);
 }
