@@ -152,6 +152,7 @@ static void test_alloc_epochs(Harness& h) {
       return;
     }
     const uint64_t seen = wait_epoch_pin(h, 2 * kEpochLength);
+    if (!seen) return;
     h.model->epoch_end();
     // the engine takes about 300 cycles after the epoch end
     if (seen < end_due - 8 || seen > end_due + 2000)
@@ -161,8 +162,9 @@ static void test_alloc_epochs(Harness& h) {
     check_status(h, what);
     check_masks(h, what);
     check_monitor_counters(h, what);
-    printf("epoch %d: %" PRIu64 " requests, interrupt %" PRIu64 " cycles after the epoch end, ALLOC_ERR %d, masks%s\n", e,
-           st.issued, seen - end_due, h.model->alloc_err(), mask_text(h, parts).c_str());
+    printf("epoch %d: %" PRIu64 " requests in %" PRIu64 " cycles, interrupt %" PRIu64
+           " cycles after the epoch end, ALLOC_ERR %d, masks%s\n",
+           e, st.issued, st.cycles, seen - end_due, h.model->alloc_err(), mask_text(h, parts).c_str());
     changed = changed || h.model->active_mask(1) != start_masks;
     if (e == 3 && !h.model->alloc_err()) h.env.fail("epoch 3: the model did not raise ALLOC_ERR");
   }
