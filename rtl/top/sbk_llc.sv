@@ -277,17 +277,19 @@ module sbk_llc
   sbk_eb_if eb_bus[NUM_BANKS] ();
   sbk_wb_if wb_bus ();
 
-  logic [NUM_BANKS-1:0] bank_init_done;
-  logic                 init_done;
-  logic                 clean_busy;
-  logic                 unused_clean_busy;
+  logic          [NUM_BANKS-1:0] bank_init_done;
+  logic          [NUM_BANKS-1:0] directory_init_done;
+  logic                          init_done;
+  sbk_umon_evt_t [NUM_BANKS-1:0] umon_evt;
+  logic                          clean_busy;
+  logic                          unused_clean_busy;
 
   assign unused_clean_busy = clean_busy;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
     assign bank_init_done[b] = bank_stat[b].init_done;
   end
-  assign init_done = &bank_init_done;
+  assign init_done = &{bank_init_done, directory_init_done};
 
   // engine inputs idle until the lock, maintenance and scrub engines are present
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_engine_idle
@@ -371,27 +373,46 @@ module sbk_llc
   assign mask_bus.alloc_part_sel = '0;
   assign mask_bus.alloc_mask     = '0;
 
-  // monitor counters and allocation engine idle until they are present
-  logic unused_umon;
+  // utility monitors: a directory slice beside each bank and one counter block
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_umon
+    sbk_umon_atd #(
+        .BANK_INDEX       (b),
+        .NUM_BANKS        (NUM_BANKS),
+        .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
+        .NUM_PARTITIONS   (NUM_PARTITIONS)
+    ) u_umon_atd (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .perf       (evt_bus[b].perf),
+        .bind_enable(umon_bus.bind_enable),
+        .bind_part  (umon_bus.bind_part),
+        .evt        (umon_evt[b]),
+        .init_done  (directory_init_done[b])
+    );
+  end
 
-  assign umon_bus.read_data = '0;
-  assign umon_bus.epoch_end = 1'b0;
-  assign umon_bus.count = '0;
+  sbk_umon_ctr #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_umon_ctr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .evt      (umon_evt),
+      .umon     (umon_bus)
+  );
+
+  // allocation engine idle until it is present
+  logic unused_alloc;
+
   assign umon_bus.alloc_busy = 1'b0;
   assign umon_bus.alloc_err = 1'b0;
   assign umon_bus.epoch_irq = 1'b0;
-  assign unused_umon = ^{
-      umon_bus.bind_enable,
-      umon_bus.bind_part,
-      umon_bus.bind_write,
-      umon_bus.epoch_len,
+  assign unused_alloc = ^{
       umon_bus.auto_alloc,
       umon_bus.pool,
       umon_bus.pin,
       umon_bus.min_ways,
       umon_bus.part_auto,
-      umon_bus.read_slot,
-      umon_bus.read_index,
       umon_bus.epoch_end,
       umon_bus.count
   };
