@@ -29,6 +29,8 @@ bind sbk_bank sbk_bank_sva #(
     .d_way           (d_way),
     .release_ways    (u_ctl.eng_release_ways),
     .pass_failed     (pass_failed),
+    .mshr_merge      (mshr_merge),
+    .mshr_alloc      (mshr_alloc),
     .lru_write       (lru_write),
     .lru_write_ranks (lru_write_ranks),
     .mshr_pass       (mshr_pass),

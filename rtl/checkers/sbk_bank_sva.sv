@@ -38,6 +38,8 @@ module sbk_bank_sva
     input logic       [   WAY_W-1:0]           d_way,
     input logic       [NUM_WAYS-1:0]           release_ways,
     input logic                                pass_failed,
+    input logic                                mshr_merge,
+    input logic                                mshr_alloc,
     input logic                                lru_write,
     input logic     [NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
     input logic                                mshr_pass,
@@ -92,6 +94,15 @@ module sbk_bank_sva
       if (released[way] && 32'(ranks[way]) < NUM_WAYS - $countones(released)) ok = 1'b0;
     end
     return ok;
+  endfunction
+
+  function automatic logic [NUM_WAYS-1:0] tag_write_row_locked(
+      input tag_entry_t [NUM_WAYS-1:0] row);
+    logic [NUM_WAYS-1:0] locked;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      locked[way] = row[way].valid && row[way].lock;
+    end
+    return locked;
   endfunction
 
   function automatic logic one_copy(input tag_entry_t [NUM_WAYS-1:0] row,
@@ -256,6 +267,16 @@ module sbk_bank_sva
   release_only_locked :
   assert property (release_pass |-> (release_ways & ~d_locked_ways) == '0)
   else $error("sbk_bank: release of a way that holds no locked line");
+
+  engine_never_merges :
+  assert property (d_leave && d_req.cls inside {CLS_PRELOAD, CLS_RELEASE, CLS_MAINT, CLS_SCRUB}
+                   |-> !mshr_merge && (!mshr_alloc || d_req.cls == CLS_PRELOAD))
+  else $error("sbk_bank: engine request merged into or allocated a miss entry");
+
+  locked_line_kept :
+  assert property (tag_write && !(d_req.cls inside {CLS_MAINT, CLS_PRELOAD, CLS_RELEASE})
+                   |-> (d_locked_ways & tag_write_ways & ~tag_write_row_locked(tag_write_row)) == '0)
+  else $error("sbk_bank: a locked line lost its lock outside maintenance, preload and release");
 
   engine_result_known :
   assert property (!$isunknown(eng.valid) && (!eng.valid || !$isunknown(eng)))

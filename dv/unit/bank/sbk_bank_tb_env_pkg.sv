@@ -480,6 +480,7 @@ package sbk_bank_tb_env_pkg;
       dlog_accept.push_back(d.accept);
       dlog_reason.push_back(d.reason);
       if (src < NUM_PORTS && port_q[src].size() != 0) dlog_line.push_back(port_q[src][0].req.line);
+      else if (src == int'(SRC_ENGINE) && eng_q.size() != 0) dlog_line.push_back(eng_q[0].line);
       else if (src == int'(SRC_FILL) && fill_fly.size() != 0) dlog_line.push_back(fill_fly[0].line);
       else if (src == int'(SRC_CORRECT) && corr_fly.size() != 0) dlog_line.push_back(corr_fly[0].line);
       else dlog_line.push_back('0);

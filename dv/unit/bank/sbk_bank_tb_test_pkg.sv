@@ -1230,6 +1230,21 @@ package sbk_bank_tb_test_pkg;
       preload(ln(3400, 50), 2);
       wait_idle();
 
+      // a preload whose fill fails: nothing installed, the merged read answered SLVERR
+      fails = model.stat_preload_fails;
+      g = ln(3450, 51);
+      env.hold_fill = 1;
+      env.fill_err_pct = 100;
+      preload(g, 1);
+      wait_fill_read(g);
+      env.fill_err_pct = 0;
+      rd(1, g, 0, 1);
+      tick(10);
+      env.hold_fill = 0;
+      wait_idle();
+      if (model.stat_preload_fails != fails + 1) fail("preload: a failed fill did not fail the preload");
+      if (model.find_way(g) >= 0) fail("preload: a failed fill installed its line");
+
       // a preload that meets a port miss in flight waits for the install, then locks
       busy = model.reject_count[RSN_LINE_BUSY];
       locks = model.stat_preload_locks;
@@ -1263,29 +1278,57 @@ package sbk_bank_tb_test_pkg;
 
     // release: locked lines go to the oldest ranks and become victims, while fills race with it
     task test_release();
-      int set;
+      int set, ri, fi, earlier, later, interleaved, released_first;
+      interleaved = 0;
+      released_first = 0;
       set_mask(6, 16'h00F0);
       set_mask(7, 16'h0003);
       for (int rep = 0; rep < 4; rep++) begin
         set = 70 + rep;
         preload(ln(4000, set), 7);
+        // with every way of the mask locked, a miss bypasses
         for (int w = 0; w < 4; w++) preload(ln(4001 + w, set), 6);
         wait_idle();
-        for (int w = 0; w < 4; w++) wr(w % NUM_PORTS, ln(4001 + w, set), rng_data(), rand_strb(30), 0);
-        rd(0, ln(4001 + rep, set), 6);
-        wait_idle();
-        // every way of the mask is locked, so this miss bypasses
         rd(1, ln(4010, set), 6);
         wait_idle();
+        // two locked and two unlocked ways, the locked ones the most recent and all dirty, so the
+        // victims after the release show the new ranks
+        release_set(set, 6);
+        wait_idle();
+        preload(ln(4001, set), 6);
+        preload(ln(4002, set), 6);
+        wait_idle();
+        for (int w = 0; w < 4; w++) begin
+          wr(w % NUM_PORTS, ln(4004 - w, set), rng_data(), rand_strb(30), 0);
+          wait_idle();
+        end
         env.fill_lat_min = 0;
         env.fill_lat_max = 0;
         env.hold_fill = 1;
+        env.clear_logs();
         for (int k = 0; k < 3; k++) rd(k, ln(4020 + k, set), 6);
         for (int k = 0; k < 3; k++) wait_fill_read(ln(4020 + k, set));
-        release_set(set, 6);
-        tick(rep);
-        env.hold_fill = 0;
+        if (rep == 0) begin
+          release_set(set, 6);
+          tick(2);
+          env.hold_fill = 0;
+        end else begin
+          env.hold_fill = 0;
+          tick(rep * 3);
+          release_set(set, 6);
+        end
         wait_idle();
+        ri = dlog_find(int'(SRC_ENGINE), ln(0, set), 1, 0);
+        earlier = 0;
+        later = 0;
+        for (int k = 0; k < 3; k++) begin
+          fi = dlog_find(int'(SRC_FILL), ln(4020 + k, set), 1, 0);
+          if (ri >= 0 && fi >= 0 && fi < ri) earlier++;
+          if (ri >= 0 && fi >= 0 && fi > ri) later++;
+        end
+        note($sformatf("release: %0d fill passes of the set before the release pass, %0d after", earlier, later));
+        if (earlier != 0 && later != 0) interleaved++;
+        if (earlier == 0 && later == 3) released_first++;
         // the released lines are evicted oldest first
         for (int k = 0; k < 5; k++) begin
           rd(k % NUM_PORTS, ln(4030 + k, set), 6);
@@ -1297,6 +1340,8 @@ package sbk_bank_tb_test_pkg;
         rd(3, ln(4041, set), 7);
         wait_idle();
       end
+      if (interleaved == 0) fail("release: the release pass never fell between two fill passes of its set");
+      if (released_first == 0) fail("release: the release pass never came before the fill passes of its set");
       readback();
     endtask
 
