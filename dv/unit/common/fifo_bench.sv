@@ -34,10 +34,14 @@ module fifo_bench #(
       .count    (count)
   );
 
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int unsigned ERROR_LIMIT = 10;
+
   task automatic fail(string message);
     errors++;
-    if (errors <= 10) begin
-      $display("ERROR: fifo depth %0d: %s", DEPTH, message);
+    $display("ERROR: fifo depth %0d: %s", DEPTH, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "FAIL fifo depth %0d: stopped at %0d errors", DEPTH, errors);
     end
   endtask
 

@@ -93,10 +93,14 @@ module secded_tag_bench #(
         TAG_CHECK_W'(1 << (position - TAG_ENTRY_W));
   endfunction
 
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int unsigned ERROR_LIMIT = 10;
+
   task automatic fail(string message);
     errors++;
-    if (errors <= 20) begin
-      $display("ERROR: tag %0d bits: %s", TAG_ENTRY_W, message);
+    $display("ERROR: tag %0d bits: %s", TAG_ENTRY_W, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "FAIL tag %0d bits: stopped at %0d errors", TAG_ENTRY_W, errors);
     end
   endtask
 

@@ -65,10 +65,14 @@ module sram_1p_bench #(
     return hot_rows[$urandom_range(15)];
   endfunction
 
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int unsigned ERROR_LIMIT = 10;
+
   task automatic fail(string message);
     errors++;
-    if (errors <= 10) begin
-      $display("ERROR: sram_1p %0dx%0d: %s", DEPTH, WIDTH, message);
+    $display("ERROR: sram_1p %0dx%0d: %s", DEPTH, WIDTH, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "FAIL sram_1p %0dx%0d: stopped at %0d errors", DEPTH, WIDTH, errors);
     end
   endtask
 

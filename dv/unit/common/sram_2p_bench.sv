@@ -54,10 +54,14 @@ module sram_2p_bench #(
     return word;
   endfunction
 
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int unsigned ERROR_LIMIT = 10;
+
   task automatic fail(string message);
     errors++;
-    if (errors <= 10) begin
-      $display("ERROR: sram_2p %0dx%0d: %s", DEPTH, WIDTH, message);
+    $display("ERROR: sram_2p %0dx%0d: %s", DEPTH, WIDTH, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "FAIL sram_2p %0dx%0d: stopped at %0d errors", DEPTH, WIDTH, errors);
     end
   endtask
 

@@ -3,6 +3,7 @@ module tb_secded64;
 
   localparam int unsigned CODE_W = DATA_W + DATA_CHECK_W;
   localparam int unsigned RANDOM_WORDS = 200;
+  localparam int unsigned WATCHDOG_TIME = 10_000_000;
 
   logic        [      DATA_W-1:0] encode_data;
   logic        [DATA_CHECK_W-1:0] encode_check;
@@ -64,11 +65,13 @@ module tb_secded64;
     return check;
   endfunction
 
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int unsigned ERROR_LIMIT = 10;
+
   task automatic fail(string message);
     errors++;
-    if (errors <= 20) begin
-      $display("ERROR: %s", message);
-    end
+    $display("ERROR: %s", message);
+    if (errors >= ERROR_LIMIT) $fatal(1, "FAIL tb_secded64: stopped at %0d errors", errors);
   endtask
 
   task automatic decode(logic [CODE_W-1:0] code);
@@ -194,6 +197,12 @@ module tb_secded64;
       $fatal(1, "FAIL tb_secded64: %0d errors", errors);
     end
     $finish;
+  end
+
+  // watchdog, far behind the last decode
+  initial begin
+    #(WATCHDOG_TIME);
+    $fatal(1, "FAIL tb_secded64: watchdog");
   end
 
 endmodule

@@ -1,6 +1,7 @@
 module tb_secded_tag;
 
   localparam int unsigned WIDTHS = 4;
+  localparam int unsigned WATCHDOG_TIME = 10_000_000;
   // rows are balanced for the entry widths of the builds, 31 to 33 bits
   localparam int unsigned WIDTH[WIDTHS] = '{31, 32, 33, 57};
 
@@ -31,6 +32,12 @@ module tb_secded_tag;
       $fatal(1, "FAIL tb_secded_tag: %0d errors", total);
     end
     $finish;
+  end
+
+  // watchdog, far behind the last decode
+  initial begin
+    #(WATCHDOG_TIME);
+    $fatal(1, "FAIL tb_secded_tag: watchdog");
   end
 
 endmodule

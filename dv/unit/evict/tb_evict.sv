@@ -7,6 +7,8 @@ module tb_evict;
   localparam int unsigned LINES_PER_BANK = 6;
   localparam int unsigned MSHRS = 8;
   localparam int unsigned WATCHDOG = 200000;
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int unsigned ERROR_LIMIT = 10;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
   typedef logic [LINE_W-1:0] data_t;
@@ -273,6 +275,7 @@ module tb_evict;
   function automatic void fail(string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "FAIL %s: stopped at %0d errors", test_name, errors);
   endfunction
 
   function automatic data_t initial_line(line_t line);

@@ -13,6 +13,11 @@ module tb_frontend
   always #5 clk = !clk;
   always @(negedge clk) cycle++;
 
+  // cycle watchdog
+  always @(negedge clk) begin
+    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL: cycle watchdog after %0d cycles", CYCLE_LIMIT);
+  end
+
   // design under test and its surroundings
   sbk_axi_if #(
       .ID_W  (S_ID_W),
@@ -209,9 +214,8 @@ module tb_frontend
       @(posedge clk);
       waited++;
       if (waited > limit) begin
-        fail($sformatf(
-             "%s: watchdog after %0d cycles, %0d bursts outstanding", what, limit, outstanding()));
-        return;
+        $fatal(1, "FAIL %s: watchdog after %0d cycles, %0d bursts outstanding", what, limit,
+               outstanding());
       end
     end
     repeat (5) @(posedge clk);
@@ -763,8 +767,8 @@ module tb_frontend
       fail($sformatf("%0d partition errors without an event", partition_lines.size()));
     if (reads_done + writes_done == 0) fail("no traffic completed");
     if (errors == 0) begin
-      $display("PASS %s: %0d read and %0d write bursts checked, %0d partition events", test_name,
-               reads_done, writes_done, partition_events);
+      $display("PASS %s: %0d read and %0d write bursts checked, %0d partition events, %0d cycles",
+               test_name, reads_done, writes_done, partition_events, cycle);
     end else begin
       $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     end

@@ -41,9 +41,15 @@ package tb_frontend_pkg;
     return rnd(0, 99) < percent;
   endfunction
 
+  // a run stops at its tenth error, so a broken design cannot fill the log
+  localparam int ERROR_LIMIT = 10;
+  // ten times the longest run (all tests in one, about 40,000 cycles)
+  localparam longint unsigned CYCLE_LIMIT = 400_000;
+
   function automatic void fail(input string text);
     errors++;
-    if (errors <= 30) $display("ERROR @%0d: %s", cycle, text);
+    $display("ERROR @%0d: %s", cycle, text);
+    if (errors >= ERROR_LIMIT) $fatal(1, "FAIL: stopped at %0d errors", errors);
   endfunction
 
   // knobs of the bank model and the masters

@@ -11,6 +11,11 @@ module tb_xmon
   always #5 clk = !clk;
   always @(negedge clk) cycle++;
 
+  // cycle watchdog
+  always @(negedge clk) begin
+    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL: cycle watchdog after %0d cycles", CYCLE_LIMIT);
+  end
+
   sbk_xmon_if xmon[NUM_BANKS] ();
 
   sbk_xmon #(
