@@ -40,6 +40,13 @@ module sbk_port_rrb_sva #(
     for (int slot = 0; slot < SLOTS; slot++) taken = taken + (SLOT_W + 1)'(!free_mask[slot]);
   end
 
+  indexes_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!alloc || 32'(alloc_index) < SLOTS) && (!fill || 32'(fill_index) < SLOTS)
+      && (!pop || 32'(pop_index) < SLOTS) && (!free || 32'(free_index) < SLOTS)
+      && (!read || 32'(read_index) < SLOTS))
+  else $error("slot index past the last slot");
+
   accounting :
   assert property (@(posedge clk) disable iff (!rst_n) taken == counted)
   else $error("return buffer slots in use disagree with allocations less frees");

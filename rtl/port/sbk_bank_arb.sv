@@ -22,22 +22,31 @@ module sbk_bank_arb
   localparam int unsigned SHARED = NUM_PORTS + 1;
   localparam int unsigned SHARED_W = $clog2(SHARED);
   localparam logic [SHARED_W-1:0] LAST_SHARED = SHARED_W'(SHARED - 1);
+  localparam int unsigned SHARED_SPAN = 2 ** SHARED_W;
 
-  logic     [  SHARED-1:0]               shared_valid;
-  sbk_req_t [  SHARED-1:0]               shared_req;
-  logic     [  SHARED-1:0][WEIGHT_W-1:0] share;
-  logic     [SHARED_W-1:0]               turn;
-  logic     [WEIGHT_W-1:0]               used;
-  logic     [SHARED_W-1:0]               next_start;
-  logic                                  next_found;
-  logic     [SHARED_W-1:0]               next_index;
-  logic                                  stay;
-  logic     [SHARED_W-1:0]               shared_index;
-  logic                                  take;
-  logic                                  shared_take;
+  logic     [     SHARED-1:0]               shared_valid;
+  sbk_req_t [     SHARED-1:0]               shared_req;
+  logic     [     SHARED-1:0][WEIGHT_W-1:0] share;
+  logic     [   SHARED_W-1:0]               turn;
+  logic     [   WEIGHT_W-1:0]               used;
+  logic     [   SHARED_W-1:0]               next_start;
+  logic                                     next_found;
+  logic     [   SHARED_W-1:0]               next_index;
+  logic                                     stay;
+  logic     [   SHARED_W-1:0]               shared_index;
+  logic                                     take;
+  logic                                     shared_take;
+  logic     [SHARED_SPAN-1:0]               valid_span;
+  sbk_req_t [SHARED_SPAN-1:0]               req_span;
+  logic     [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_span;
 
   assign shared_valid = {engine_q.valid, port_valid};
-  assign shared_req   = {engine_q.req, port_req};
+  assign shared_req = {engine_q.req, port_req};
+
+  // padded to every value of a source index, so a read past the last source gives zero
+  assign valid_span = SHARED_SPAN'(shared_valid);
+  assign req_span = $bits(req_span)'(shared_req);
+  assign share_span = $bits(share_span)'(share);
 
   // A weight of zero counts as one. The weights are registered here, so a new weight applies
   // one cycle after it is written.
@@ -53,7 +62,7 @@ module sbk_bank_arb
 
   // The source holding the turn keeps it for as many grants as its weight, then the turn moves
   // to the next valid source in index order.
-  assign stay = shared_valid[turn] && used < share[turn];
+  assign stay = valid_span[turn] && used < share_span[turn];
   assign next_start = (turn == LAST_SHARED) ? '0 : turn + 1'b1;
 
   sbk_port_pick #(
@@ -79,7 +88,7 @@ module sbk_bank_arb
     end else begin
       bank_req.valid = next_found;
       bank_req.src   = SRC_W'(shared_index);
-      bank_req.req   = shared_req[shared_index];
+      bank_req.req   = req_span[shared_index];
     end
   end
 

@@ -122,9 +122,13 @@ module sbk_frontend
   );
 
   // partition error events, round robin over the ports
-  logic                  err_found;
-  logic [PORT_SEL_W-1:0] err_port;
-  logic [PORT_SEL_W-1:0] err_start;
+  localparam int unsigned PORT_SPAN = 2 ** PORT_SEL_W;
+
+  logic                                    err_found;
+  logic [ PORT_SEL_W-1:0]                  err_port;
+  logic [ PORT_SEL_W-1:0]                  err_start;
+  logic [  PORT_SPAN-1:0][LINE_ADDR_W-1:0] err_line_span;
+  logic [LINE_ADDR_W-1:0]                  err_port_line;
 
   sbk_port_pick #(
       .WIDTH(NUM_PORTS)
@@ -143,15 +147,19 @@ module sbk_frontend
     end
   end
 
+  // padded to every value of a port index, so a read past the last port gives zero
+  assign err_line_span = $bits(err_line_span)'(err_line);
+  assign err_port_line = err_line_span[err_port];
+
   assign err_ready = err_found ? (NUM_PORTS'(1) << err_port) : '0;
-  assign evt.perf  = '0;
+  assign evt.perf = '0;
   always_comb begin
     evt.err       = '0;
     evt.err.valid = err_found;
     evt.err.etype = ERR_PARTITION;
-    evt.err.line  = err_line[err_port];
-    evt.err.bank  = line_bank(err_line[err_port], BANK_BITS);
-    evt.err.set   = line_set(err_line[err_port], BANK_BITS);
+    evt.err.line  = err_port_line;
+    evt.err.bank  = line_bank(err_port_line, BANK_BITS);
+    evt.err.set   = line_set(err_port_line, BANK_BITS);
   end
 
 endmodule

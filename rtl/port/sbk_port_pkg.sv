@@ -11,6 +11,8 @@ package sbk_port_pkg;
   localparam int unsigned SIZE_W = 3;
   localparam int unsigned LINE_COUNT_W = 9;
   localparam int unsigned SLOT_W = $clog2(RRB_LINES);
+  // slot indexes can name this many slots, so arrays read by one are padded to it
+  localparam int unsigned SLOT_SPAN = 2 ** SLOT_W;
   localparam int unsigned WRITE_TAGS = 32;
   localparam int unsigned WTAG_W = $clog2(WRITE_TAGS);
   localparam int unsigned QUEUE_DEPTH = 8;

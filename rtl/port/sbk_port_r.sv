@@ -112,61 +112,96 @@ module sbk_port_r
     return marked;
   endfunction
 
-  r_state_e                        state_q;
-  r_state_e                        state_d;
-  r_context_t                      context_q;
-  r_context_t                      context_step;
-  r_context_t                      context_now;
-  r_context_t                      start_value;
-  r_context_t                      fresh_context;
-  r_context_t                      held_step;
-  r_context_t                      held_flags;
-  r_context_t                      next_context;
-  logic       [        LINE_W-1:0] line_q;
-  logic       [        LINE_W-1:0] line_d;
-  logic       [        SLOT_W-1:0] start_ptr_q;
-  logic       [        SLOT_W-1:0] start_ptr_d;
+  r_state_e                                            state_q;
+  r_state_e                                            state_d;
+  r_context_t                                          context_q;
+  r_context_t                                          context_step;
+  r_context_t                                          context_now;
+  r_context_t                                          start_value;
+  r_context_t                                          fresh_context;
+  r_context_t                                          held_step;
+  r_context_t                                          held_flags;
+  r_context_t                                          next_context;
+  logic       [        LINE_W-1:0]                     line_q;
+  logic       [        LINE_W-1:0]                     line_d;
+  logic       [        SLOT_W-1:0]                     start_ptr_q;
+  logic       [        SLOT_W-1:0]                     start_ptr_d;
 
-  logic       [     RRB_LINES-1:0] held;
-  logic                            idle_arrival;
-  logic                            wait_arrival;
-  logic                            bypass;
-  logic                            line_ready;
-  logic                            emit;
-  logic       [        LINE_W-1:0] source_line;
-  logic       [BEATS_PER_LINE-1:0] source_err;
-  resp_e                           source_resp;
-  logic       [        BEAT_W-1:0] lane;
-  logic       [        PAGE_W-1:0] next_addr;
-  logic                            burst_end;
-  logic                            line_end;
-  logic       [        PAGE_W-1:0] held_next_addr;
-  logic                            held_burst_end;
-  logic                            held_line_end;
-  logic                            to_first;
-  logic       [        SLOT_W-1:0] follow;
-  logic       [     RRB_LINES-1:0] successor;
-  logic       [     RRB_LINES-1:0] end_candidates;
-  logic                            end_found;
-  logic       [        SLOT_W-1:0] end_index;
-  logic                            idle_found;
-  logic       [        SLOT_W-1:0] idle_index;
-  logic                            arrival_start;
-  logic                            fresh;
-  logic                            fresh_ends;
+  logic       [     RRB_LINES-1:0]                     held;
+  logic                                                idle_arrival;
+  logic                                                wait_arrival;
+  logic                                                bypass;
+  logic                                                line_ready;
+  logic                                                emit;
+  logic       [        LINE_W-1:0]                     source_line;
+  logic       [BEATS_PER_LINE-1:0]                     source_err;
+  resp_e                                               source_resp;
+  logic       [        BEAT_W-1:0]                     lane;
+  logic       [        PAGE_W-1:0]                     next_addr;
+  logic                                                burst_end;
+  logic                                                line_end;
+  logic       [        PAGE_W-1:0]                     held_next_addr;
+  logic                                                held_burst_end;
+  logic                                                held_line_end;
+  logic                                                to_first;
+  logic       [        SLOT_W-1:0]                     follow;
+  logic       [     RRB_LINES-1:0]                     successor;
+  logic       [     RRB_LINES-1:0]                     end_candidates;
+  logic                                                end_found;
+  logic       [        SLOT_W-1:0]                     end_index;
+  logic                                                idle_found;
+  logic       [        SLOT_W-1:0]                     idle_index;
+  logic                                                arrival_start;
+  logic                                                fresh;
+  logic                                                fresh_ends;
+
+  // Slot state padded to every value of a slot index. Slots past the last one read as zero, so
+  // simulation and the netlist agree there.
+  logic       [     SLOT_SPAN-1:0]                     filled_span;
+  logic       [     SLOT_SPAN-1:0]                     head_flag_span;
+  logic       [     SLOT_SPAN-1:0]                     held_span;
+  logic       [     SLOT_SPAN-1:0]                     successor_span;
+  logic       [     SLOT_SPAN-1:0]                     link_valid_span;
+  logic       [     SLOT_SPAN-1:0][        SLOT_W-1:0] link_span;
+  read_desc_t [     SLOT_SPAN-1:0]                     desc_span;
+  logic       [     SLOT_SPAN-1:0]                     first_ends_span;
+  logic       [     SLOT_SPAN-1:0][        PAGE_W-1:0] second_addr_span;
+  logic       [     SLOT_SPAN-1:0]                     second_ends_span;
+  logic       [     SLOT_SPAN-1:0]                     second_back_span;
+  logic       [     SLOT_SPAN-1:0]                     revisit_span;
+  logic       [     SLOT_SPAN-1:0][BEATS_PER_LINE-1:0] beat_err_span;
+  resp_e      [     SLOT_SPAN-1:0]                     resp_span;
+
+  assign filled_span = SLOT_SPAN'(filled);
+  assign head_flag_span = SLOT_SPAN'(head_flag);
+  assign held_span = SLOT_SPAN'(held);
+  assign successor_span = SLOT_SPAN'(successor);
+  assign link_valid_span = SLOT_SPAN'(link_valid);
+  assign link_span = $bits(link_span)'(link);
+  assign desc_span = $bits(desc_span)'(desc);
+  assign first_ends_span = SLOT_SPAN'(first_ends);
+  assign second_addr_span = $bits(second_addr_span)'(second_addr);
+  assign second_ends_span = SLOT_SPAN'(second_ends);
+  assign second_back_span = SLOT_SPAN'(second_back);
+  assign revisit_span = SLOT_SPAN'(revisit);
+  assign beat_err_span = $bits(beat_err_span)'(beat_err);
+  always_comb begin
+    resp_span = '{default: RESP_OKAY};
+    resp_span[RRB_LINES-1:0] = resp;
+  end
 
   // An idle generator takes a buffered head first and otherwise sends the first beat of a line
   // straight from the bank response, which keeps the hit latency at eight cycles.
   assign held = hold_valid ? (RRB_LINES'(1) << hold_slot) : '0;
-  assign idle_arrival = state_q == R_IDLE && !idle_found && fill && head_flag[fill_index]
-      && !held[fill_index];
+  assign idle_arrival = state_q == R_IDLE && !idle_found && fill && head_flag_span[fill_index]
+      && !held_span[fill_index];
   assign wait_arrival = state_q == R_WAIT && fill && fill_index == context_q.slot;
   assign bypass = idle_arrival || wait_arrival;
   assign line_ready = bypass || state_q == R_LOAD || state_q == R_HELD;
   assign emit = line_ready && beat_ready;
 
   assign context_now = idle_arrival ? start_context(
-      desc[fill_index], fill_index, revisit[fill_index]
+      desc_span[fill_index], fill_index, revisit_span[fill_index]
   ) : context_q;
 
   // beat contents
@@ -177,8 +212,8 @@ module sbk_port_r
       source_resp = fill_resp;
     end else begin
       source_line = (state_q == R_LOAD) ? read_data : line_q;
-      source_err  = beat_err[context_now.slot];
-      source_resp = resp[context_now.slot];
+      source_err  = beat_err_span[context_now.slot];
+      source_resp = resp_span[context_now.slot];
     end
   end
 
@@ -202,22 +237,22 @@ module sbk_port_r
   assign held_next_addr = PAGE_W'(next_beat_addr(
       ADDR_W'(context_q.addr), context_q.size, context_q.len[3:0], context_q.burst
   ));
-  assign next_addr = idle_arrival ? second_addr[fill_index] : held_next_addr;
-  assign burst_end = idle_arrival ? desc[fill_index].len == '0 : held_burst_end;
-  assign line_end = idle_arrival ? first_ends[fill_index] : held_line_end;
+  assign next_addr = idle_arrival ? second_addr_span[fill_index] : held_next_addr;
+  assign burst_end = idle_arrival ? desc_span[fill_index].len == '0 : held_burst_end;
+  assign line_end = idle_arrival ? first_ends_span[fill_index] : held_line_end;
 
   assign held_burst_end = context_q.left == '0;
   assign held_line_end = context_q.ends_line;
   assign to_first = context_q.returns_first;
-  assign follow = link[context_q.slot];
+  assign follow = link_span[context_q.slot];
 
   // next burst: heads of other IDs, or the next burst of this ID behind the slot leaving now
-  assign successor = (!context_q.back_first && link_valid[context_q.slot])
+  assign successor = (!context_q.back_first && link_valid_span[context_q.slot])
       ? (RRB_LINES'(1) << follow) : '0;
   assign end_candidates = ((head_flag & ~(context_q.back_first ? '0
       : (RRB_LINES'(1) << context_q.slot))) | successor) & filled & ~held;
-  assign arrival_start = fill && !held[fill_index] && (successor[fill_index]
-      || (head_flag[fill_index] && (context_q.back_first || fill_index != context_q.slot)));
+  assign arrival_start = fill && !held_span[fill_index] && (successor_span[fill_index]
+      || (head_flag_span[fill_index] && (context_q.back_first || fill_index != context_q.slot)));
 
   sbk_port_pick #(
       .WIDTH(RRB_LINES)
@@ -242,7 +277,7 @@ module sbk_port_r
   always_comb begin
     if (state_q == R_IDLE) begin
       read_index = idle_index;
-    end else if (state_q == R_WAIT && filled[context_q.slot]) begin
+    end else if (state_q == R_WAIT && filled_span[context_q.slot]) begin
       read_index = context_q.slot;
     end else if (!held_burst_end) begin
       read_index = to_first ? context_q.first_slot : follow;
@@ -276,23 +311,23 @@ module sbk_port_r
     case (state_q)
       R_IDLE: begin
         if (idle_found) begin
-          start_value = start_context(desc[idle_index], idle_index, revisit[idle_index]);
+          start_value = start_context(desc_span[idle_index], idle_index, revisit_span[idle_index]);
           fresh = 1'b1;
-          fresh_ends = first_ends[idle_index];
+          fresh_ends = first_ends_span[idle_index];
           start_ptr_d = (idle_index == SLOT_W'(RRB_LINES - 1)) ? '0 : idle_index + 1'b1;
           read = 1'b1;
           state_d = R_LOAD;
         end else if (idle_arrival && !beat_ready) begin
           start_value = context_now;
           fresh = 1'b1;
-          fresh_ends = first_ends[fill_index];
+          fresh_ends = first_ends_span[fill_index];
           state_d = R_HELD;
         end
       end
       R_WAIT: begin
         if (wait_arrival && !beat_ready) begin
           state_d = R_HELD;
-        end else if (filled[context_q.slot]) begin
+        end else if (filled_span[context_q.slot]) begin
           read = 1'b1;
           state_d = R_LOAD;
         end
@@ -329,8 +364,8 @@ module sbk_port_r
     if (emit && idle_arrival && line_end) begin
       if (burst_end) begin
         state_d = R_IDLE;
-      end else if (link_valid[fill_index]) begin
-        context_step.slot = link[fill_index];
+      end else if (link_valid_span[fill_index]) begin
+        context_step.slot = link_span[fill_index];
         state_d = R_WAIT;
       end else begin
         state_d = R_NOSLOT;
@@ -344,11 +379,11 @@ module sbk_port_r
           context_step.back_first = 1'b1;
           read = 1'b1;
           state_d = R_LOAD;
-        end else if (!link_valid[context_q.slot]) begin
+        end else if (!link_valid_span[context_q.slot]) begin
           state_d = R_NOSLOT;
         end else begin
           context_step.slot = follow;
-          if (filled[follow]) begin
+          if (filled_span[follow]) begin
             read = 1'b1;
             state_d = R_LOAD;
           end else if (fill && fill_index == follow) begin
@@ -359,16 +394,16 @@ module sbk_port_r
           end
         end
       end else if (end_found) begin
-        start_value = start_context(desc[end_index], end_index, revisit[end_index]);
+        start_value = start_context(desc_span[end_index], end_index, revisit_span[end_index]);
         fresh = 1'b1;
-        fresh_ends = first_ends[end_index];
+        fresh_ends = first_ends_span[end_index];
         start_ptr_d = (end_index == SLOT_W'(RRB_LINES - 1)) ? '0 : end_index + 1'b1;
         read = 1'b1;
         state_d = R_LOAD;
       end else if (arrival_start) begin
-        start_value = start_context(desc[fill_index], fill_index, revisit[fill_index]);
+        start_value = start_context(desc_span[fill_index], fill_index, revisit_span[fill_index]);
         fresh = 1'b1;
-        fresh_ends = first_ends[fill_index];
+        fresh_ends = first_ends_span[fill_index];
         line_d = fill_data;
         state_d = R_HELD;
       end else begin
@@ -399,8 +434,8 @@ module sbk_port_r
     if (fresh) begin
       next_context = fresh_context;
     end else if (emit && idle_arrival) begin
-      next_context.ends_line = second_ends[fill_index];
-      next_context.returns_first = second_back[fill_index];
+      next_context.ends_line = second_ends_span[fill_index];
+      next_context.returns_first = second_back_span[fill_index];
     end else begin
       next_context.ends_line = held_flags.ends_line;
       next_context.returns_first = held_flags.returns_first;

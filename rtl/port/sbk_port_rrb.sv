@@ -55,6 +55,8 @@ module sbk_port_rrb
   logic [   S_ID_W-1:0]             alloc_id;
   logic                             pop_empties;
   logic                             append;
+  logic [SLOT_SPAN-1:0]             link_valid_span;
+  logic [SLOT_SPAN-1:0][SLOT_W-1:0] link_span;
 
   // lowest free slot
   always_comb begin
@@ -65,9 +67,13 @@ module sbk_port_rrb
   end
   assign alloc_avail = |free_mask;
 
+  // links padded to every value of a slot index, so a read past the last slot gives zero
+  assign link_valid_span = SLOT_SPAN'(link_valid);
+  assign link_span = $bits(link_span)'(link);
+
   // per-ID lists in allocation order
   assign alloc_id = alloc_desc.id;
-  assign pop_empties = pop && !link_valid[pop_index];
+  assign pop_empties = pop && !link_valid_span[pop_index];
   assign append = id_nonempty[alloc_id] && !(pop_empties && pop_id == alloc_id);
 
   always_ff @(posedge clk) begin
@@ -81,8 +87,8 @@ module sbk_port_rrb
       if (pop) begin
         head_flag[pop_index]  <= 1'b0;
         link_valid[pop_index] <= 1'b0;
-        if (link_valid[pop_index]) begin
-          head_flag[link[pop_index]] <= 1'b1;
+        if (link_valid_span[pop_index]) begin
+          head_flag[link_span[pop_index]] <= 1'b1;
         end else begin
           id_nonempty[pop_id] <= 1'b0;
         end
@@ -108,8 +114,8 @@ module sbk_port_rrb
   end
 
   always_ff @(posedge clk) begin
-    if (pop && link_valid[pop_index]) begin
-      id_head[pop_id] <= link[pop_index];
+    if (pop && link_valid_span[pop_index]) begin
+      id_head[pop_id] <= link_span[pop_index];
     end
     if (alloc) begin
       desc[alloc_index] <= alloc_desc;

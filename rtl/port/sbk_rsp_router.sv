@@ -17,11 +17,13 @@ module sbk_rsp_router
   localparam int unsigned SOURCES = NUM_BANKS + 1;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam logic [SOURCE_W-1:0] LAST_SOURCE = SOURCE_W'(SOURCES - 1);
+  localparam int unsigned SOURCE_SPAN = 2 ** SOURCE_W;
 
-  logic     [  SOURCES-1:0]              source_valid;
-  sbk_rsp_t [  SOURCES-1:0]              source_rsp;
-  logic     [  SOURCES-1:0]              source_ready;
-  logic     [NUM_PORTS-1:0][SOURCES-1:0] grant;
+  logic     [    SOURCES-1:0]              source_valid;
+  sbk_rsp_t [    SOURCES-1:0]              source_rsp;
+  sbk_rsp_t [SOURCE_SPAN-1:0]              source_rsp_span;
+  logic     [    SOURCES-1:0]              source_ready;
+  logic     [  NUM_PORTS-1:0][SOURCES-1:0] grant;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign source_valid[bank] = bank_rsp[bank].valid;
@@ -31,6 +33,9 @@ module sbk_rsp_router
   assign source_valid[NUM_BANKS] = eb_rsp.valid;
   assign source_rsp[NUM_BANKS] = eb_rsp.rsp;
   assign eb_rsp.ready = source_ready[NUM_BANKS];
+
+  // padded to every value of a source index, so a read past the last source gives zero
+  assign source_rsp_span = $bits(source_rsp_span)'(source_rsp);
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic [ SOURCES-1:0] request;
@@ -53,7 +58,7 @@ module sbk_rsp_router
         .index  (index)
     );
 
-    assign port_rsp[port] = source_rsp[index];
+    assign port_rsp[port] = source_rsp_span[index];
 
     // round robin over the sources
     always_ff @(posedge clk) begin
