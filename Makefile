@@ -167,10 +167,11 @@ synth:
 
 UNIT ?=
 MUTANT_TIMEOUT ?= 900
+MUTANT_JOBS ?= 2
 
 mutants:
 	@python3 dv/mutants/run.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants \
-	  --timeout $(MUTANT_TIMEOUT) $(if $(UNIT),--unit $(UNIT))
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(UNIT),--unit $(UNIT))
 
 clean:
 	rm -rf $(BUILD)

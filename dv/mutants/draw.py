@@ -157,6 +157,15 @@ def read_table(path):
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
+def removed_ids(path):
+    # a removed row stays as a comment line with its reason, and its id is never given again
+    if not path.exists():
+        return []
+    return [int(match.group(1)) for match in
+            (re.match(r"# removed (\d+)\b", line) for line in path.read_text().splitlines())
+            if match]
+
+
 def shuf(items, count, source):
     if not items or count == 0:
         return []
@@ -204,7 +213,8 @@ def main():
         sys.exit(f"draw.py: only {len(drawn)} lines could be drawn")
 
     random_bytes = pathlib.Path(args.random_source).read_bytes()
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    next_id = max([int(row["id"]) for row in rows] + removed_ids(pathlib.Path(args.table)),
+                  default=0) + 1
     new_rows = []
     for position, key in enumerate(drawn):
         unit, relative, number, text, applicable, kind = details[key]

@@ -2,18 +2,22 @@
 """Apply each planted fault of the mutants table to a copy of rtl/ and run the test that must catch it.
 
 A fault is killed when its test fails, a cycle watchdog of the testbench included. A copy that does
-not build, a line that no longer holds the old text and a test stopped by the wall clock count as
-no kill.
+not build, a text that is gone or found on several lines, a test that fails on the clean copy, a run
+stopped by the wall clock or by the log limit are no kill.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import difflib
+import os
 import pathlib
+import re
 import shutil
+import signal
 import subprocess
 import sys
-
+import time
 
 def read_rows(path):
     with path.open() as handle:
@@ -31,68 +35,173 @@ def read_waivers(path):
     return waivers
 
 
-def module_of(path):
-    for text in path.read_text().splitlines():
-        words = text.split()
-        if len(words) >= 2 and words[0] == "module":
-            return words[1].rstrip("(;#")
-    return None
+def normal(text):
+    return " ".join(text.split())
 
 
-def builds(rtl, top, log):
-    command = ["slang", "--quiet", "-F", str(rtl / "sbk_llc.f")]
-    command += sum((["-v", str(rtl / line)] for line in
-                    (rtl / "sbk_macros_sim.f").read_text().split()), [])
-    command += ["--top", top, "--allow-toplevel-iface-ports"]
-    result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
-    return result.returncode == 0
+def child_environment():
+    # the runner's own make options must not reach the runs of the copies
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(name, None)
+    return environment
 
 
-def run_row(row, build, make, timeout):
+def folder_bytes(path):
+    total = 0
+    for root, _, files in os.walk(path):
+        for name in files:
+            try:
+                total += os.lstat(os.path.join(root, name)).st_size
+            except OSError:
+                pass
+    return total
+
+
+def run_capped(command, log, watch, timeout, limit):
+    """Run a command in its own process group. Returns its exit code, "timeout" or "log limit"."""
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL, start_new_session=True,
+                               env=child_environment())
+    start = time.monotonic()
+    outcome = None
+    while process.poll() is None:
+        time.sleep(1)
+        if time.monotonic() - start > timeout:
+            outcome = "timeout"
+        elif folder_bytes(watch) > limit:
+            outcome = "log limit"
+        if outcome:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            process.wait()
+            log.write(f"\nmutants: run stopped, {outcome}\n".encode())
+            return outcome
+    return process.returncode
+
+
+class History:
+    """Follows a drawn line from the commit that added its row to the table up to the copy."""
+
+    def __init__(self, table):
+        self.origin = {}
+        result = subprocess.run(["git", "blame", "--line-porcelain", str(table)],
+                                capture_output=True, text=True, check=False)
+        if result.returncode != 0:
+            return
+        commit = None
+        for text in result.stdout.splitlines():
+            if re.match(r"^[0-9a-f]{40} ", text):
+                commit = text.split()[0]
+            elif text.startswith("\t"):
+                fields = text[1:].split(",", 1)
+                if fields[0].isdigit() and set(commit) != {"0"}:
+                    self.origin[fields[0]] = commit
+
+    def follow(self, row, lines):
+        commit = self.origin.get(row["id"])
+        if commit is None:
+            return None
+        result = subprocess.run(["git", "show", f"{commit}:rtl/{row['file']}"],
+                                capture_output=True, text=True, check=False)
+        if result.returncode != 0:
+            return None
+        drawn = result.stdout.splitlines()
+        index = int(row["line"]) - 1
+        if index >= len(drawn) or normal(drawn[index]) != normal(row["old"]):
+            return None
+        matcher = difflib.SequenceMatcher(None, [normal(text) for text in drawn],
+                                          [normal(text) for text in lines], autojunk=False)
+        for start, new_start, size in matcher.get_matching_blocks():
+            if start <= index < start + size:
+                return new_start + index - start + 1
+        return None
+
+
+def locate(row, lines, history):
+    """Line number of the row's old text in the copy, or the reason it cannot be found."""
+    # the exact text first, then the text with its spacing aligned anew by the formatter
+    hits = [number for number, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    if not hits:
+        hits = [number for number, text in enumerate(lines, start=1)
+                if normal(text) == normal(row["old"])]
+    if not hits:
+        return None, "text gone", ""
+    if len(hits) == 1:
+        return hits[0], None, ""
+    followed = history.follow(row, lines)
+    if followed in hits:
+        return followed, None, f"text on lines {hits}, drawn line followed to {followed}"
+    return None, "ambiguous text", f"text on lines {hits}"
+
+
+def make_command(make, test, rtl, build, *extra):
+    return [make, "--no-print-directory", f"test-{test}", f"RTL={rtl.resolve()}",
+            f"BUILD={build.resolve()}", *extra]
+
+
+def check_clean(test, clean, folder, make, timeout, limit):
+    """Build and run a test on the clean copy. Returns None when it passes, else the reason."""
+    build = folder / "build"
+    log_path = folder / f"clean-{test}.log"
+    with log_path.open("wb") as log:
+        status = run_capped(make_command(make, test, clean, build, "SIM_BUILD_ONLY=1"),
+                            log, folder, timeout, limit)
+        if status == 0:
+            status = run_capped(make_command(make, test, clean, build), log, folder, timeout, limit)
+    shutil.rmtree(build, ignore_errors=True)
+    return None if status == 0 else f"{status} (see {log_path})"
+
+
+def run_row(row, clean, build, make, timeout, limit, history, clean_failures):
     identifier = row["id"]
-    folder = build / identifier
-    if folder.exists():
-        shutil.rmtree(folder)
-    rtl = folder / "rtl"
-    shutil.copytree("rtl", rtl)
-    target = rtl / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return identifier, "line gone", folder
-    original = lines[number - 1]
-    indent = original[:len(original) - len(original.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    folder = build / "copies" / identifier
+    log_path = build / "logs" / f"{identifier}.log"
+    shutil.rmtree(folder, ignore_errors=True)
+    if row["test"] in clean_failures:
+        return identifier, "test fails on clean RTL", "", log_path
 
-    log_path = folder / "test.log"
-    with log_path.open("w") as log:
-        top = module_of(target)
-        log.write(f"mutant {identifier}: {row['file']}:{number}\n- {row['old']}\n+ {row['new']}\n")
-        if top is None or not builds(rtl, top, log):
-            # a fault that the unchanged copy shares is no build error of its own
-            clean = folder / "clean_rtl"
-            shutil.copytree("rtl", clean)
-            clean_builds = top is not None and builds(clean, top, log)
-            shutil.rmtree(clean)
-            if clean_builds or top is None:
-                return identifier, "build error", folder
-        command = [make, "--no-print-directory", f"test-{row['test']}", f"RTL={rtl}",
-                   f"BUILD={folder / 'build'}"]
-        # a test whose commands never name the copy cannot see the fault
-        plan = subprocess.run(command[:1] + ["-n"] + command[1:], capture_output=True, text=True,
-                              check=False)
-        if str(rtl) not in plan.stdout:
-            log.write(plan.stdout + plan.stderr)
-            return identifier, "test ignores RTL", folder
+    source = (clean / row["file"]).read_text().splitlines(keepends=True)
+    number, problem, note = locate(row, source, history)
+    with log_path.open("wb") as log:
+        log.write(f"mutant {identifier}: {row['file']} drawn at line {row['line']}\n".encode())
+        if problem:
+            log.write(f"{problem} {note}\n- {row['old']}\n".encode())
+            return identifier, problem, note, log_path
+        log.write(f"found at line {number}\n- {row['old']}\n+ {row['new']}\n".encode())
+        if note:
+            log.write(f"{note}\n".encode())
+
+        rtl = folder / "rtl"
+        shutil.copytree(clean, rtl)
+        original = source[number - 1]
+        indent = original[:len(original) - len(original.lstrip())]
+        source[number - 1] = indent + row["new"] + "\n"
+        (rtl / row["file"]).write_text("".join(source))
+
         try:
-            result = subprocess.run(
-                command,
-                stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return identifier, "timeout", folder
-    return identifier, "killed" if result.returncode != 0 else "survived", folder
+            command = make_command(make, row["test"], rtl, folder / "build")
+            # a test whose commands never name the copy cannot see the fault
+            plan = subprocess.run(command[:1] + ["-n"] + command[1:], capture_output=True,
+                                  text=True, check=False, env=child_environment())
+            if str(rtl.resolve()) not in plan.stdout:
+                log.write((plan.stdout + plan.stderr).encode())
+                return identifier, "test ignores RTL", note, log_path
+
+            # the clean copy built, so a build error here is the fault's own
+            log.flush()
+            status = run_capped(command + ["SIM_BUILD_ONLY=1"], log, folder, timeout, limit)
+            if status != 0:
+                return identifier, "build error" if isinstance(status, int) else status, note, log_path
+
+            status = run_capped(command, log, folder, timeout, limit)
+        finally:
+            shutil.rmtree(folder, ignore_errors=True)
+    if isinstance(status, str):
+        return identifier, status, note, log_path
+    return identifier, "killed" if status != 0 else "survived", note, log_path
 
 
 def main():
@@ -101,22 +210,27 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--unit")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds for one test")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds for one run")
+    parser.add_argument("--limit-mb", type=int, default=200,
+                        help="largest copy with its build and log, in MB")
     parser.add_argument("--make", default="make")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
     if not table.exists():
         print(f"mutants: {table} does not exist; draw it with dv/mutants/draw.py")
-        print("0 killed, 0 survived")
+        print("0 killed, 1 not killed")
         return 1
     rows = read_rows(table)
     if args.unit:
         rows = [row for row in rows if row["unit"] == args.unit]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print(f"mutants: no rows{' for unit ' + args.unit if args.unit else ''}")
-        print("0 killed, 0 survived")
+        print("0 killed, 1 not killed")
         return 1
     waivers = read_waivers(pathlib.Path(args.waivers))
     if len(waivers) > 2:
@@ -124,26 +238,61 @@ def main():
         return 1
 
     build = pathlib.Path(args.build)
-    build.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(build / "copies", ignore_errors=True)
+    (build / "copies").mkdir(parents=True)
+    (build / "logs").mkdir(parents=True, exist_ok=True)
+    limit = args.limit_mb * 1000 * 1000
+
+    # every copy starts from one snapshot, so edits made in rtl/ during the run reach none of them
+    clean = build / "clean" / "rtl"
+    shutil.rmtree(clean.parent, ignore_errors=True)
+    shutil.copytree("rtl", clean)
+    history = History(table)
+
+    jobs = max(1, args.jobs)
+    tests = sorted({row["test"] for row in rows})
+    clean_failures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        folders = {test: build / "copies" / f"clean-{test}" for test in tests}
+        for folder in folders.values():
+            folder.mkdir(parents=True)
+        futures = {pool.submit(check_clean, test, clean, folders[test], args.make, args.timeout,
+                               limit): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            reason = future.result()
+            if reason:
+                clean_failures[test] = reason
+                print(f"CLEAN FAIL   {test}: {reason}", flush=True)
+            else:
+                print(f"CLEAN PASS   {test}", flush=True)
+    for folder in folders.values():
+        for log in folder.glob("clean-*.log"):
+            shutil.move(str(log), build / "logs" / log.name)
+        shutil.rmtree(folder, ignore_errors=True)
+
     counts = {}
     results = []
     by_id = {row["id"]: row for row in rows}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_row, row, build, args.make, args.timeout) for row in rows]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_row, row, clean, build, args.make, args.timeout, limit, history,
+                               clean_failures) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            identifier, status, folder = future.result()
+            identifier, status, note, log_path = future.result()
             if status == "survived" and identifier in waivers:
                 status = "waived"
             counts[status] = counts.get(status, 0) + 1
             row = by_id[identifier]
-            results.append((int(identifier), status))
-            note = f", {waivers[identifier]}" if status == "waived" else ""
-            print(f"{status.upper():12} {identifier:>3} {row['unit']:8} {row['file']}:{row['line']} "
-                  f"{row['operator']} -> {row['test']}{note}  ({folder / 'test.log'})", flush=True)
+            results.append((int(identifier), status, note))
+            detail = f", {waivers[identifier]}" if status == "waived" else ""
+            detail += f", {note}" if note else ""
+            print(f"{status.upper():24} {identifier:>3} {row['unit']:7} {row['file']}:{row['line']} "
+                  f"{row['operator']} -> {row['test']}{detail}  ({log_path})", flush=True)
 
+    shutil.rmtree(clean.parent, ignore_errors=True)
     with (build / "results.csv").open("w", newline="") as handle:
         writer = csv.writer(handle)
-        writer.writerow(["id", "status"])
+        writer.writerow(["id", "status", "note"])
         writer.writerows(sorted(results))
 
     others = sum(count for status, count in counts.items() if status not in ("killed", "waived"))
