@@ -47,6 +47,11 @@ module sbk_eng_queue
   logic                       wake_level;
   logic                       unused_stat;
 
+  // the pointers wrap at their width
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
+    $error("sbk_eng_queue: DEPTH must be a power of two, at least 2");
+  end
+
   // results and the sweep flag are for the engines
   assign unused_stat = ^{stat.eng, stat.init_done};
 
