@@ -21,30 +21,76 @@ module sbk_umon_ctr
   logic                                                     epoch_end;
 
   // The add is at most NUM_BANKS, so it goes into the low bits and the rest takes only a carry.
-  // The carry flips each high bit whose lower high bits are all one, a wide AND per bit that
-  // synthesis builds as a tree instead of a ripple chain.
+  // The carry flips each high bit whose lower high bits are all one. Synthesis builds a plain
+  // increment or compare as a ripple chain, too slow at these widths ahead of the counter fan-out,
+  // so the all-ones prefix and the compare are written as trees.
   localparam int unsigned LOW_W = 3;
   localparam int unsigned HIGH_W = UMON_CNT_W - LOW_W;
 
+  // Bit i of the result is set when the bits below i are all one. Each level merges spans twice
+  // as long, so the depth is logarithmic.
+  function automatic logic [HIGH_W:0] high_ones_below(input logic [HIGH_W-1:0] value);
+    logic [HIGH_W:0] prefix;
+    logic [HIGH_W:0] level;
+    prefix = {value, 1'b1};
+    for (int span = 1; span <= HIGH_W; span = span * 2) begin
+      level = prefix;
+      for (int bit_index = span; bit_index <= HIGH_W; bit_index++) begin
+        level[bit_index] = prefix[bit_index] && prefix[bit_index-span];
+      end
+      prefix = level;
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] cycle_ones_below(input logic [CYCLE_W-2:0] value);
+    logic [CYCLE_W-1:0] prefix;
+    logic [CYCLE_W-1:0] level;
+    prefix = {value, 1'b1};
+    for (int span = 1; span < CYCLE_W; span = span * 2) begin
+      level = prefix;
+      for (int bit_index = span; bit_index < CYCLE_W; bit_index++) begin
+        level[bit_index] = prefix[bit_index] && prefix[bit_index-span];
+      end
+      prefix = level;
+    end
+    return prefix;
+  endfunction
+
   function automatic logic [UMON_CNT_W-1:0] saturating_add(input logic [UMON_CNT_W-1:0] value,
                                                            input logic [ADD_W-1:0] amount);
-    logic [LOW_W:0]    low;
+    logic [LOW_W:0] low;
     logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] ones_below;
-    low  = {1'b0, value[LOW_W-1:0]} + (LOW_W + 1)'(amount);
-    high = value[UMON_CNT_W-1:LOW_W];
-    for (int bit_index = 0; bit_index < HIGH_W; bit_index++) begin
-      ones_below[bit_index] = 1'b1;
-      for (int lower = 0; lower < bit_index; lower++) begin
-        ones_below[bit_index] = ones_below[bit_index] && high[lower];
-      end
-    end
+    logic [HIGH_W:0] ones_below;
+    low        = {1'b0, value[LOW_W-1:0]} + (LOW_W + 1)'(amount);
+    high       = value[UMON_CNT_W-1:LOW_W];
+    ones_below = high_ones_below(high);
     if (!low[LOW_W]) begin
       return {high, low[LOW_W-1:0]};
-    end else if (&high) begin
+    end else if (ones_below[HIGH_W]) begin
       return '1;
     end
-    return {high ^ ones_below, low[LOW_W-1:0]};
+    return {high ^ ones_below[HIGH_W-1:0], low[LOW_W-1:0]};
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] increment(input logic [CYCLE_W-1:0] value);
+    return value ^ cycle_ones_below(value[CYCLE_W-2:0]);
+  endfunction
+
+  // pairs of (greater, equal) merged from the low bits up, in a tree of CYCLE_W leaves
+  function automatic logic at_least(input logic [CYCLE_W-1:0] left,
+                                    input logic [CYCLE_W-1:0] right);
+    logic [CYCLE_W-1:0] greater;
+    logic [CYCLE_W-1:0] equal;
+    greater = left & ~right;
+    equal   = ~(left ^ right);
+    for (int span = 1; span < CYCLE_W; span = span * 2) begin
+      for (int base = 0; base + span < CYCLE_W; base += 2 * span) begin
+        greater[base] = greater[base+span] || (equal[base+span] && greater[base]);
+        equal[base]   = equal[base+span] && equal[base];
+      end
+    end
+    return greater[0] || equal[0];
   endfunction
 
   // events of this cycle per counter
@@ -65,7 +111,9 @@ module sbk_umon_ctr
   // epoch timer
   // The epoch lasts max(EPOCH_LEN, 65536) cycles. cycle_q is the position of this cycle in the
   // epoch, from 1, so a length written below the running count ends the epoch at once.
-  assign epoch_end = init_done && cycle_q[CYCLE_W-1:MIN_EPOCH_W] != '0 && cycle_q >= umon.epoch_len;
+  assign epoch_end = init_done && cycle_q[CYCLE_W-1:MIN_EPOCH_W] != '0 && at_least(
+      cycle_q, umon.epoch_len
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,7 +121,7 @@ module sbk_umon_ctr
     end else if (epoch_end) begin
       cycle_q <= CYCLE_W'(1);
     end else if (init_done) begin
-      cycle_q <= cycle_q + CYCLE_W'(1);
+      cycle_q <= increment(cycle_q);
     end
   end
 

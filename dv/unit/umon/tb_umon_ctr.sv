@@ -263,6 +263,37 @@ module tb_umon_ctr
     evt = '0;
   endtask
 
+  // The epoch timer's upper bits and most add and carry patterns are out of reach in simulated
+  // time, so the block's arithmetic functions are checked directly on edge and random values.
+  task automatic check_arithmetic();
+    bit [31:0] left;
+    bit [31:0] right;
+    bit [23:0] value;
+    int unsigned amount;
+    int unsigned sum;
+    for (int i = 0; i < 200000; i++) begin
+      case (i % 4)
+        0: left = $urandom;
+        1: left = 32'hFFFF_FFFF >> $urandom_range(31);
+        2: left = ~(32'hFFFF_FFFF >> $urandom_range(31));
+        default: left = 32'h1 << $urandom_range(31);
+      endcase
+      right = i % 3 == 0 ? left + $urandom_range(2) - 1 : $urandom;
+      if (u_dut.increment(left) !== left + 32'd1) begin
+        fail($sformatf("increment of %h gave %h", left, u_dut.increment(left)));
+      end
+      if (u_dut.at_least(left, right) !== (left >= right)) begin
+        fail($sformatf("%h at least %h gave %b", left, right, u_dut.at_least(left, right)));
+      end
+      value = i % 2 == 0 ? left[23:0] : 24'hFF_FFFF - $urandom_range(8);
+      amount = $urandom_range(NUM_BANKS);
+      sum = value + amount > COUNT_MAX ? COUNT_MAX : value + amount;
+      if (u_dut.saturating_add(value, amount) !== 24'(sum)) begin
+        fail($sformatf("%h plus %0d gave %h", value, amount, u_dut.saturating_add(value, amount)));
+      end
+    end
+  endtask
+
   initial begin
     longint cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -284,6 +315,7 @@ module tb_umon_ctr
     hot_index = 0;
     umon.epoch_len = 32'd0;
     init_done = 1'b0;
+    check_arithmetic();
     reset_block(20);
 
     case (test_name)
