@@ -56,6 +56,43 @@ module sbk_umon_atd
     sbk_atd_row_t     data;
   } written_t;
 
+  // outcome of one update on the ranks of a row
+  typedef struct packed {
+    logic [ATD_ENTRIES-1:0]                 select;
+    logic [UMON_INDEX_W-1:0]                index;
+    logic [ATD_ENTRIES-1:0][ATD_RANK_W-1:0] rank;
+  } touch_t;
+
+  // A valid entry with the partial tag is touched and counted at its rank. Otherwise the entry of
+  // the oldest rank takes the tag and the miss counter is incremented.
+  function automatic touch_t touch(input logic [ATD_ENTRIES-1:0][ATD_RANK_W-1:0] rank,
+                                   input logic [ATD_ENTRIES-1:0] match);
+    touch_t                   result;
+    logic                     hit;
+    logic   [ ATD_RANK_W-1:0] hit_rank;
+    logic   [ATD_ENTRIES-1:0] oldest;
+    logic   [ ATD_RANK_W-1:0] touched_rank;
+    hit      = match != '0;
+    hit_rank = '0;
+    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
+      hit_rank |= rank[entry] & {ATD_RANK_W{match[entry]}};
+      oldest[entry] = rank[entry] == ATD_RANK_W'(ATD_OLDEST);
+    end
+    result.select = hit ? match : oldest;
+    result.index  = hit ? UMON_INDEX_W'(hit_rank) : UMON_INDEX_W'(UMON_MISS_INDEX);
+    touched_rank  = hit ? hit_rank : ATD_RANK_W'(ATD_OLDEST);
+    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
+      if (result.select[entry]) begin
+        result.rank[entry] = '0;
+      end else if (rank[entry] < touched_rank) begin
+        result.rank[entry] = rank[entry] + ATD_RANK_W'(1);
+      end else begin
+        result.rank[entry] = rank[entry];
+      end
+    end
+    return result;
+  endfunction
+
   // take
   logic                            counted;
   logic         [       SET_W-1:0] set_index;
@@ -92,18 +129,14 @@ module sbk_umon_atd
   event_t                          upd_q;
   sbk_atd_row_t                    upd_base_q;
   logic         [ ATD_ENTRIES-1:0] upd_match_q;
-  logic         [ ATD_ENTRIES-1:0] upd_chained_q;
-  logic                            upd_chained_row_q;
+  logic                            upd_chained_q;
   logic                            upd_same_ptag_q;
   sbk_atd_row_t                    upd_base;
-  logic         [ ATD_ENTRIES-1:0] upd_match;
-  logic                            upd_hit;
-  logic         [  ATD_RANK_W-1:0] upd_hit_rank;
-  logic         [ ATD_ENTRIES-1:0] upd_oldest;
-  logic         [ ATD_ENTRIES-1:0] upd_select;
-  logic         [  ATD_RANK_W-1:0] upd_touch_rank;
+  logic         [ ATD_ENTRIES-1:0] upd_chained_match;
+  touch_t                          upd_own_touch;
+  touch_t                          upd_chained_touch;
+  touch_t                          upd_touch;
   sbk_atd_row_t                    upd_row;
-  logic         [UMON_INDEX_W-1:0] upd_index;
 
   // write and forwarding history
   written_t                        write_q;
@@ -234,60 +267,37 @@ module sbk_umon_atd
     end else begin
       upd_q.valid <= cmp_q.valid;
     end
-    upd_q.row         <= cmp_q.row;
-    upd_q.ptag        <= cmp_q.ptag;
-    upd_base_q        <= cmp_base;
-    upd_match_q       <= cmp_match;
-    upd_chained_q     <= {ATD_ENTRIES{cmp_chained}};
-    upd_chained_row_q <= cmp_chained;
-    upd_same_ptag_q   <= cmp_same_ptag;
+    upd_q.row       <= cmp_q.row;
+    upd_q.ptag      <= cmp_q.ptag;
+    upd_base_q      <= cmp_base;
+    upd_match_q     <= cmp_match;
+    upd_chained_q   <= cmp_chained;
+    upd_same_ptag_q <= cmp_same_ptag;
   end
 
   // update
   // Back to back on one row, the event ahead sits in the write register. Its row is the base, and
   // its touched entry now holds its own partial tag, so the match is corrected for that entry.
-  // The chained flag is kept once per entry for the ranks and the match, which close the loop
-  // through this stage, so that no buffer tree sits in that loop.
+  // Both outcomes are formed at once and the chained flag picks one at the end, so that its fan-out
+  // is not in series with the rank update that closes the loop through this stage.
+  assign upd_base = upd_chained_q ? write_q.data : upd_base_q;
+
   always_comb begin
-    upd_base.valid = upd_chained_row_q ? write_q.data.valid : upd_base_q.valid;
-    upd_base.tag   = upd_chained_row_q ? write_q.data.tag : upd_base_q.tag;
     for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
-      if (upd_chained_q[entry]) begin
-        upd_base.rank[entry] = write_q.data.rank[entry];
-        upd_match[entry] = write_select_q[entry] ? upd_same_ptag_q : upd_match_q[entry];
-      end else begin
-        upd_base.rank[entry] = upd_base_q.rank[entry];
-        upd_match[entry] = upd_match_q[entry];
-      end
+      upd_chained_match[entry] = write_select_q[entry] ? upd_same_ptag_q : upd_match_q[entry];
     end
   end
 
-  assign upd_hit = upd_match != '0;
-
-  always_comb begin
-    upd_hit_rank = '0;
-    for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
-      upd_hit_rank |= upd_base.rank[entry] & {ATD_RANK_W{upd_match[entry]}};
-      upd_oldest[entry] = upd_base.rank[entry] == ATD_RANK_W'(ATD_OLDEST);
-    end
-  end
-
-  assign upd_select     = upd_hit ? upd_match : upd_oldest;
-  assign upd_touch_rank = upd_hit ? upd_hit_rank : ATD_RANK_W'(ATD_OLDEST);
-  assign upd_index      = upd_hit ? UMON_INDEX_W'(upd_hit_rank) : UMON_INDEX_W'(UMON_MISS_INDEX);
+  assign upd_own_touch     = touch(upd_base_q.rank, upd_match_q);
+  assign upd_chained_touch = touch(write_q.data.rank, upd_chained_match);
+  assign upd_touch         = upd_chained_q ? upd_chained_touch : upd_own_touch;
 
   always_comb begin
     for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
-      upd_row.valid[entry] = upd_base.valid[entry] || upd_select[entry];
-      upd_row.tag[entry]   = upd_select[entry] ? upd_q.ptag : upd_base.tag[entry];
-      if (upd_select[entry]) begin
-        upd_row.rank[entry] = '0;
-      end else if (upd_base.rank[entry] < upd_touch_rank) begin
-        upd_row.rank[entry] = upd_base.rank[entry] + ATD_RANK_W'(1);
-      end else begin
-        upd_row.rank[entry] = upd_base.rank[entry];
-      end
+      upd_row.valid[entry] = upd_base.valid[entry] || upd_touch.select[entry];
+      upd_row.tag[entry]   = upd_touch.select[entry] ? upd_q.ptag : upd_base.tag[entry];
     end
+    upd_row.rank = upd_touch.rank;
   end
 
   // write, with the reset sweep
@@ -306,8 +316,8 @@ module sbk_umon_atd
       write_q.row  <= upd_q.row;
       write_q.data <= upd_row;
     end
-    write_select_q <= upd_select;
-    write_index_q  <= upd_index;
+    write_select_q <= upd_touch.select;
+    write_index_q  <= upd_touch.index;
   end
 
   always_ff @(posedge clk) begin
