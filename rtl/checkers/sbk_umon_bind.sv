@@ -1,11 +1,14 @@
 bind sbk_umon_atd sbk_umon_sva #(
-    .ROWS (ROWS),
-    .ROW_W(ROW_W)
+    .ROWS(ROWS),
+    .ROW_W(ROW_W),
+    .BANK_INDEX(BANK_INDEX),
+    .BANK_BITS(BANK_BITS)
 ) u_umon_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .init_done    (init_done),
     .perf_counted (counted),
+    .event_line   (perf.req_line),
     .taken        (taken.valid),
     .read_enable  (read_enable),
     .read_row     (read_q.row),

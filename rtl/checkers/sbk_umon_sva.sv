@@ -4,12 +4,15 @@ module sbk_umon_sva
 #(
     parameter int unsigned ROWS    = 64,
     parameter int unsigned ROW_W   = 6,
-    parameter int unsigned LATENCY = 5
+    parameter int unsigned LATENCY = 5,
+    parameter int unsigned BANK_INDEX = 0,
+    parameter int unsigned BANK_BITS = 2
 ) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            init_done,
     input logic                            perf_counted,
+    input logic         [ LINE_ADDR_W-1:0] event_line,
     input logic                            taken,
     input logic                            read_enable,
     input logic         [       ROW_W-1:0] read_row,
@@ -69,6 +72,10 @@ module sbk_umon_sva
   no_event_in_sweep :
   assert property (!init_done |-> !perf_counted)
   else $error("sbk_umon_atd: counted event before init_done is dropped");
+
+  event_of_own_bank :
+  assert property (perf_counted |-> line_bank(event_line, BANK_BITS) == BANK_W'(BANK_INDEX))
+  else $error("sbk_umon_atd: event of another bank reached the slice of bank %0d", BANK_INDEX);
 
   init_done_stays :
   assert property (init_done |=> init_done)
