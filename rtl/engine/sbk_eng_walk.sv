@@ -7,8 +7,9 @@ module sbk_eng_walk
     input logic clk,
     input logic rst_n,
 
-    // range of line addresses over all banks, inclusive
+    // range of line addresses over all banks, inclusive, or every set of the bank with tag 0
     input logic                   start,
+    input logic                   all_sets,
     input logic [LINE_ADDR_W-1:0] first_line,
     input logic [LINE_ADDR_W-1:0] last_line,
     input logic                   stop,
@@ -23,6 +24,8 @@ module sbk_eng_walk
   localparam int unsigned WIDE_W = LINE_ADDR_W + 1;
   localparam logic [LINE_ADDR_W-1:0] BANK = LINE_ADDR_W'(BANK_INDEX);
   localparam logic [WIDE_W-1:0] STRIDE = WIDE_W'(NUM_BANKS);
+  localparam int unsigned LAST_SET = (SETS_PER_BANK - 1) * NUM_BANKS + BANK_INDEX;
+  localparam logic [LINE_ADDR_W-1:0] LAST_SET_LINE = LINE_ADDR_W'(LAST_SET);
 
   logic [LINE_ADDR_W-1:0] first_base;
   logic [LINE_ADDR_W-1:0] last_base;
@@ -46,9 +49,9 @@ module sbk_eng_walk
       line       <= '0;
       final_line <= '0;
     end else if (start) begin
-      active     <= !bank_empty;
-      line       <= bank_first[LINE_ADDR_W-1:0];
-      final_line <= bank_last[LINE_ADDR_W-1:0];
+      active     <= all_sets || !bank_empty;
+      line       <= all_sets ? BANK : bank_first[LINE_ADDR_W-1:0];
+      final_line <= all_sets ? LAST_SET_LINE : bank_last[LINE_ADDR_W-1:0];
     end else if (stop) begin
       active <= 1'b0;
     end else if (advance) begin

@@ -17,43 +17,40 @@ module sbk_lock
   localparam logic [1:0] CMD_PRELOAD = sbk_regs_pkg::REG_LOCK_CMD_CMD_PRELOAD;
   localparam logic [1:0] CMD_RELEASE = sbk_regs_pkg::REG_LOCK_CMD_CMD_RELEASE;
   localparam logic [1:0] CMD_SUSPEND = sbk_regs_pkg::REG_LOCK_CMD_CMD_SUSPEND;
-  localparam logic [LINE_ADDR_W-1:0] LAST_SET_LINE = LINE_ADDR_W'(SETS_PER_BANK * NUM_BANKS - 1);
   localparam int unsigned FAIL_SUM_W = $clog2(NUM_BANKS + 1);
   localparam int unsigned FAIL_W = APB_DATA_W;
 
-  logic                                        written;
-  logic                                        held;
-  logic     [            1:0]                  held_cmd;
-  logic     [     PART_W-1:0]                  held_part;
-  logic                                        command_valid;
-  logic     [            1:0]                  command;
-  logic     [     PART_W-1:0]                  command_part;
-  logic                                        sweep;
-  logic                                        part_in_range;
-  logic                                        start_walk;
-  logic                                        suspend_hit;
-  logic                                        finish_now;
-  logic                                        finish_walk;
-  logic                                        complete;
-  logic     [LINE_ADDR_W-1:0]                  first_line;
-  logic     [LINE_ADDR_W-1:0]                  last_line;
+  logic                                       written;
+  logic                                       held;
+  logic     [           1:0]                  held_cmd;
+  logic     [    PART_W-1:0]                  held_part;
+  logic                                       command_valid;
+  logic     [           1:0]                  command;
+  logic     [    PART_W-1:0]                  command_part;
+  logic                                       sweep;
+  logic                                       part_in_range;
+  logic                                       start_walk;
+  logic                                       suspend_hit;
+  logic                                       finish_now;
+  logic                                       finish_walk;
+  logic                                       complete;
 
-  logic                                        running;
-  op_e                                         run_op;
-  logic     [     PART_W-1:0]                  run_part;
-  logic                                        done;
-  logic                                        done_event;
-  logic     [     FAIL_W-1:0]                  fail_count;
-  logic     [ FAIL_SUM_W-1:0]                  fail_sum;
-  logic     [       FAIL_W:0]                  fail_total;
+  logic                                       running;
+  op_e                                        run_op;
+  logic     [    PART_W-1:0]                  run_part;
+  logic                                       done;
+  logic                                       done_event;
+  logic     [    FAIL_W-1:0]                  fail_count;
+  logic     [FAIL_SUM_W-1:0]                  fail_sum;
+  logic     [      FAIL_W:0]                  fail_total;
 
-  logic     [  NUM_BANKS-1:0]                  active;
-  logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] line;
-  logic     [  NUM_BANKS-1:0]                  push;
-  sbk_req_t [  NUM_BANKS-1:0]                  request;
-  logic     [  NUM_BANKS-1:0]                  failed;
-  logic                                        idle;
-  logic                                        unused_offset;
+  logic     [ NUM_BANKS-1:0]                  active;
+  logic     [ NUM_BANKS-1:0][LINE_ADDR_W-1:0] line;
+  logic     [ NUM_BANKS-1:0]                  push;
+  sbk_req_t [ NUM_BANKS-1:0]                  request;
+  logic     [ NUM_BANKS-1:0]                  failed;
+  logic                                       idle;
+  logic                                       unused_offset;
 
   // preloads walk whole lines
   assign unused_offset = ^{ctl.lock_start[OFFSET_W-1:0], ctl.lock_end[OFFSET_W-1:0]};
@@ -90,10 +87,6 @@ module sbk_lock
        (command == CMD_SUSPEND && !(running && command_part == run_part)));
   assign finish_walk = running && active == '0 && idle;
   assign complete = finish_now || finish_walk;
-
-  // A release walks the line addresses that name every set of every bank with a zero tag.
-  assign first_line = (command == CMD_PRELOAD) ? ctl.lock_start[ADDR_W-1:OFFSET_W] : '0;
-  assign last_line = (command == CMD_PRELOAD) ? ctl.lock_end[ADDR_W-1:OFFSET_W] : LAST_SET_LINE;
 
   // command state
   always_ff @(posedge clk) begin
@@ -154,8 +147,9 @@ module sbk_lock
         .clk       (clk),
         .rst_n     (rst_n),
         .start     (start_walk),
-        .first_line(first_line),
-        .last_line (last_line),
+        .all_sets  (command == CMD_RELEASE),
+        .first_line(ctl.lock_start[ADDR_W-1:OFFSET_W]),
+        .last_line (ctl.lock_end[ADDR_W-1:OFFSET_W]),
         .stop      (suspend_hit),
         .active    (active[b]),
         .line      (line[b]),

@@ -176,6 +176,7 @@ module sbk_maint
         .clk       (clk),
         .rst_n     (rst_n),
         .start     (start_range),
+        .all_sets  (1'b0),
         .first_line(ctl.maint_start[ADDR_W-1:OFFSET_W]),
         .last_line (ctl.maint_end[ADDR_W-1:OFFSET_W]),
         .stop      (1'b0),
