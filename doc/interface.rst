@@ -671,6 +671,9 @@ An event in that same cycle is applied to the halved value.
 A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is.
 An event for that slot in the cycle of the clear is lost.
 
+A request reaches its counter 7 cycles after its serialization point, so it counts in the epoch in which that update falls, and a request performed up to 7 cycles before a UMON_BIND write can still be counted after the clear.
+The first epoch starts in the first cycle in which INIT_DONE is 1.
+
 Allocation engine
 -----------------
 
