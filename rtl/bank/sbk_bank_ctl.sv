@@ -577,12 +577,12 @@ module sbk_bank_ctl
       data_op           = eng_data_op;
       data_way          = eng_data_way;
       data_line         = eng_eb_line;
-      eb_alloc          = 1'b1;
+      eb_alloc          = eng_eb_alloc;
       eb_alloc_rec.line = eng_eb_line;
       eb_alloc_rec.kind = eng_eb_kind;
       eb_alloc_rec.full = 1'b1;
       eb_alloc_rec.part = eng_eb_part;
-      victim_reserve    = 1'b1;
+      victim_reserve    = eng_eb_alloc;
     end
   end
 
@@ -652,7 +652,8 @@ module sbk_bank_ctl
   assign lru_write_ranks      = (is_engine && |eng_release_ways) ? released_ranks : touched_ranks;
 
   // data stages
-  assign data_valid           = (accept && (data_op != DOP_NONE || data_rsp.valid)) || eng_evict_hold;
+  assign data_valid           = (accept && (data_op != DOP_NONE || data_rsp.valid))
+      || (eng_evict_hold && eng_eb_alloc);
   assign data_set             = d_set;
   assign data_eb_idx          = eb_grant_idx;
 

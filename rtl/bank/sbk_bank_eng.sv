@@ -111,8 +111,10 @@ module sbk_bank_eng
   assign hit_in_mask  = mask[way_index];
   assign relocate     = is_preload && hit_any && !locked_other && !hit_in_mask && !d_bypass;
   assign alt_dirty    = row_valid[alt_index] && alt_entry.dirty;
-  assign evict_hold   = ready && relocate && alt_dirty && !evicted_q && eb_ready;
-  assign read_alt     = evict_hold;
+  // Every relocation holds D for one cycle that reads the victim way and writes it back when it
+  // is dirty, then reads its line in the next. The read way then depends on registers only.
+  assign evict_hold   = ready && relocate && !evicted_q && (!alt_dirty || eb_ready);
+  assign read_alt     = is_preload && !evicted_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,14 +178,16 @@ module sbk_bank_eng
     result_fail    = 1'b0;
 
     if (evict_hold) begin
-      data_op        = DOP_CLEAN;
       data_way       = d_alt_way;
-      eb_alloc       = 1'b1;
       eb_kind        = EB_VICTIM;
       eb_line        = way_line(alt_entry.tag, d_set, BANK_ID, BANK_BITS);
       eb_part        = alt_entry.owner;
-      writeback      = 1'b1;
       writeback_part = alt_entry.owner;
+      if (alt_dirty) begin
+        data_op   = DOP_CLEAN;
+        eb_alloc  = 1'b1;
+        writeback = 1'b1;
+      end
     end else if (leave) begin
       case (d_req.cls)
         CLS_PRELOAD: begin

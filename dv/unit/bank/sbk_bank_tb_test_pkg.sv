@@ -1493,22 +1493,9 @@ package sbk_bank_tb_test_pkg;
     endtask
 
     // engine requests of every kind among random port traffic on a few sets
-    task test_rand_engine(int n);
-      int sets[$];
+    task engine_burst(int sets[$], int n);
       int s;
       line_t l;
-      for (int i = 0; i < 3; i++) begin
-        do s = 130 + rng_below(100); while (s inside {sets});
-        sets.push_back(s);
-      end
-      set_mask(0, all_ways());
-      set_mask(1, all_ways() & 16'h00FF);
-      set_mask(2, all_ways() & 16'h0F0F);
-      set_mask(3, all_ways() & 16'hF000);
-      env.fill_lat_min = 4;
-      env.fill_lat_max = 40;
-      env.eb_b_lat_min = 4;
-      env.eb_b_lat_max = 60;
       for (int i = 0; i < n; i++) begin
         s = sets[rng_below(sets.size())];
         l = ln(7000 + rng_below(num_ways + 6), s);
@@ -1530,7 +1517,64 @@ package sbk_bank_tb_test_pkg;
         endcase
         if (rng_percent(30)) tick(rng_below(6));
       end
+    endtask
+
+    task engine_masks();
+      set_mask(0, all_ways());
+      set_mask(1, all_ways() & 16'h00FF);
+      set_mask(2, all_ways() & 16'h0F0F);
+      set_mask(3, all_ways() & 16'hF000);
+    endtask
+
+    task test_rand_engine(int n);
+      int sets[$];
+      int s;
+      for (int i = 0; i < 3; i++) begin
+        do s = 130 + rng_below(100); while (s inside {sets});
+        sets.push_back(s);
+      end
+      engine_masks();
+      env.fill_lat_min = 4;
+      env.fill_lat_max = 40;
+      env.eb_b_lat_min = 4;
+      env.eb_b_lat_max = 60;
+      engine_burst(sets, n);
       wait_idle();
+      readback();
+    endtask
+
+    // the same under random knobs, with data words and tag entries flipped between rounds
+    task test_rand_engine_ecc();
+      int sets[$];
+      int s;
+      if (!find_rams()) return;
+      random_knobs();
+      engine_masks();
+      for (int i = 0; i < 3; i++) begin
+        do s = 130 + rng_below(100); while (s inside {sets});
+        sets.push_back(s);
+      end
+      for (int round = 0; round < 10; round++) begin
+        engine_burst(sets, 250);
+        wait_idle(60000);
+        quiesce();
+        for (int f = 0; f < 3; f++) begin
+          int w;
+          s = sets[rng_below(sets.size())];
+          w = rng_below(num_ways);
+          if (!model.ways[s][w].valid) continue;
+          if (!word_offset_known) learn_word_offsets(model.ways[s][w].line);
+          if (rng_percent(60)) begin
+            int word;
+            word = rng_below(WORDS_PER_LINE);
+            if (model.data_fault_free(s, w, word)) flip_data(model.ways[s][w].line, word, rng_percent(65) ? 1 : 2);
+          end else if (model.tag_fault_free(s)) begin
+            flip_tag(s, w, rng_percent(60) ? 1 : 2);
+          end
+        end
+        resume();
+      end
+      wait_idle(60000);
       readback();
     endtask
 
@@ -1565,6 +1609,7 @@ package sbk_bank_tb_test_pkg;
         "maint": test_maint();
         "scrub": test_scrub();
         "rand_engine": test_rand_engine(3000);
+        "rand_engine_ecc": test_rand_engine_ecc();
         default: fail($sformatf("unknown test %s", test));
       endcase
       wait_idle();

@@ -71,6 +71,8 @@ $(eval $(call bank_test,maint_small,maint,2,$(BANK_SMALL)))
 $(eval $(call bank_test,scrub,scrub,1,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_engine,rand_engine,10,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_engine_small,rand_engine,11,$(BANK_SMALL)))
+$(eval $(call bank_test,rand_engine_ecc,rand_engine_ecc,12,$(BANK_DEFAULT)))
+$(eval $(call bank_test,rand_engine_ecc_small,rand_engine_ecc,13,$(BANK_SMALL)))
 
 # the same bench built by Verilator, which the coverage run needs
 TESTS += bank_verilator
