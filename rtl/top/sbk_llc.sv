@@ -368,11 +368,6 @@ module sbk_llc
       .evt      (evt_bus[EVT_DNM])
   );
 
-  // no allocation engine yet: software commits only
-  assign mask_bus.alloc_commit   = 1'b0;
-  assign mask_bus.alloc_part_sel = '0;
-  assign mask_bus.alloc_mask     = '0;
-
   // utility monitors: a directory slice beside each bank and one counter block
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_umon
     sbk_umon_atd #(
@@ -401,21 +396,15 @@ module sbk_llc
       .umon     (umon_bus)
   );
 
-  // allocation engine idle until it is present
-  logic unused_alloc;
-
-  assign umon_bus.alloc_busy = 1'b0;
-  assign umon_bus.alloc_err = 1'b0;
-  assign umon_bus.epoch_irq = 1'b0;
-  assign unused_alloc = ^{
-      umon_bus.auto_alloc,
-      umon_bus.pool,
-      umon_bus.pin,
-      umon_bus.min_ways,
-      umon_bus.part_auto,
-      umon_bus.epoch_end,
-      umon_bus.count
-  };
+  sbk_alloc #(
+      .NUM_WAYS      (NUM_WAYS),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_alloc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .umon (umon_bus),
+      .mask (mask_bus)
+  );
 
   // lock, maintenance and scrub engines idle until they are present
   logic unused_engctl;
