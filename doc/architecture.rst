@@ -385,12 +385,15 @@ Utility monitors
 
 Each bank has one directory slice (``sbk_umon_atd``) holding the rows of its own sampled sets for all 8 slots, ``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS`` rows.
 A row holds 16 partial tags with valid bits and 16 four-bit ranks (336 bits).
-The slice reads the row at A for a port request whose set is sampled and whose partition is bound, computes hit, rank and the new row at C, and writes it at D.
-A write-to-read bypass covers back-to-back requests to one row, so the slice takes one update per cycle and never stalls the bank.
+The slice sits beside the bank and takes the bank's registered counter event, which leaves D in serialization order one cycle later.
+It picks the lowest enabled slot bound to the request's partition and checks that the set is sampled, reads the row from a two-port RAM, registers the macro output, compares the 16 partial tags, updates the ranks and writes the row back, so the counter event leaves 6 cycles after D.
+A row written in the cycle it would be read is not read: the compare stage takes the newest copy from the write register or one of two history registers, and an event on the same row one cycle behind starts from the previous event's result.
+The slice therefore takes one update per cycle and never stalls the bank.
+Its reset sweep writes one row per cycle, and its done flag joins the banks' in INIT_DONE.
 The directory has no ECC, because a flipped bit there can change only the statistics.
 
 ``sbk_umon_ctr`` holds 8 x 17 counters of 24 bits in flops.
-It takes one event per bank per cycle, adds the events of one cycle that hit the same counter, and saturates.
+It takes one event per bank per cycle, adds the events of one cycle that hit the same counter with prefix adders, and saturates.
 At epoch end it copies every counter to the allocation engine's snapshot and halves it in the same cycle, applying that cycle's events after the halving.
 
 Allocation engine
@@ -410,15 +413,25 @@ The longest run (15 rounds of one way each, then one round without utility) is 3
 Engines
 -------
 
-The lock, maintenance and scrub engines share one engine source per bank, taken round-robin among them.
-They issue requests like a queue and obey the same reject and wake rules.
+The lock, maintenance and scrub engines reach each bank through one engine queue (``sbk_eng_queue``, 4 requests per bank).
+The queue takes the three engines round-robin, moving on after each push and starting with lock after reset.
+It has the issue and commit pointers, the rewind on reject and the level-based blocking of a port queue, and it pops only at D acceptance.
+An empty queue shows the request being pushed in the same cycle, so one request per cycle flows in and out.
+A request carries its engine in the port field, and the bank answers every accepted engine request with exactly one final result on its status interface: at D, or for a preload miss at the fill pass, after a pending result at D.
 
-* ``sbk_lock`` walks a preload range one line at a time, sending each line to its bank, and runs a release as one set pass per set in every bank.
-  A preload request that meets an MSHR for its line is rejected (``RSN_LINE_BUSY``) and retried after the fill pass.
-  A relocation reads the line, writes it locked into the partition's victim way and invalidates the old way in one tag row write, holding the set meanwhile.
-* ``sbk_maint`` walks ranges per bank in all banks at once, sends set/way requests to one bank, and runs partition operations as one set pass per set.
-  It reports done when the last pass is accepted and no clean entry it made is left in the eviction buffer.
-* ``sbk_scrub`` sends one (set, way) request per bank every interval and walks way index fastest.
+* ``sbk_lock`` walks a preload range in every bank at once (``sbk_eng_walk`` holds one bank's share), pushing one line per cycle into each bank whose queue has room, with many lines in flight.
+  A release sends one set request for every set of every bank.
+  ``sbk_eng_track`` counts the requests of each bank that still wait for their final result, and a command completes when the walk has ended and none is left.
+* ``sbk_maint`` walks a range the same way, sends one request for a set/way command, and sends one request per (set, way) for a partition command, which the bank performs only on a valid line of that owner.
+  It completes when every final result has arrived and, from the third cycle after the last one, the eviction buffer reports no clean entry waiting for its B.
+* ``sbk_scrub`` pushes one (set, way) request per bank every interval, way index fastest, and keeps its position while scrubbing is off.
+  Up to 3 requests per bank wait for a full queue, and later ticks merge into them, so a busy bank slows the patrol without skipping a way.
+
+In the bank a preload hit in the partition's mask changes owner and lock in the tag row write of its D.
+A relocation reads the old way, writes the line into the partition's victim way with the old way invalidated in the same tag row write, and holds the set until the data write is issued, as for other read-modify-write operations.
+A preload miss allocates an MSHR flagged as a preload with no target, so its fill pass installs the line locked, and later port misses merge into it.
+A release is one set pass that writes the tag row and the ranks, with no data access.
+Clean, invalidate and scrub act on one line each, so every engine request uses the data array at most once.
 
 ECC
 ---
