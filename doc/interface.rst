@@ -737,6 +737,9 @@ A PRELOAD or RELEASE written while LOCK_STATUS.BUSY is 1 is ignored.
 A write with CMD 0 is ignored.
 A command naming a partition at or above ``NUM_PARTITIONS`` completes at once without effect.
 LOCK_STATUS.DONE and IRQ_STATUS.LOCK_DONE are set when a command completes, and DONE is cleared when the next command starts.
+DONE rises, and BUSY falls, at least 3 cycles after the last line has been acted on, once no write-back of a clean is waiting for its B.
+BUSY falls in the cycle in which DONE rises, 2 cycles after the last line or set of the command has its result.
+A command written before INIT_DONE is held with BUSY set and starts when INIT_DONE rises, and every later command until then is ignored.
 
 PRELOAD(q) works on every line from LOCK_START/64 to LOCK_END/64 inclusive (none when the end is below the start), one request per line.
 LOCK_FAIL_CNT is cleared when a PRELOAD starts and counts each line that could not be locked (saturating at 0xFFFFFFFF).
@@ -761,6 +764,8 @@ SUSPEND(q) leaves every locked line locked.
 If a PRELOAD or RELEASE of q is running, it stops after the line or set in progress and the command completes.
 Otherwise it completes at once without effect.
 SUSPEND is accepted while the engine is busy.
+A SUSPEND of a partition that is not running completes at once without effect, even while another command runs, so DONE and BUSY can both read 1.
+Up to 4 line or set requests per bank that were already queued when the SUSPEND arrived are still performed.
 
 A locked line is read and written like any other line.
 Only victim choice, maintenance and release treat it differently.
@@ -839,7 +844,9 @@ Scrubbing
 While CTRL.SCRUB_EN is 1, the scrubber sends one request into every bank every SCRUB_INTERVAL cycles (0 acts as 1).
 Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes 256 x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
 It corrects what it can, logs what it finds, and invalidates uncorrectable tag entries.
-STATUS.SCRUB_BUSY is 1 while scrub requests are in flight, and it falls after SCRUB_EN is cleared and the last one completes.
+STATUS.SCRUB_BUSY is 1 while SCRUB_EN and INIT_DONE are both 1, and it falls after SCRUB_EN is cleared and the last request in flight completes.
+The first request comes one interval after scrubbing is enabled, and the patrol keeps its position while scrubbing is off.
+A bank whose engine input is full delays its scrub requests, and ticks that pass meanwhile are merged, so the patrol slows but skips no way.
 
 Error log
 ~~~~~~~~~
