@@ -76,9 +76,10 @@ void expect_one_copy(Harness& h, uint64_t line, const char* what) {
   if (n != 1) h.env.fail("%s: line 0x%llx sits in %d ways of the tag array", what, (unsigned long long)line, n);
 }
 
-// last R beat of every fill and B of every write downstream, by AXI ID
+// last R beats and B handshakes downstream, so that a fill or write-back found
+// in the log can be given the cycle its data or response came back
 struct DownTimes {
-  std::map<int, uint64_t> last_r, b;
+  std::vector<std::pair<int, uint64_t>> last_r, b;
   Harness* owner = nullptr;
   ~DownTimes() {
     if (owner) owner->on_cycle = nullptr;
@@ -87,25 +88,26 @@ struct DownTimes {
     owner = &h;
     h.on_cycle = [this, &h] {
       Vsbk_llc* d = h.dut();
-      if (d->m_rvalid && d->m_rready && d->m_rlast) last_r[d->m_rid] = h.env.cycle;
-      if (d->m_bvalid && d->m_bready) b[d->m_bid] = h.env.cycle;
+      if (d->m_rvalid && d->m_rready && d->m_rlast) last_r.push_back({int(d->m_rid), h.env.cycle});
+      if (d->m_bvalid && d->m_bready) b.push_back({int(d->m_bid), h.env.cycle});
     };
   }
+  static uint64_t first_after(const std::vector<std::pair<int, uint64_t>>& events, int id, uint64_t cycle) {
+    for (const auto& e : events)
+      if (e.first == id && e.second > cycle) return e.second;
+    return 0;
+  }
   uint64_t fill_end(const Harness& h, size_t mark, uint64_t line) const {
-    for (size_t i = h.mem->log.size(); i-- > mark;) {
+    for (size_t i = mark; i < h.mem->log.size(); i++) {
       const DownEvent& e = h.mem->log[i];
-      if (e.kind != DownEvent::kRead || e.line != line) continue;
-      auto it = last_r.find(e.id);
-      return it == last_r.end() ? 0 : it->second;
+      if (e.kind == DownEvent::kRead && e.line == line) return first_after(last_r, e.id, e.cycle);
     }
     return 0;
   }
   uint64_t write_b(const Harness& h, size_t mark, uint64_t line) const {
     for (size_t i = mark; i < h.mem->log.size(); i++) {
       const DownEvent& e = h.mem->log[i];
-      if (e.kind != DownEvent::kWrite || e.line != line) continue;
-      auto it = b.find(e.id);
-      return it == b.end() ? 0 : it->second;
+      if (e.kind == DownEvent::kWrite && e.line == line) return first_after(b, e.id, e.cycle);
     }
     return 0;
   }
@@ -232,7 +234,8 @@ static void held_entry(Harness& h, bool pressure) {
   const int banks = h.build.num_banks;
   int before = 0, after = 0;
   // the reads reach D from before the first B to after the last
-  for (int delta = -4; delta <= 36 && !h.hung(); delta++) {
+  const int last = pressure ? 60 : 36;
+  for (int delta = -4; delta <= last && !h.hung(); delta++) {
     const int set = 20 + 3 * (delta + 4);
     std::vector<uint64_t> victims, fetched, extra, extra_new;
     for (int b = 0; b < banks; b++) {
@@ -539,6 +542,17 @@ static void test_cex_10(Harness& h) {
   h.write_mask(0, 0x00FF);
   h.write_mask(2, 0xFF00);
   h.commit_masks();
+  // a preload with nothing in flight first, so that a missing lock engine is told apart
+  const uint64_t alone = h.line_in(3 % h.build.num_banks, 220, 1);
+  start_preload(h, 2, alone);
+  if (!wait_lock_done(h, 5000)) {
+    h.env.fail("preload: a preload of one idle line did not complete");
+    return;
+  }
+  h.quiesce();
+  h.model->preload_line(2, alone);
+  h.model->take_down_ops();
+  expect_one_copy(h, alone, "preload alone");
   for (int variant = 0; variant < 2 && !h.hung(); variant++) {
     const int bank = variant % h.build.num_banks;
     const int set = 200 + variant;
@@ -686,7 +700,7 @@ struct OrderRun {
 };
 
 static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
-  const int latency = 200;
+  const int latency = 120;
   set_read_latency(h, latency);
   set_quota(h, 6, 1);
   int round = 0;
@@ -717,10 +731,10 @@ static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
     hitter->not_before = older->not_before + uint64_t(run.spacing);
     later->not_before = hitter->not_before + uint64_t(run.spacing);
     std::vector<std::pair<TxnPtr, TxnPtr>> pairs;
-    for (int i = 0; i < 24; i++) {
+    for (int i = 0; i < 16; i++) {
       TxnPtr ry = h.make_read(4, 7, 0, line_burst(y));
       TxnPtr rx = h.make_read(4, 7, 0, line_burst(x));
-      ry->not_before = rx->not_before = older->not_before + uint64_t(12 * i);
+      ry->not_before = rx->not_before = older->not_before + uint64_t(10 * i);
       pairs.push_back({ry, rx});
     }
     std::vector<TxnPtr> all = {older, hitter, later};
@@ -754,10 +768,8 @@ static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
 // released to well after it
 static void test_cex_14(Harness& h) {
   std::vector<OrderRun> runs;
-  for (int issue = 200; issue <= 260; issue += 3) {
-    runs.push_back({false, issue, 1});
-    runs.push_back({true, issue + 20, 1});
-  }
+  for (int issue = 124; issue <= 156; issue += 2) runs.push_back({false, issue, 1});
+  for (int issue = 128; issue <= 168; issue += 4) runs.push_back({true, issue, 1});
   queue_order(h, runs);
 }
 SBK_TEST("top_model_cex_14", test_cex_14);
@@ -925,6 +937,8 @@ static void behind_install(Harness& h, int variant) {
     }
     run_concurrent(h, txns);
     h.quiesce();
+    h.env.note("install delta %d: miss AR %" PRIu64 " fill end %" PRIu64 " first R %" PRIu64 ", probe at %" PRIu64 " done %" PRIu64,
+               delta, miss->t_addr, times.fill_end(h, mark, x), miss->t_first, probe->t_addr, probe->t_done);
     before += probe->t_addr + 4 < times.fill_end(h, mark, x);
     after += probe->t_addr > miss->t_first;
     if (fills_of(h, mark, x) != 1) h.env.fail("install: %d fills of line 0x%llx", fills_of(h, mark, x), (unsigned long long)x);
