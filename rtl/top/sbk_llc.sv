@@ -127,6 +127,7 @@ module sbk_llc
   localparam int unsigned NUM_EVT_SOURCES = NUM_BANKS + 2;
   localparam int unsigned EVT_DNM = NUM_BANKS;
   localparam int unsigned EVT_FRONTEND = NUM_BANKS + 1;
+  localparam int unsigned ENGINE_QUEUE_DEPTH = 4;
 
   // build parameter ranges
   if (!(NUM_BANKS inside {1, 2, 4})) begin : g_bad_banks
@@ -282,23 +283,11 @@ module sbk_llc
   logic                          init_done;
   sbk_umon_evt_t [NUM_BANKS-1:0] umon_evt;
   logic                          clean_busy;
-  logic                          unused_clean_busy;
-
-  assign unused_clean_busy = clean_busy;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
     assign bank_init_done[b] = bank_stat[b].init_done;
   end
   assign init_done = &{bank_init_done, directory_init_done};
-
-  // engine inputs idle until the lock, maintenance and scrub engines are present
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_engine_idle
-    logic unused_eng;
-
-    assign engine_q[b].valid = 1'b0;
-    assign engine_q[b].req   = '0;
-    assign unused_eng        = ^bank_stat[b].eng;
-  end
 
   sbk_frontend #(
       .NUM_BANKS     (NUM_BANKS),
@@ -406,35 +395,66 @@ module sbk_llc
       .mask (mask_bus)
   );
 
-  // lock, maintenance and scrub engines idle until they are present
-  logic unused_engctl;
+  // lock, maintenance and scrub engines share one engine input per bank
+  sbk_eng_if lock_req[NUM_BANKS] ();
+  sbk_eng_if maint_req[NUM_BANKS] ();
+  sbk_eng_if scrub_req[NUM_BANKS] ();
 
-  assign engctl.lock_busy = 1'b0;
-  assign engctl.lock_done = 1'b0;
-  assign engctl.lock_done_event = 1'b0;
-  assign engctl.lock_fail_count = '0;
-  assign engctl.maint_busy = 1'b0;
-  assign engctl.maint_done = 1'b0;
-  assign engctl.maint_done_event = 1'b0;
-  assign engctl.scrub_busy = 1'b0;
-  assign unused_engctl = ^{
-      engctl.lock_cmd_valid,
-      engctl.lock_cmd,
-      engctl.lock_part,
-      engctl.lock_start,
-      engctl.lock_end,
-      engctl.maint_cmd_valid,
-      engctl.maint_op,
-      engctl.maint_scope,
-      engctl.maint_part,
-      engctl.maint_bank,
-      engctl.maint_set,
-      engctl.maint_way,
-      engctl.maint_start,
-      engctl.maint_end,
-      engctl.scrub_enable,
-      engctl.scrub_interval
-  };
+  sbk_eng_rsp_t [NUM_BANKS-1:0] eng_rsp;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_engine
+    assign eng_rsp[b] = bank_stat[b].eng;
+
+    sbk_eng_queue #(
+        .DEPTH(ENGINE_QUEUE_DEPTH)
+    ) u_eng_queue (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .lock    (lock_req[b]),
+        .maint   (maint_req[b]),
+        .scrub   (scrub_req[b]),
+        .engine_q(engine_q[b]),
+        .stat    (bank_stat[b])
+    );
+  end
+
+  sbk_lock #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_lock (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .ctl      (engctl),
+      .req      (lock_req),
+      .rsp      (eng_rsp)
+  );
+
+  sbk_maint #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_maint (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .ctl       (engctl),
+      .req       (maint_req),
+      .rsp       (eng_rsp),
+      .clean_busy(clean_busy)
+  );
+
+  sbk_scrub #(
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_WAYS (NUM_WAYS)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .ctl      (engctl),
+      .req      (scrub_req),
+      .rsp      (eng_rsp)
+  );
 
   sbk_regs #(
       .NUM_BANKS        (NUM_BANKS),
