@@ -4,3 +4,18 @@ TB_TESTS += \
   top_array_map:default:40 \
   top_array_map_min:min:41:top_array_map \
   top_line_atomic:default:42
+TB_TESTS += \
+  top_lock_relocate:default:43 \
+  top_lock_all_ways:default:44 \
+  top_lock_release_race:default:45 \
+  top_lock_preload_vs_miss:default:46 \
+  top_lock_suspend:default:47 \
+  top_lock_other_partition:default:48 \
+  top_lock_ranges:default:49 \
+  top_maint_ops:default:50 \
+  top_maint_traffic:default:51 \
+  top_maint_set_way_outside:min:52 \
+  top_maint_partition_mask:default:53 \
+  top_maint_exclusive:default:54 \
+  top_engine_random:default:55 \
+  top_reset_engines:default:56

@@ -385,7 +385,10 @@ void Harness::issue(const TxnPtr& t) {
 }
 
 bool Harness::compare_downstream(size_t log_mark, const std::string& what) {
-  std::vector<DownOp> want = model->take_down_ops();
+  return compare_ops(log_mark, model->take_down_ops(), what);
+}
+
+bool Harness::compare_ops(size_t log_mark, const std::vector<DownOp>& want, const std::string& what) {
   std::vector<uint64_t> fills_want, fills_seen;
   struct W {
     uint64_t line, strobe;
@@ -550,6 +553,111 @@ std::string Harness::status_line() const {
            env.cycle, responses_, mem->ar_count, mem->aw_count, sb->bytes_checked, sb->bytes_ambiguous,
            sb->lines_checked, sb->lines_ambiguous, sb->lines_undecided, exact_ops);
   return buf;
+}
+
+// engine commands
+
+void Harness::start_lock(int cmd, int partition, uint64_t start, uint64_t end) {
+  reg_write(SBK_LOCK_START_LO_OFFSET, uint32_t(start));
+  reg_write(SBK_LOCK_START_HI_OFFSET, uint32_t(start >> 32) & 0xFFu);
+  reg_write(SBK_LOCK_END_LO_OFFSET, uint32_t(end));
+  reg_write(SBK_LOCK_END_HI_OFFSET, uint32_t(end >> 32) & 0xFFu);
+  reg_write(SBK_LOCK_CMD_OFFSET, (uint32_t(cmd) << SBK_LOCK_CMD_CMD_SHIFT) |
+                                     ((uint32_t(partition) << SBK_LOCK_CMD_PARTITION_SHIFT) & SBK_LOCK_CMD_PARTITION_MASK));
+}
+
+uint32_t Harness::maint_target(int partition, int bank, int set, int way) {
+  return ((uint32_t(partition) << SBK_MAINT_CMD_PARTITION_SHIFT) & SBK_MAINT_CMD_PARTITION_MASK) |
+         ((uint32_t(bank) << SBK_MAINT_CMD_BANK_SHIFT) & SBK_MAINT_CMD_BANK_MASK) |
+         ((uint32_t(set) << SBK_MAINT_CMD_SET_SHIFT) & SBK_MAINT_CMD_SET_MASK) |
+         ((uint32_t(way) << SBK_MAINT_CMD_WAY_SHIFT) & SBK_MAINT_CMD_WAY_MASK);
+}
+
+void Harness::start_maint(int op, int scope, uint32_t target, uint64_t start, uint64_t end) {
+  reg_write(SBK_MAINT_START_LO_OFFSET, uint32_t(start));
+  reg_write(SBK_MAINT_START_HI_OFFSET, uint32_t(start >> 32) & 0xFFu);
+  reg_write(SBK_MAINT_END_LO_OFFSET, uint32_t(end));
+  reg_write(SBK_MAINT_END_HI_OFFSET, uint32_t(end >> 32) & 0xFFu);
+  reg_write(SBK_MAINT_CMD_OFFSET, (uint32_t(op) << SBK_MAINT_CMD_OP_SHIFT) |
+                                      (uint32_t(scope) << SBK_MAINT_CMD_SCOPE_SHIFT) | target);
+}
+
+bool Harness::wait_done(uint32_t status_offset, uint64_t limit, const char* what) {
+  const uint64_t start = env.cycle;
+  while (!hung_) {
+    const uint32_t v = reg_read(status_offset);
+    // BUSY is bit 0 and DONE bit 1 in both status registers
+    if ((v & 2u) && !(v & 1u)) return true;
+    if (env.cycle - start > limit) {
+      env.fail("%s: status 0x%x, DONE not seen after %" PRIu64 " cycles", what, v, limit);
+      hung_ = true;
+      return false;
+    }
+  }
+  return false;
+}
+
+bool Harness::lock_command(int cmd, int partition, uint64_t start, uint64_t end, uint64_t limit) {
+  start_lock(cmd, partition, start, end);
+  return wait_done(SBK_LOCK_STATUS_OFFSET, limit, "lock command");
+}
+
+bool Harness::maint_command(int op, int scope, uint32_t target, uint64_t start, uint64_t end, uint64_t limit) {
+  start_maint(op, scope, target, start, end);
+  return wait_done(SBK_MAINT_STATUS_OFFSET, limit, "maintenance command");
+}
+
+bool Harness::expect_reg(uint32_t addr, uint32_t want, const char* what) {
+  const uint32_t got = reg_read(addr);
+  if (got == want) return true;
+  env.fail("%s: register 0x%03x reads 0x%08x, expected 0x%08x", what, addr, got, want);
+  return false;
+}
+
+bool Harness::check_counters(const char* what) {
+  // the counters may lag the serialization point by a few cycles
+  run(32);
+  bool ok = true;
+  for (int p = 0; p < build.num_partitions && ok; p++) {
+    const CacheModel::PartCounters& c = model->counters(p);
+    const uint32_t got[4] = {reg_read(SBK_OCC_OFFSET(p)), reg_read(SBK_HIT_OFFSET(p)), reg_read(SBK_MISS_OFFSET(p)),
+                             reg_read(SBK_WB_OFFSET(p))};
+    const uint32_t want[4] = {c.occ, c.hit, c.miss, c.wb};
+    static const char* names[4] = {"OCC", "HIT", "MISS", "WB"};
+    for (int k = 0; k < 4; k++) {
+      if (got[k] == want[k]) continue;
+      env.fail("%s: %s[%d] reads %u, the model has %u", what, names[k], p, got[k], want[k]);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+bool Harness::check_error_log(const char* what, bool with_epoch) {
+  run(32);
+  ErrorLog& log = model->error_log();
+  const uint32_t irq_mask = with_epoch ? 0xFFu : 0xDFu;
+  struct Item {
+    uint32_t addr;
+    uint32_t want;
+    uint32_t mask;
+    const char* name;
+  } items[] = {
+      {SBK_ERR_INFO_OFFSET, log.info(), ~0u, "ERR_INFO"},
+      {SBK_ERR_ADDR_LO_OFFSET, log.addr_lo(), ~0u, "ERR_ADDR_LO"},
+      {SBK_ERR_ADDR_HI_OFFSET, log.addr_hi(), ~0u, "ERR_ADDR_HI"},
+      {SBK_ERR_CORR_CNT_OFFSET, log.corr_count, ~0u, "ERR_CORR_CNT"},
+      {SBK_ERR_UNCORR_CNT_OFFSET, log.uncorr_count, ~0u, "ERR_UNCORR_CNT"},
+      {SBK_IRQ_STATUS_OFFSET, log.irq_status & irq_mask, irq_mask, "IRQ_STATUS"},
+  };
+  bool ok = true;
+  for (const Item& i : items) {
+    const uint32_t got = reg_read(i.addr) & i.mask;
+    if (got == i.want) continue;
+    env.fail("%s: %s reads 0x%08x, the model has 0x%08x", what, i.name, got, i.want);
+    ok = false;
+  }
+  return ok;
 }
 
 // check bit codes

@@ -118,8 +118,26 @@ class Harness {
   Vsbk_llc* dut() { return dut_; }
   void set_reset_hook(std::function<void()> fn) { after_release_ = fn; }
   bool compare_downstream(size_t log_mark, const std::string& what);
+  bool compare_ops(size_t log_mark, const std::vector<DownOp>& want, const std::string& what);
   void print_result(const char* name, double value, const char* unit, const char* rule, bool pass);
   std::string status_line() const;
+
+  // lock and maintenance commands; the wait polls the status register until DONE is set and BUSY
+  // clear, and fails the run after limit cycles
+  void start_lock(int cmd, int partition, uint64_t start = 0, uint64_t end = 0);
+  void start_maint(int op, int scope, uint32_t target, uint64_t start = 0, uint64_t end = 0);
+  static uint32_t maint_target(int partition, int bank, int set, int way);
+  bool wait_done(uint32_t status_offset, uint64_t limit, const char* what);
+  bool lock_command(int cmd, int partition, uint64_t start = 0, uint64_t end = 0, uint64_t limit = 50000);
+  bool maint_command(int op, int scope, uint32_t target, uint64_t start = 0, uint64_t end = 0,
+                     uint64_t limit = 50000);
+
+  // register checks against values the test or the model computed
+  bool expect_reg(uint32_t addr, uint32_t want, const char* what);
+  // OCC, HIT, MISS and WB of every partition, after the counters have settled
+  bool check_counters(const char* what);
+  // ERR_INFO, ERR_ADDR, both counts and IRQ_STATUS (EPOCH left out unless asked for)
+  bool check_error_log(const char* what, bool with_epoch = false);
 
   // tag and data arrays through the SRAM macro models, laid out as the architecture manual's RAM
   // organisation table gives them (see array_layout_note in harness.cpp for what it leaves open)

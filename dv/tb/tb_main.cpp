@@ -41,6 +41,7 @@ static const char* plusarg(int argc, char** argv, const char* name) {
 }
 
 int main(int argc, char** argv) {
+  setvbuf(stdout, nullptr, _IOLBF, 0);
   const char* name = plusarg(argc, argv, "test");
   const char* seed_arg = plusarg(argc, argv, "seed");
   const char* verbose = plusarg(argc, argv, "verbose");

@@ -6,6 +6,7 @@
 
 #include "Vsbk_llc.h"
 #include "harness.h"
+#include "sbk_llc_regs.h"
 #include "tests.h"
 
 namespace sbk {
@@ -72,5 +73,135 @@ inline void replay(Harness& h, const std::vector<TxnPtr>& txns) {
       h.model->read(t->port, t->id, t->user, t->burst, t->lock);
   }
 }
+
+}  // namespace sbk
+
+namespace sbk {
+
+inline void set_masks(Harness& h, const std::vector<std::pair<int, uint32_t>>& masks) {
+  for (const auto& m : masks) h.write_mask(m.first, m.second);
+  h.commit_masks();
+}
+
+// the downstream traffic since mark against the model's, then the model's invariants
+inline bool settle_and_compare(Harness& h, size_t mark, const std::string& what) {
+  if (!h.quiesce()) return false;
+  bool ok = h.compare_downstream(mark, what);
+  const std::string inv = h.model->check_invariants();
+  if (!inv.empty()) {
+    h.env.fail("%s: model invariant: %s", what.c_str(), inv.c_str());
+    ok = false;
+  }
+  return ok;
+}
+
+// a preload in model order: the command alone, then its downstream traffic and LOCK_FAIL_CNT
+inline bool exact_preload(Harness& h, int partition, uint64_t start, uint64_t end, uint32_t* fails = nullptr) {
+  if (!h.quiesce()) return false;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  if (!h.lock_command(SBK_LOCK_CMD_CMD_PRELOAD, partition, start, end)) return false;
+  const uint32_t want = h.model->preload(partition, start, end);
+  if (fails) *fails = want;
+  char what[128];
+  snprintf(what, sizeof what, "preload %d 0x%llx..0x%llx", partition, (unsigned long long)start,
+           (unsigned long long)end);
+  bool ok = settle_and_compare(h, mark, what);
+  ok = h.expect_reg(SBK_LOCK_FAIL_CNT_OFFSET, want, what) && ok;
+  return ok;
+}
+
+inline bool exact_release(Harness& h, int partition) {
+  if (!h.quiesce()) return false;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  if (!h.lock_command(SBK_LOCK_CMD_CMD_RELEASE, partition)) return false;
+  h.model->release(partition);
+  char what[64];
+  snprintf(what, sizeof what, "release %d", partition);
+  return settle_and_compare(h, mark, what);
+}
+
+// a maintenance command in model order; with the memory in overtake mode a write lands when its
+// B is sent, so the lines the model cleaned must already be in memory when DONE is read
+inline bool exact_maint(Harness& h, int op, int scope, int partition, int bank, int set, int way, uint64_t start = 0,
+                        uint64_t end = 0) {
+  if (!h.quiesce()) return false;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  if (!h.maint_command(op, scope, Harness::maint_target(partition, bank, set, way), start, end)) return false;
+  const MemImage at_done = h.mem->image;
+  const CacheModel::MaintOp mop = CacheModel::MaintOp(op);
+  if (scope == SBK_MAINT_CMD_SCOPE_RANGE)
+    h.model->maint_range(mop, start, end);
+  else if (scope == SBK_MAINT_CMD_SCOPE_SET_WAY)
+    h.model->maint_set_way(mop, bank, set, way);
+  else
+    h.model->maint_partition(mop, partition);
+  char what[128];
+  snprintf(what, sizeof what, "maintenance op %d scope %d (partition %d, bank %d set %d way %d, 0x%llx..0x%llx)", op,
+           scope, partition, bank, set, way, (unsigned long long)start, (unsigned long long)end);
+  std::vector<DownOp> ops = h.model->take_down_ops();
+  bool ok = true;
+  for (const DownOp& d : ops) {
+    if (d.kind != DownOp::kWriteBack || !h.mem->knobs.overtake) continue;
+    const LineData got = at_done.line(d.line);
+    for (int b = 0; b < 64; b++) {
+      if (((d.strobe >> b) & 1) && got[size_t(b)] != d.data[size_t(b)]) {
+        h.env.fail("%s: line %llx not in memory when DONE was read", what, (unsigned long long)d.line);
+        ok = false;
+        break;
+      }
+    }
+  }
+  if (!h.quiesce()) return false;
+  ok = h.compare_ops(mark, ops, what) && ok;
+  const std::string inv = h.model->check_invariants();
+  if (!inv.empty()) {
+    h.env.fail("%s: model invariant: %s", what, inv.c_str());
+    ok = false;
+  }
+  return ok;
+}
+
+}  // namespace sbk
+
+namespace sbk {
+
+// whether the cache holds the line, seen by a read of a partition whose active mask is empty: a
+// hit sends no fill, and a miss is answered without installing anything; the model is not told
+inline bool probe_line(Harness& h, int partition, uint64_t line, int port = 4, int id = 15) {
+  if (!h.quiesce()) return false;
+  const size_t mark = h.mem->log.size();
+  TxnPtr t = h.make_read(port, id, partition, line_burst(line));
+  h.issue(t);
+  if (!h.run_until([&] { return t->done; }, 100000, "probe read")) return false;
+  if (!h.quiesce()) return false;
+  return fills_of(h, mark, line) == 0;
+}
+
+inline void model_read(Harness& h, int port, int id, int partition, uint64_t line) {
+  h.model->read(port, id, partition, line_burst(line), false);
+}
+
+}  // namespace sbk
+
+namespace sbk {
+
+// probe_line for many lines at once; the reads are issued together, because a probe changes no
+// line, and each result says whether that line's read sent no fill
+inline std::vector<bool> probe_lines(Harness& h, int partition, const std::vector<uint64_t>& lines) {
+  std::vector<bool> out(lines.size(), false);
+  if (!h.quiesce()) return out;
+  const size_t mark = h.mem->log.size();
+  std::vector<TxnPtr> reads;
+  for (size_t i = 0; i < lines.size(); i++) reads.push_back(h.make_read(int(i % 5), 15, partition, line_burst(lines[i])));
+  if (!run_concurrent(h, reads, 2000000) || !h.quiesce()) return out;
+  for (size_t i = 0; i < lines.size(); i++) out[i] = fills_of(h, mark, lines[i]) == 0;
+  return out;
+}
+
+inline uint64_t byte_addr(uint64_t line) { return line << 6; }
+inline uint64_t line_end(uint64_t line) { return (line << 6) + 63; }
 
 }  // namespace sbk
