@@ -274,6 +274,7 @@ module sbk_bank_ctl
   logic                                     eng_touch;
   logic       [      WAY_W-1:0]             eng_touch_way;
   logic       [   NUM_WAYS-1:0]             eng_release_ways;
+  logic       [   NUM_WAYS-1:0]             eng_release_candidates;
   logic                                     eng_occ_inc;
   logic       [   NUM_WAYS-1:0]             eng_occ_dec;
   logic                                     eng_writeback;
@@ -323,6 +324,7 @@ module sbk_bank_ctl
       .touch         (eng_touch),
       .touch_way     (eng_touch_way),
       .release_ways  (eng_release_ways),
+      .release_candidates(eng_release_candidates),
       .occ_inc       (eng_occ_inc),
       .occ_dec       (eng_occ_dec),
       .writeback     (eng_writeback),
@@ -332,7 +334,8 @@ module sbk_bank_ctl
       .result_fail   (eng_result_fail)
   );
 
-  assign touch_way = eng_touch ? eng_touch_way : d_way;
+  // the touched way is the relocation target once the victim cycle is over, else the D way
+  assign touch_way = eng_touch_way;
 
   sbk_repl #(
       .NUM_WAYS(NUM_WAYS)
@@ -345,7 +348,7 @@ module sbk_bank_ctl
       .victim_way    (repl_unused_victim),
       .touch_way     (touch_way),
       .touched_ranks (touched_ranks),
-      .release_ways  (eng_release_ways),
+      .release_ways  (eng_release_candidates),
       .released_ranks(released_ranks)
   );
 
@@ -597,8 +600,9 @@ module sbk_bank_ctl
   always_comb begin
     decided_ways      = '0;
     tag_write_install = '0;
+    // the engine unit writes ways only where it accepts, and never where a miss entry decides
     new_row           = is_engine ? eng_row : base_row;
-    if (is_engine && eng_accept) begin
+    if (is_engine) begin
       decided_ways      = eng_write_ways;
       tag_write_install = eng_install_ways;
     end
@@ -648,8 +652,8 @@ module sbk_bank_ctl
   assign tag_write_row        = new_row;
 
   assign lru_write            = touch_hit || install
-      || (leave && is_engine && eng_accept && (eng_touch || |eng_release_ways));
-  assign lru_write_ranks      = (is_engine && |eng_release_ways) ? released_ranks : touched_ranks;
+      || (is_engine && (eng_touch || |eng_release_ways));
+  assign lru_write_ranks      = (d_req.cls == CLS_RELEASE) ? released_ranks : touched_ranks;
 
   // data stages
   assign data_valid           = (accept && (data_op != DOP_NONE || data_rsp.valid))

@@ -115,8 +115,10 @@ module sbk_bank_data
     end
   end
 
+  // M takes the work of D in every cycle, because m_valid_q says whether it holds any, and the
+  // load then waits for no decision
   always_ff @(posedge clk) begin
-    if (data_valid) m_q <= d_work;
+    m_q <= d_work;
     if (m_valid_q) begin
       e_q      <= m_q;
       e_code_q <= ram_rdata;

@@ -55,6 +55,7 @@ module sbk_bank_eng
     output logic                      touch,
     output logic       [   WAY_W-1:0] touch_way,
     output logic       [NUM_WAYS-1:0] release_ways,
+    output logic       [NUM_WAYS-1:0] release_candidates,
 
     // counter events
     output logic                    occ_inc,
@@ -106,23 +107,38 @@ module sbk_bank_eng
   logic relocate;
   logic alt_dirty;
   logic evicted_q;
+  logic lock_q;
+  logic move_q;
+  logic written_q;
 
   assign locked_other = hit_any && way_entry.lock && way_entry.owner != req.part;
   assign hit_in_mask  = mask[way_index];
   assign relocate     = is_preload && hit_any && !locked_other && !hit_in_mask && !d_bypass;
   assign alt_dirty    = row_valid[alt_index] && alt_entry.dirty;
-  // Every relocation holds D for one cycle that reads the victim way and writes it back when it
-  // is dirty, then reads its line in the next. The read way then depends on registers only.
-  assign evict_hold   = ready && relocate && !evicted_q && (!alt_dirty || eb_ready);
+  // Every preload holds D for a first cycle that decides between lock, relocation and failure,
+  // reads the victim way and writes it back when a relocation finds it dirty. The second cycle
+  // acts on the registered outcome and reads the line, so neither the hold, the read way nor the
+  // touched way waits for the mask.
+  assign evict_hold   = ready && is_preload && !evicted_q;
   assign read_alt     = is_preload && !evicted_q;
+  assign touch_way    = (is_preload && move_q) ? d_alt_way : d_way;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evicted_q <= 1'b0;
+      lock_q    <= 1'b0;
+      move_q    <= 1'b0;
+      written_q <= 1'b0;
     end else if (evict_hold) begin
       evicted_q <= 1'b1;
+      lock_q    <= hit_any && !locked_other && hit_in_mask;
+      move_q    <= relocate;
+      written_q <= relocate && alt_dirty && eb_ready;
     end else if (leave) begin
       evicted_q <= 1'b0;
+      lock_q    <= 1'b0;
+      move_q    <= 1'b0;
+      written_q <= 1'b0;
     end
   end
 
@@ -147,6 +163,8 @@ module sbk_bank_eng
   // locked lines of the partition, for a release
   logic [NUM_WAYS-1:0] released;
 
+  assign release_candidates = released;
+
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       released[way] = row_valid[way] && d_row[way].lock && d_row[way].owner == req.part;
@@ -168,7 +186,6 @@ module sbk_bank_eng
     install_ways   = '0;
     new_row        = base_row;
     touch          = 1'b0;
-    touch_way      = d_way;
     release_ways   = '0;
     occ_inc        = 1'b0;
     occ_dec        = '0;
@@ -183,7 +200,7 @@ module sbk_bank_eng
       eb_line        = way_line(alt_entry.tag, d_set, BANK_ID, BANK_BITS);
       eb_part        = alt_entry.owner;
       writeback_part = alt_entry.owner;
-      if (alt_dirty) begin
+      if (relocate && alt_dirty && eb_ready) begin
         data_op   = DOP_CLEAN;
         eb_alloc  = 1'b1;
         writeback = 1'b1;
@@ -204,10 +221,7 @@ module sbk_bank_eng
               alloc          = 1'b1;
               result_pending = 1'b1;
             end
-          end else if (locked_other) begin
-            accept      = 1'b1;
-            result_fail = 1'b1;
-          end else if (hit_in_mask) begin
+          end else if (lock_q) begin
             accept                    = 1'b1;
             write_ways[way_index]     = 1'b1;
             new_row[way_index].lock   = 1'b1;
@@ -215,10 +229,11 @@ module sbk_bank_eng
             touch                     = 1'b1;
             occ_inc                   = way_entry.owner != req.part;
             occ_dec[way_index]        = way_entry.owner != req.part;
-          end else if (d_bypass) begin
+          end else if (!move_q) begin
+            // locked by another partition, or no usable way in the mask
             accept      = 1'b1;
             result_fail = 1'b1;
-          end else if (alt_dirty && !evicted_q) begin
+          end else if (alt_dirty && !written_q) begin
             // the victim register or entry was not there for the write-back
             reason = RSN_EB_FULL;
           end else begin
@@ -234,7 +249,6 @@ module sbk_bank_eng
             new_row[alt_index].lock = 1'b1;
             new_row[alt_index].owner = req.part;
             touch                   = 1'b1;
-            touch_way               = d_alt_way;
             occ_inc                 = 1'b1;
             occ_dec[way_index]      = 1'b1;
             occ_dec[alt_index]      = row_valid[alt_index];
@@ -250,15 +264,11 @@ module sbk_bank_eng
           end
         end
 
+        // A line that hits has no miss entry, so the writes below do not wait for the lookup.
         CLS_MAINT: begin
-          if (req.scope == SCOPE_LINE && match_any) begin
-            reason      = RSN_LINE_BUSY;
-            reason_mshr = match_idx;
-          end else if (!target) begin
-            accept = 1'b1;
-          end else if (do_clean && !eb_ready) begin
+          if (target && do_clean && !eb_ready) begin
             reason = RSN_EB_FULL;
-          end else begin
+          end else if (target) begin
             accept                = 1'b1;
             write_ways[way_index] = do_clean || do_inval;
             if (do_clean) begin
@@ -271,6 +281,11 @@ module sbk_bank_eng
               new_row[way_index] = '0;
               occ_dec[way_index] = 1'b1;
             end
+          end else if (req.scope == SCOPE_LINE && match_any) begin
+            reason      = RSN_LINE_BUSY;
+            reason_mshr = match_idx;
+          end else begin
+            accept = 1'b1;
           end
         end
 

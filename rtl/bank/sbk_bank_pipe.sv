@@ -482,12 +482,15 @@ module sbk_bank_pipe
     for (int way = NUM_WAYS - 1; way >= 0; way--) begin
       if (way_hit[way]) way_hit_index = WAY_W'(way);
     end
-    case (way_cls)
-      CLS_FILL:              way_next = way_victim;
-      CLS_CORRECT, CLS_SCRUB: way_next = way_given;
-      CLS_MAINT:             way_next = (way_scope == SCOPE_LINE) ? way_line_next : way_given;
-      default:               way_next = way_line_next;
-    endcase
+    // the victim comes last, through one multiplexer
+    if (way_cls == CLS_FILL) begin
+      way_next = way_victim;
+    end else if (way_cls == CLS_CORRECT || way_cls == CLS_SCRUB
+                 || (way_cls == CLS_MAINT && way_scope != SCOPE_LINE)) begin
+      way_next = way_given;
+    end else begin
+      way_next = way_line_next;
+    end
   end
 
   always_ff @(posedge clk) begin
