@@ -252,9 +252,11 @@ static void test_umon_counters(Harness& h) {
   h.model->epoch_end();
   h.reg_write(SBK_EPOCH_LEN_OFFSET, 0x100000);
   check_monitor_counters(h, "after the epoch end");
+  // entries at and above NUM_PARTITIONS read 0
   for (int p = 0; p < 16; p++) {
     const uint32_t m = h.reg_read(SBK_MASK_ACTIVE_OFFSET(p));
-    if (m != h.model->active_mask(p)) h.env.fail("MASK_ACTIVE[%d] 0x%04x changed with the engine off", p, m);
+    const uint32_t want = p < h.build.num_partitions ? h.model->active_mask(p) : 0u;
+    if (m != want) h.env.fail("MASK_ACTIVE[%d] 0x%04x changed with the engine off", p, m);
   }
 
   // a rebind clears the slot and keeps its directory
