@@ -19,3 +19,12 @@ TB_TESTS += \
   top_maint_exclusive:default:54 \
   top_engine_random:default:55 \
   top_reset_engines:default:56
+TB_TESTS += \
+  top_ecc_data:default:60 \
+  top_ecc_tag:default:61 \
+  top_dr8_poison_round_trip:default:62 \
+  top_tag_stuck:default:63 \
+  top_scrub_idle:default:64 \
+  top_scrub_traffic:default:65 \
+  top_ecc_traffic:default:66 \
+  top_dr6_tag_flip_fills_pending:m4:67

@@ -76,7 +76,7 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
         const int want = t.user >= build.num_partitions ? kSlvErr
                          : (t.lock && t.burst.within_one_line()) ? kExOkay
                                                                   : kOkay;
-        const bool fill_error = resp == kSlvErr && errors.read_resp(line) != kOkay;
+        const bool fill_error = resp == kSlvErr && (errors.read_resp(line) != kOkay || errors.ecc_line(line));
         if (resp != want && !(want != kSlvErr && fill_error))
           env.fail("port %d id %d read 0x%llx beat %d: RRESP %d, expected %d", t.port, t.id,
                    (unsigned long long)t.burst.addr, beat, resp, want);

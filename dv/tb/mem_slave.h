@@ -21,7 +21,11 @@ class ErrorInjector {
   void clear() {
     read_.clear();
     write_.clear();
+    ecc_.clear();
   }
+  // a line with an injected uncorrectable array error, which may answer SLVERR on the ports
+  void set_ecc_line(uint64_t line) { ecc_[line] = kSlvErr; }
+  bool ecc_line(uint64_t line) const { return ecc_.count(line) != 0; }
   int read_resp(uint64_t line) const {
     auto it = read_.find(line);
     return it == read_.end() ? kOkay : it->second;
@@ -30,10 +34,10 @@ class ErrorInjector {
     auto it = write_.find(line);
     return it == write_.end() ? kOkay : it->second;
   }
-  bool any_error(uint64_t line) const { return read_.count(line) || write_.count(line); }
+  bool any_error(uint64_t line) const { return read_.count(line) || write_.count(line) || ecc_.count(line); }
 
  private:
-  std::map<uint64_t, int> read_, write_;
+  std::map<uint64_t, int> read_, write_, ecc_;
 };
 
 struct DownEvent {

@@ -1,11 +1,88 @@
+#include <algorithm>
 #include <cinttypes>
+#include <set>
 
 #include "sbk_llc_regs.h"
 #include "test_util.h"
+#include "traffic.h"
 
 namespace sbk {
 
 namespace {
+
+constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
+constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
+
+struct Place {
+  int bank;
+  int set;
+  int way;
+};
+
+Place place_of(Harness& h, uint64_t line) {
+  return Place{h.model->bank_of(line), h.model->set_of(line), h.model->find_way(line)};
+}
+
+// the address that a tag error is logged with: the set, tag bits 0
+uint64_t set_line(Harness& h, const Place& p) { return h.line_in(p.bank, p.set, 0); }
+
+// a whole-line read in model order in which the words marked in poisoned answer SLVERR; the
+// model still performs the read, because a poisoned hit is performed
+bool read_poisoned(Harness& h, int port, int id, int part, uint64_t line, uint8_t poisoned, const char* what) {
+  if (!h.quiesce()) return false;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  const ReadResult want = h.model->read(port, id, part, line_burst(line), false);
+  TxnPtr t = h.make_read(port, id, part, line_burst(line));
+  h.issue(t);
+  if (!h.run_until([&] { return t->done; }, 100000, what)) return false;
+  bool ok = true;
+  for (int n = 0; n < 4 && ok; n++) {
+    const bool bad = (poisoned >> (2 * n)) & 3;
+    const int resp = bad ? kSlvErr : want.beat_resp[size_t(n)];
+    if (t->rresp[size_t(n)] != resp) {
+      h.env.fail("%s beat %d: RRESP %d, expected %d", what, n, t->rresp[size_t(n)], resp);
+      ok = false;
+    } else if (!bad && t->rdata[size_t(n)] != want.beat_data[size_t(n)]) {
+      h.env.fail("%s beat %d: data differs from the model", what, n);
+      ok = false;
+    }
+  }
+  return settle_and_compare(h, mark, what) && ok;
+}
+
+// a write of bytes [lo, hi] of a line in model order, with its BRESP given by the test
+bool write_bytes(Harness& h, int port, int id, int part, uint64_t line, int lo, int hi, int bresp, const char* what) {
+  uint64_t strobe = 0;
+  for (int b = lo; b <= hi; b++) strobe |= 1ull << b;
+  if (!h.quiesce()) return false;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  WriteData w = random_data(h, line_burst(line), false);
+  for (int n = 0; n < 4; n++) w.strobes[size_t(n)] = uint16_t(strobe >> (16 * n));
+  h.model->write(port, id, part, line_burst(line), false, w.data, w.strobes);
+  TxnPtr t = h.make_read(port, id, part, line_burst(line));
+  t->write = true;
+  t->wdata = w.data;
+  t->wstrb = w.strobes;
+  h.issue(t);
+  if (!h.run_until([&] { return t->done; }, 100000, what)) return false;
+  bool ok = true;
+  if (t->bresp != bresp) {
+    h.env.fail("%s: BRESP %d, expected %d", what, t->bresp, bresp);
+    ok = false;
+  }
+  return settle_and_compare(h, mark, what) && ok;
+}
+
+uint64_t hit_latency(Harness& h, int port, int part, uint64_t line) {
+  if (!h.quiesce()) return 0;
+  TxnPtr t = h.make_read(port, 7, part, line_burst(line));
+  h.issue(t);
+  h.run_until([&] { return t->done; }, 10000, "latency read");
+  h.model->read(port, 7, part, line_burst(line), false);
+  return t->t_first - t->t_addr;
+}
 
 // the layout that the injection calls assume, checked on full lines written into known ways
 void array_map(Harness& h) {
@@ -46,8 +123,500 @@ void array_map(Harness& h) {
     h.env.fail("layout: the row differs after flipping a bit twice");
 }
 
+// single and double data word errors in model order: correction, correction pass, poison,
+// partial and full-word writes into a poisoned word, a corrected dirty victim
+void ecc_data(Harness& h) {
+  const int bank = h.build.num_banks > 1 ? 1 : 0;
+  const uint64_t x = h.line_in(bank, 40, 0x10);
+  h.exact_line_write(0, 1, 0, x, ~0ull);
+  const Place p = place_of(h, x);
+
+  h.flip_data_bit(p.bank, p.set, p.way, 3, 17);
+  h.exact_line_read(1, 2, 0, x);
+  h.model->log_event(CacheModel::kErrCorrData, x, p.bank, p.set, p.way);
+  h.check_error_log("single data error");
+  h.quiesce();
+  std::string row = h.check_data_row(p.bank, p.set, p.way, h.model->way(p.bank, p.set, p.way).data);
+  if (!row.empty()) h.env.fail("after the correction pass: %s", row.c_str());
+  h.exact_line_read(1, 2, 0, x);
+  h.check_error_log("read after the correction pass");
+
+  h.flip_data_bit(p.bank, p.set, p.way, 5, 66);
+  h.exact_line_read(2, 2, 0, x);
+  h.model->log_event(CacheModel::kErrCorrData, x, p.bank, p.set, p.way);
+  h.check_error_log("single check bit error");
+
+  h.reg_write(SBK_ERR_CLEAR_OFFSET, 1);
+  h.model->clear_errors();
+  h.check_error_log("after ERR_CLEAR");
+
+  // a double error poisons word 2 until all its eight bytes are written
+  h.flip_data_bit(p.bank, p.set, p.way, 2, 5);
+  h.flip_data_bit(p.bank, p.set, p.way, 2, 40);
+  h.errors.set_ecc_line(x);
+  read_poisoned(h, 0, 3, 0, x, 1u << 2, "read of a poisoned word");
+  h.model->log_event(CacheModel::kErrUncorrData, x, p.bank, p.set, p.way);
+  read_poisoned(h, 0, 3, 0, x, 1u << 2, "second read of a poisoned word");
+  h.model->log_event(CacheModel::kErrUncorrData, x, p.bank, p.set, p.way);
+  h.check_error_log("poisoned word read twice");
+  write_bytes(h, 1, 4, 0, x, 17, 17, kSlvErr, "byte write into a poisoned word");
+  h.model->log_event(CacheModel::kErrUncorrData, x, p.bank, p.set, p.way);
+  read_poisoned(h, 0, 3, 0, x, 1u << 2, "read after a byte write into a poisoned word");
+  h.model->log_event(CacheModel::kErrUncorrData, x, p.bank, p.set, p.way);
+  write_bytes(h, 1, 4, 0, x, 16, 23, kOkay, "full write of a poisoned word");
+  read_poisoned(h, 0, 3, 0, x, 0, "read after the word was written whole");
+  h.check_error_log("poisoned word made good");
+
+  // a dirty victim with a single error leaves corrected
+  set_masks(h, {{3, 0x0001}});
+  const uint64_t v = h.line_in(bank, 41, 0x10);
+  h.exact_line_write(0, 1, 3, v, 0xFFFF0000FFFF0000ull);
+  const Place q = place_of(h, v);
+  h.flip_data_bit(q.bank, q.set, q.way, 6, 0);
+  h.exact_line_read(0, 1, 3, h.line_in(bank, 41, 0x11));
+  h.model->log_event(CacheModel::kErrCorrData, v, q.bank, q.set, q.way);
+  h.check_error_log("corrected dirty victim");
+}
+
+// single and double tag entry errors in model order: in-flight correction and its extra cycle,
+// invalidation by a read, a write and a fill pass
+void ecc_tag(Harness& h) {
+  const int banks = h.build.num_banks;
+  const uint64_t x = h.line_in(0, 50, 0x20), y = h.line_in(0, 50, 0x21), z = h.line_in(0, 50, 0x22);
+  h.exact_line_write(0, 1, 0, x, ~0ull);
+  h.exact_line_write(0, 1, 0, y, ~0ull);
+  h.exact_line_read(0, 1, 0, z);
+  const Place px = place_of(h, x), py = place_of(h, y);
+
+  const uint64_t clean_latency = hit_latency(h, 1, 0, x);
+  h.flip_tag_bit(px.bank, px.set, px.way, 5);
+  const uint64_t error_latency = hit_latency(h, 1, 0, x);
+  h.model->log_event(CacheModel::kErrCorrTag, set_line(h, px), px.bank, px.set, px.way);
+  printf("hit latency %" PRIu64 " cycles, %" PRIu64 " with a tag error in the set\n", clean_latency, error_latency);
+  if (clean_latency != 8 || error_latency != 9)
+    h.env.fail("hit latency %" PRIu64 " and %" PRIu64 " with a tag error, expected 8 and 9", clean_latency, error_latency);
+  h.check_error_log("single tag error");
+  std::string row = h.check_tag_row(px.bank, px.set);
+  if (!row.empty()) h.env.fail("single tag error not written back: %s", row.c_str());
+
+  // an invalid way's entry
+  h.flip_tag_bit(0, 50, 12, 30);
+  h.exact_line_read(2, 1, 0, z);
+  h.model->log_event(CacheModel::kErrCorrTag, set_line(h, px), 0, 50, 12);
+  h.check_error_log("single error in an invalid entry");
+
+  // a double error in y's entry, met by a read of z: SLVERR, y dropped with its dirty data
+  h.flip_tag_bit(py.bank, py.set, py.way, 2);
+  h.flip_tag_bit(py.bank, py.set, py.way, 9);
+  h.errors.set_ecc_line(z);
+  h.quiesce();
+  {
+    TxnPtr t = h.make_read(3, 2, 0, line_burst(z));
+    h.issue(t);
+    h.run_until([&] { return t->done; }, 10000, "read meeting a double tag error");
+    for (int n = 0; n < 4; n++)
+      if (t->rresp[size_t(n)] != kSlvErr) h.env.fail("read meeting a double tag error: beat %d RRESP %d", n, t->rresp[size_t(n)]);
+  }
+  h.model->maint_way(CacheModel::kInvalidate, py.bank, py.set, py.way);
+  h.model->log_event(CacheModel::kErrUncorrTag, set_line(h, py), py.bank, py.set, py.way);
+  h.quiesce();
+  h.check_error_log("double tag error met by a read");
+  row = h.check_tag_row(py.bank, py.set);
+  if (!row.empty()) h.env.fail("double tag error not invalidated: %s", row.c_str());
+  h.sb->resync_line(y, h.mem->image);
+  Outcome o = Outcome::kHit;
+  h.exact_line_read(3, 2, 0, z, &o);
+  if (o != Outcome::kHit) h.env.fail("the read that met the error is performed again as %s", outcome_name(o));
+  h.exact_line_read(3, 2, 0, y, &o);
+  if (o != Outcome::kMiss) h.env.fail("the dropped line reads as %s", outcome_name(o));
+
+  // a write meeting a double error gets SLVERR and is not performed
+  const uint64_t w = h.line_in(banks - 1, 51, 0x30), u = h.line_in(banks - 1, 51, 0x31);
+  h.exact_line_write(0, 1, 0, w, ~0ull);
+  h.exact_line_read(0, 1, 0, u);
+  const Place pw = place_of(h, w);
+  h.flip_tag_bit(pw.bank, pw.set, pw.way, 0);
+  h.flip_tag_bit(pw.bank, pw.set, pw.way, h.tag_entry_bits() - 1);
+  h.errors.set_ecc_line(u);
+  h.quiesce();
+  {
+    TxnPtr t = h.make_write(4, 2, 0, line_burst(u));
+    h.issue(t);
+    h.run_until([&] { return t->done; }, 10000, "write meeting a double tag error");
+    if (t->bresp != kSlvErr) h.env.fail("write meeting a double tag error: BRESP %d", t->bresp);
+  }
+  h.model->maint_way(CacheModel::kInvalidate, pw.bank, pw.set, pw.way);
+  h.model->log_event(CacheModel::kErrUncorrTag, set_line(h, pw), pw.bank, pw.set, pw.way);
+  h.sb->resync_line(w, h.mem->image);
+  h.sb->resync_line(u, h.mem->image);
+  h.exact_line_read(0, 3, 0, u, &o);
+  if (o != Outcome::kHit) h.env.fail("the line of the failed write reads as %s", outcome_name(o));
+  h.check_error_log("double tag error met by a write");
+
+  // a fill pass meeting a double error takes the way as invalid
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 300;
+  set_masks(h, {{4, 0x0003}});
+  const uint64_t a = h.line_in(0, 52, 0x40), b = h.line_in(0, 52, 0x41), c = h.line_in(0, 52, 0x42);
+  h.exact_line_write(0, 1, 4, a, ~0ull);
+  h.exact_line_write(0, 1, 4, b, ~0ull);
+  const Place pa = place_of(h, a);
+  h.quiesce();
+  const size_t mark = h.mem->log.size();
+  TxnPtr t = h.make_read(1, 5, 4, line_burst(c));
+  h.issue(t);
+  h.run_until([&] { return fills_of(h, mark, c) > 0; }, 10000, "fill sent");
+  h.flip_tag_bit(pa.bank, pa.set, pa.way, 4);
+  h.flip_tag_bit(pa.bank, pa.set, pa.way, 11);
+  h.run_until([&] { return t->done; }, 10000, "read behind the fill");
+  h.model->take_down_ops();
+  h.model->maint_way(CacheModel::kInvalidate, pa.bank, pa.set, pa.way);
+  h.model->log_event(CacheModel::kErrUncorrTag, set_line(h, pa), pa.bank, pa.set, pa.way);
+  const ReadResult want = h.model->read(1, 5, 4, line_burst(c), false);
+  for (int n = 0; n < 4; n++)
+    if (t->rresp[size_t(n)] != kOkay || t->rdata[size_t(n)] != want.beat_data[size_t(n)])
+      h.env.fail("read whose fill met a double tag error: beat %d RRESP %d or data differs", n, t->rresp[size_t(n)]);
+  h.quiesce();
+  h.model->take_down_ops();
+  h.sb->resync_line(a, h.mem->image);
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 20;
+  h.exact_line_read(2, 6, 4, a, &o);
+  h.exact_line_read(2, 6, 4, b, &o);
+  h.check_error_log("double tag error met by a fill pass");
+
+  // a double error in the entry of an invalid way: the request gets SLVERR, and no line is lost
+  const uint64_t e = h.line_in(banks - 1, 53, 0x48);
+  h.exact_line_read(0, 1, 0, e);
+  h.flip_tag_bit(banks - 1, 53, 9, 1);
+  h.flip_tag_bit(banks - 1, 53, 9, 2);
+  h.errors.set_ecc_line(e);
+  h.quiesce();
+  {
+    TxnPtr t = h.make_read(3, 2, 0, line_burst(e));
+    h.issue(t);
+    h.run_until([&] { return t->done; }, 10000, "read meeting a double error in an invalid entry");
+    if (t->rresp[0] != kSlvErr) h.env.fail("read meeting a double error in an invalid entry: RRESP %d", t->rresp[0]);
+  }
+  h.model->log_event(CacheModel::kErrUncorrTag, h.line_in(banks - 1, 53, 0), banks - 1, 53, 9);
+  h.exact_line_read(0, 1, 0, e, &o);
+  if (o != Outcome::kHit) h.env.fail("the line beside the invalid entry reads as %s", outcome_name(o));
+  h.check_error_log("double error in an invalid entry");
+  h.check_counters("tag errors");
+}
+
+// DR-8: a dirty line with a double error leaves with the word's strobes clear, the poison table
+// marks it, and the line read back from memory answers SLVERR for that word until it is written
+void dr8_poison_round_trip(Harness& h) {
+  set_masks(h, {{2, 0x0001}});
+  const int bank = h.build.num_banks - 1;
+  const uint64_t x = h.line_in(bank, 60, 0x50), y = h.line_in(bank, 60, 0x51), z = h.line_in(bank, 60, 0x52);
+  const int word = 4;
+  const uint64_t word_bytes = 0xFFull << (8 * word);
+  h.exact_line_write(0, 1, 2, x, ~0ull);
+  const Place p = place_of(h, x);
+  h.flip_data_bit(p.bank, p.set, p.way, word, 1);
+  h.flip_data_bit(p.bank, p.set, p.way, word, 60);
+  h.errors.set_ecc_line(x);
+
+  // the miss of y evicts x
+  h.quiesce();
+  h.model->take_down_ops();
+  size_t mark = h.mem->log.size();
+  const LineData memory_before = h.mem->image.line(x);
+  h.model->read(1, 2, 2, line_burst(y), false);
+  std::vector<DownOp> ops = h.model->take_down_ops();
+  for (DownOp& d : ops)
+    if (d.kind == DownOp::kWriteBack && d.line == x) d.strobe &= ~word_bytes;
+  h.model->memory().write_line(x, memory_before, word_bytes);
+  h.model->log_event(CacheModel::kErrUncorrData, x, p.bank, p.set, p.way);
+  {
+    TxnPtr t = h.make_read(1, 2, 2, line_burst(y));
+    h.issue(t);
+    h.run_until([&] { return t->done; }, 10000, "read that evicts the poisoned line");
+  }
+  h.quiesce();
+  h.compare_ops(mark, ops, "write-back of a poisoned line");
+  h.check_error_log("write-back of a poisoned line");
+
+  // the line comes back poisoned from the table, and a hit on it stays poisoned
+  // the read behind the fill is answered from the fill's line, not read out of the cache, so it
+  // logs no event; the hit after it does
+  read_poisoned(h, 2, 3, 2, x, 1u << word, "fill of a poisoned line");
+  h.check_error_log("fill of a poisoned line");
+  read_poisoned(h, 2, 3, 2, x, 1u << word, "hit on the refilled poisoned line");
+  h.model->log_event(CacheModel::kErrUncorrData, x, p.bank, p.set, p.way);
+  h.check_error_log("hit on the refilled poisoned line");
+
+  // a whole-word write heals it in the cache, and its write-back clears the table entry
+  write_bytes(h, 3, 4, 2, x, 8 * word, 8 * word + 7, kOkay, "whole-word write of the poisoned word");
+  h.exact_line_read(4, 5, 2, z);
+  read_poisoned(h, 4, 6, 2, x, 0, "line read back after the healed write-back");
+  h.check_error_log("poison round trip");
+}
+
+// DR-14: a stuck tag bit costs one cycle per access to its set and never blocks it
+void tag_stuck(Harness& h) {
+  const uint32_t all = (1u << h.build.num_ways) - 1;
+  set_masks(h, {{0, 0x00FF & all}, {1, 0x8000 & all}});
+  const int bank = 0, set = 70;
+  const uint64_t keeper = h.line_in(bank, set, 0x60);
+  h.exact_line_read(0, 1, 1, keeper);
+  const Place pk = place_of(h, keeper);
+  const uint64_t hot = h.line_in(bank, set, 0x61);
+  h.exact_line_read(0, 1, 0, hot);
+  const uint64_t clean_latency = hit_latency(h, 0, 0, hot);
+  const int bit = 7;
+  const int value = int((h.tag_entry(pk.bank, pk.set, pk.way) >> bit) & 1) ^ 1;
+  h.stick_tag_bit(pk.bank, pk.set, pk.way, bit, value);
+  // every access on its own meets the stuck bit once and takes one more cycle
+  const int alone = 20;
+  for (int n = 0; n < alone && !h.hung(); n++) {
+    const uint64_t stuck_latency = hit_latency(h, n % kNumPorts, 0, hot);
+    if (stuck_latency != clean_latency + 1)
+      h.env.fail("hit latency %" PRIu64 " with a stuck tag bit, %" PRIu64 " without", stuck_latency, clean_latency);
+  }
+  h.run(32);
+  h.expect_reg(SBK_ERR_CORR_CNT_OFFSET, alone, "accesses one at a time to a set with a stuck bit");
+  printf("hit latency %" PRIu64 " cycles without the stuck bit\n", clean_latency);
+
+  std::vector<uint64_t> pool;
+  for (int t = 0; t < 10; t++) pool.push_back(h.line_in(bank, set, 0x61 + uint64_t(t)));
+  std::vector<TrafficMix> mixes(kNumPorts);
+  for (TrafficMix& m : mixes) {
+    m.lines = pool;
+    m.within_line = true;
+  }
+  TrafficRunner runner(h, mixes);
+  runner.start(60);
+  runner.run(200000);
+  h.quiesce();
+  h.run(32);
+  const uint32_t corrected = h.reg_read(SBK_ERR_CORR_CNT_OFFSET);
+  // back-to-back requests to the set may take the corrected row by forwarding, so the count
+  // under traffic only has to grow
+  printf("stuck bit: %" PRIu64 " transactions to the set, ERR_CORR_CNT %u\n", runner.issued, corrected);
+  if (corrected <= uint32_t(alone)) h.env.fail("ERR_CORR_CNT %u did not grow under traffic", corrected);
+  h.expect_reg(SBK_ERR_UNCORR_CNT_OFFSET, 0, "stuck tag bit");
+  h.release_stuck();
+  h.issue(h.make_read(0, 1, 0, line_burst(hot)));
+  h.quiesce();
+  const std::string row = h.check_tag_row(bank, set);
+  if (!row.empty()) h.env.fail("after the stuck bit is freed: %s", row.c_str());
+}
+
+// the patrol scrubber with no port traffic: it corrects, invalidates and logs what was injected
+void scrub_idle(Harness& h) {
+  const int banks = h.build.num_banks, ways = h.build.num_ways;
+  if (banks < 4) {
+    h.env.fail("the test places its errors in four banks");
+    return;
+  }
+  for (int b = 0; b < 3; b++)
+    for (int t = 0; t < 4; t++) h.exact_line_write(0, 1, 0, h.line_in(b, 0, 0x70 + uint64_t(t)), ~0ull);
+  for (int t = 0; t < ways; t++) h.exact_line_read(0, 1, 0, h.line_in(3, 255, 0x70 + uint64_t(t)));
+  const uint64_t data1 = h.line_in(0, 0, 0x73), tag1 = h.line_in(1, 0, 0x70), tag2 = h.line_in(2, 0, 0x71),
+                 data2 = h.line_in(3, 255, 0x70 + uint64_t(ways - 1));
+  const Place d1 = place_of(h, data1), t1 = place_of(h, tag1), t2 = place_of(h, tag2), d2 = place_of(h, data2);
+  h.flip_data_bit(d1.bank, d1.set, d1.way, 3, 9);
+  h.flip_tag_bit(t1.bank, t1.set, t1.way, 6);
+  h.flip_tag_bit(t2.bank, t2.set, t2.way, 1);
+  h.flip_tag_bit(t2.bank, t2.set, t2.way, 13);
+  h.flip_data_bit(d2.bank, d2.set, d2.way, 6, 3);
+  h.flip_data_bit(d2.bank, d2.set, d2.way, 6, 33);
+  h.errors.set_ecc_line(data2);
+
+  const uint64_t patrol = 256 * uint64_t(ways);
+  h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 0);
+  h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
+  const uint32_t busy = h.reg_read(SBK_STATUS_OFFSET);
+  if (!(busy & SBK_STATUS_SCRUB_BUSY_MASK)) h.env.fail("STATUS.SCRUB_BUSY is 0 while the scrubber runs");
+  h.run(patrol + patrol / 4);
+  h.reg_write(SBK_CTRL_OFFSET, 0);
+  const uint64_t stop = h.env.cycle;
+  while (!h.hung() && (h.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_SCRUB_BUSY_MASK)) {
+    if (h.env.cycle - stop > 2000) {
+      h.env.fail("STATUS.SCRUB_BUSY still 1 2000 cycles after SCRUB_EN was cleared");
+      break;
+    }
+  }
+
+  // in patrol order: set 0 of every bank in one cycle, the lowest bank first, then set 255
+  h.model->log_event(CacheModel::kErrCorrTag, set_line(h, t1), t1.bank, t1.set, t1.way);
+  h.model->log_event(CacheModel::kErrUncorrTag, set_line(h, t2), t2.bank, t2.set, t2.way);
+  h.model->maint_way(CacheModel::kInvalidate, t2.bank, t2.set, t2.way);
+  h.model->log_event(CacheModel::kErrCorrData, data1, d1.bank, d1.set, d1.way);
+  h.model->log_event(CacheModel::kErrUncorrData, data2, d2.bank, d2.set, d2.way);
+  h.check_error_log("one patrol");
+  for (const Place& p : {t1, t2}) {
+    const std::string row = h.check_tag_row(p.bank, p.set);
+    if (!row.empty()) h.env.fail("after the patrol: %s", row.c_str());
+  }
+  const std::string row = h.check_data_row(d1.bank, d1.set, d1.way, h.model->way(d1.bank, d1.set, d1.way).data);
+  if (!row.empty()) h.env.fail("after the patrol: %s", row.c_str());
+  Outcome o = Outcome::kHit;
+  h.exact_line_read(1, 2, 0, tag2, &o);
+  if (o != Outcome::kMiss) h.env.fail("the invalidated line reads as %s", outcome_name(o));
+  h.exact_line_read(1, 2, 0, data1);
+  h.exact_line_read(1, 2, 0, tag1);
+  read_poisoned(h, 1, 3, 0, data2, 1u << 6, "poisoned word after the patrol");
+  h.model->log_event(CacheModel::kErrUncorrData, data2, d2.bank, d2.set, d2.way);
+  h.check_error_log("reads after the patrol");
+}
+
+// the scrubber under port traffic: single errors injected into lines the traffic does not touch
+// are corrected, and single errors in lines it does touch are corrected by whoever comes first
+void scrub_traffic(Harness& h) {
+  const int ways = h.build.num_ways;
+  std::vector<uint64_t> quiet;
+  for (int b = 0; b < h.build.num_banks; b++)
+    for (int t = 0; t < 4; t++) quiet.push_back(h.line_in(b, 200 + t, 0x80));
+  for (uint64_t line : quiet) h.exact_line_write(0, 1, 0, line, ~0ull);
+  std::vector<uint64_t> pool = lines_in_sets(h, {10, 11, 12, 13}, 0x90, 6);
+  std::vector<TrafficMix> mixes(kNumPorts);
+  for (TrafficMix& m : mixes) m.lines = pool;
+  for (uint64_t line : quiet) {
+    const Place p = place_of(h, line);
+    h.flip_data_bit(p.bank, p.set, p.way, int(line % 8), int(line % 72));
+    h.flip_tag_bit(p.bank, p.set, p.way, int(line % 20));
+  }
+  h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 1);
+  h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
+  TrafficRunner runner(h, mixes);
+  runner.start(1500);
+  uint64_t flips = 0;
+  // a word is flipped once at most, so that two flips never meet in one word
+  std::set<uint64_t> flipped;
+  runner.every_cycle = [&] {
+    if (h.env.cycle % 97 != 0) return;
+    const uint64_t line = pool[h.env.rng() % pool.size()];
+    const int way = int(h.env.rng() % uint64_t(ways)), word = int(h.env.rng() % 8);
+    if (!flipped.insert((line << 8) | uint64_t(way * 8 + word)).second) return;
+    h.flip_data_bit(h.model->bank_of(line), h.model->set_of(line), way, word, int(h.env.rng() % 72));
+    flips++;
+  };
+  runner.run(2000000);
+  const uint64_t patrol = 256 * uint64_t(ways);
+  h.run(patrol + 200);
+  h.reg_write(SBK_CTRL_OFFSET, 0);
+  h.quiesce();
+  for (uint64_t line : quiet) {
+    const Place p = place_of(h, line);
+    std::string row = h.check_tag_row(p.bank, p.set);
+    if (row.empty()) row = h.check_data_row(p.bank, p.set, p.way, h.model->way(p.bank, p.set, p.way).data);
+    if (!row.empty()) h.env.fail("after a patrol under traffic: %s", row.c_str());
+  }
+  const uint32_t corrected = h.reg_read(SBK_ERR_CORR_CNT_OFFSET);
+  printf("scrub under traffic: %zu injected in quiet lines, %" PRIu64 " in the pool, ERR_CORR_CNT %u\n",
+         2 * quiet.size(), flips, corrected);
+  if (corrected < 2 * quiet.size()) h.env.fail("ERR_CORR_CNT %u for %zu injected errors", corrected, 2 * quiet.size());
+  h.expect_reg(SBK_ERR_UNCORR_CNT_OFFSET, 0, "scrub under traffic");
+}
+
+// single errors in tag entries and data words under random traffic, and double errors in lines
+// that the ports only read, so that an invalidated entry loses no data
+void ecc_traffic(Harness& h) {
+  const int ways = h.build.num_ways;
+  std::vector<uint64_t> pool = lines_in_sets(h, {20, 21, 22}, 0xA0, 5);
+  std::vector<uint64_t> readonly = lines_in_sets(h, {23}, 0xA8, 3);
+  for (uint64_t line : readonly) h.errors.set_ecc_line(line);
+  std::vector<TrafficMix> mixes(kNumPorts);
+  for (int p = 0; p < kNumPorts; p++) {
+    mixes[size_t(p)].lines = p == 4 ? readonly : pool;
+    mixes[size_t(p)].write_share = p == 4 ? 0.0 : 0.5;
+  }
+  TrafficRunner runner(h, mixes);
+  runner.start(2500);
+  uint64_t singles = 0, doubles = 0;
+  // an entry or word is flipped once at most, so that single flips never add up to a double error
+  std::set<uint64_t> flipped;
+  runner.every_cycle = [&] {
+    if (h.env.cycle % 151 != 0) return;
+    const bool ro = h.env.rng() % 4 == 0;
+    const std::vector<uint64_t>& from = ro ? readonly : pool;
+    const uint64_t line = from[h.env.rng() % from.size()];
+    const int bank = h.model->bank_of(line), set = h.model->set_of(line), way = int(h.env.rng() % uint64_t(ways));
+    const bool tag = h.env.rng() & 1;
+    const uint64_t key = (uint64_t(bank) << 20) | (uint64_t(set) << 12) | (uint64_t(way) << 4) | (tag ? 8 : 0);
+    if (!flipped.insert(key).second) return;
+    const int first = int(h.env.rng() % uint64_t(tag ? h.tag_entry_bits() : 72));
+    const int word = int(h.env.rng() % 8);
+    if (tag)
+      h.flip_tag_bit(bank, set, way, first);
+    else
+      h.flip_data_bit(bank, set, way, word, first);
+    if (ro && doubles < 6) {
+      const int second = (first + 1 + int(h.env.rng() % 30)) % (tag ? h.tag_entry_bits() : 72);
+      if (tag)
+        h.flip_tag_bit(bank, set, way, second);
+      else
+        h.flip_data_bit(bank, set, way, word, second);
+      doubles++;
+    } else {
+      singles++;
+    }
+  };
+  runner.run(2000000);
+  h.quiesce();
+  h.run(32);
+  const uint32_t irq = h.reg_read(SBK_IRQ_STATUS_OFFSET);
+  printf("errors under traffic: %" PRIu64 " single and %" PRIu64 " double flips, ERR_CORR_CNT %u, ERR_UNCORR_CNT %u\n",
+         singles, doubles, h.reg_read(SBK_ERR_CORR_CNT_OFFSET), h.reg_read(SBK_ERR_UNCORR_CNT_OFFSET));
+  if (irq & (SBK_IRQ_STATUS_DN_ERR_MASK | SBK_IRQ_STATUS_FATAL_MASK | SBK_IRQ_STATUS_PART_ERR_MASK))
+    h.env.fail("IRQ_STATUS 0x%x shows a downstream, fatal or partition error", irq);
+  // every pool line read once more; a single flip left in a way must read corrected
+  std::vector<TxnPtr> reads;
+  for (size_t i = 0; i < pool.size(); i++) reads.push_back(h.make_read(int(i % 4), 3, 0, line_burst(pool[i])));
+  run_concurrent(h, reads);
+}
+
+// DR-6: a single tag bit flips in a set whose four fills are pending at four MSHRs per bank
+void dr6_tag_flip_fills_pending(Harness& h) {
+  if (h.build.mshrs_per_bank != 4) h.env.fail("the test needs 4 MSHRs per bank");
+  const int bank = h.build.num_banks > 2 ? 2 : 0, set = 80;
+  const uint64_t resident = h.line_in(bank, set, 0xB0);
+  h.exact_line_write(0, 1, 0, resident, ~0ull);
+  const Place p = place_of(h, resident);
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 400;
+  h.quiesce();
+  const size_t mark = h.mem->log.size();
+  std::vector<TxnPtr> txns;
+  for (int t = 0; t < 4; t++) txns.push_back(h.make_read(t, 2, 0, line_burst(h.line_in(bank, set, 0xB1 + uint64_t(t)))));
+  for (const TxnPtr& t : txns) h.issue(t);
+  h.run_until([&] {
+    int fills = 0;
+    for (int t = 0; t < 4; t++) fills += fills_of(h, mark, h.line_in(bank, set, 0xB1 + uint64_t(t)));
+    return fills == 4;
+  }, 5000, "four fills out");
+  h.flip_tag_bit(p.bank, p.set, p.way, 3);
+  TxnPtr late = h.make_read(4, 3, 0, line_burst(h.line_in(bank, set, 0xB5)));
+  TxnPtr hit = h.make_read(4, 4, 0, line_burst(resident));
+  h.issue(late);
+  h.issue(hit);
+  txns.push_back(late);
+  txns.push_back(hit);
+  h.run_until([&] {
+    for (const TxnPtr& t : txns)
+      if (!t->done) return false;
+    return true;
+  }, 20000, "set drains");
+  h.quiesce();
+  const std::string row = h.check_tag_row(p.bank, p.set);
+  if (!row.empty()) h.env.fail("tag entry not rewritten: %s", row.c_str());
+  const uint32_t info = h.reg_read(SBK_ERR_INFO_OFFSET);
+  if ((info & SBK_ERR_INFO_TYPE_MASK) != SBK_ERR_INFO_TYPE_ECC_CORR_TAG || !(info & SBK_ERR_INFO_VALID_MASK))
+    h.env.fail("ERR_INFO 0x%x, expected a corrected tag error", info);
+  if (h.reg_read(SBK_ERR_CORR_CNT_OFFSET) == 0) h.env.fail("ERR_CORR_CNT is 0");
+}
+
 }  // namespace
 
 SBK_TEST("top_array_map", array_map);
+SBK_TEST("top_ecc_data", ecc_data);
+SBK_TEST("top_ecc_tag", ecc_tag);
+SBK_TEST("top_dr8_poison_round_trip", dr8_poison_round_trip);
+SBK_TEST("top_tag_stuck", tag_stuck);
+SBK_TEST("top_scrub_idle", scrub_idle);
+SBK_TEST("top_scrub_traffic", scrub_traffic);
+SBK_TEST("top_ecc_traffic", ecc_traffic);
+SBK_TEST("top_dr6_tag_flip_fills_pending", dr6_tag_flip_fills_pending);
 
 }  // namespace sbk
