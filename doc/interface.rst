@@ -467,6 +467,8 @@ Engine, fill, correction and scrub passes count in neither.
 HIT, MISS and WB are 32-bit and wrap, and CNT_CLEAR clears them.
 The counters follow the serialization point by a few cycles, so software reads them after the traffic it counts has drained.
 OCC is never cleared except by reset.
+The valid bit and owner of an uncorrectable tag entry cannot be trusted, so when such an entry is invalidated OCC is decremented for the owner its stored bits give, only if its stored valid bit is 1 and that owner is below ``NUM_PARTITIONS``, and OCC never goes below 0.
+After an uncorrectable tag error OCC can therefore differ from the lines actually held until reset.
 
 Ordering and outcome
 --------------------
@@ -568,6 +570,7 @@ Memory carries no poison, so the master keeps a table of 8 entries, each a line 
 * A write-back that carries a poisoned word goes out with that word's strobes clear, and the word is added to the line's entry (a new entry is made if the line has none).
 * A fill of a line with an entry installs each marked word as poisoned.
   Every later read of such a word returns SLVERR.
+  A read answered from the fill itself also returns SLVERR for the marked word, and logs nothing, because the word is not read out of the cache.
 * A downstream write that sets all eight strobes of a marked word clears the mark, and an entry with no marks left is freed.
   A write that sets only some of the strobes leaves the mark.
 * When a new entry is needed and the table is full, the write-back still goes out with the poisoned strobes clear, POISON_FULL is logged and IRQ_STATUS.FATAL is set.
