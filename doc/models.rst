@@ -473,11 +473,29 @@ Counterexamples and directed tests
 ----------------------------------
 
 The first three counterexamples break the architecture as it was written, or a plain reading of it, and
-are fixed by rules 9, 10 and 6. The others are the traces of the deliberate test bugs. Each trace is the stimulus of a
-directed test of the bank or the top level, checked by the scoreboard and the cycle watchdog.
-The tests named below are not written yet. Several of the situations are reached by existing tests that
-the design review table lists (DR-2, DR-4, DR-10 and the newest-entry and held-entry cases of the second
-review), but none of them follows these traces cycle by cycle.
+are fixed by rules 9, 10 and 6. The others are the traces of the deliberate test bugs. Each trace is the
+stimulus of a directed test of the top-level harness, written in ``dv/tb/tests_models.cpp`` and listed in
+``dv/tb/models.mk`` (seeds 201 to 226). The tests run at the default build, and the ones named with
+``_m4`` or ``_min`` repeat a test at that build.
+
+A trace places requests at D, which the ports cannot do. A test whose trace puts a request at D next to a
+fill pass, a write-back B or a bypass write therefore sends it over a window of relative timings, one cycle
+apart, and fails unless some runs fall on each side of that event. These are ``top_model_cex_1``, 2, 4, 5,
+7, 8, 9, 16 to 20 and 22. The side is read from the HIT and MISS counters of the reading partition in
+``top_model_cex_5`` and ``top_model_cex_20``, and from whether the bypass write went downstream in
+``top_model_cex_4`` and ``top_model_cex_8``. The others compare the issue cycle with the return of the fill
+data, the B or the first response, which bounds the window but does not show the order at D. The
+remaining tests sweep the gap between requests sent into idle ports, or need no alignment.
+
+Every test runs under the scoreboard and the cycle watchdog, and the memory fails any fill sent while a
+write of its line has no B. Where the order of concurrent requests is known, the test replays them into the
+reference model in that order and compares the downstream traffic, the memory contents and later reads
+with it. The model sends a fill where the bank forwards a line from the eviction buffer, so for a forwarded
+line the test counts fills and write-backs itself.
+
+Every test was run with ``make test-NAME`` and passes. The runs took 2,000 to 19,500 simulated cycles
+each. No test has been run against a design that carries the fault of its trace, so none is shown to
+catch that fault.
 
 .. list-table::
    :header-rows: 1
@@ -485,69 +503,92 @@ review), but none of them follows these traces cycle by cycle.
    * - Test
      - Rule
      - Stimulus and check
-   * - ``bank_model_cex_1``
+     - Result
+   * - ``top_model_cex_1``, ``top_model_cex_1_min``
      - architecture as written, rule 9
-     - A fill pass evicts a dirty line, and another operation that needs the victim register (a clean of a dirty line or a second dirty eviction) reaches D within three cycles, before the first victim has left E. Expect the second operation rejected and replayed, both lines written back, and a later read of the first victim line answered with its data.
-   * - ``bank_model_cex_2``
+     - In one bank, a read miss whose fill evicts a dirty line and a full-line write miss that evicts another dirty line without a fill. The write is sent from 12 cycles before to 24 cycles after the read's fill latency, so that its pass moves across the read's pass. The second operation is always an eviction, never a clean. Expect both lines written back with their data, the downstream traffic of the model, and the first victim line read back with its data.
+     - passes
+   * - ``top_model_cex_2``
      - architecture as written, rule 10
-     - A dirty line is evicted, and a read of it reaches D in the cycle its write-back B returns while the forwarding read is held off by other forwards. Expect the read answered with the evicted data and the entry kept until the forward.
-   * - ``bank_model_cex_3``
+     - Every bank evicts a dirty line, and reads of the four victims from a partition with an empty mask are sent together, from 4 cycles before to 36 cycles after the write-back B is due, so that the reads reach D around the B while their forwards compete for the buffer. Expect each read answered with the evicted data, one write-back and at most one fill per line, and memory as the model has it.
+     - passes
+   * - ``top_model_cex_3``
      - architecture as written, rule 6
-     - A core write misses line X and allocates an MSHR. Before the fill returns, a port whose partition has an empty mask writes other bytes of X. Expect both writes in the line that is installed and later written back.
-   * - ``bank_model_cex_4``
+     - A partial write miss of X, with a 150-cycle fill, and a write of other bytes of X from a partition with an empty mask 0 to 100 cycles later. Expect one fill, the second write merged into the entry rather than sent downstream whenever it follows by 10 cycles or more, both writes in the installed line, and both in the write-back when X is evicted.
+     - passes
+   * - ``top_model_cex_4``
      - DR-2
-     - A read of a line whose buffer entry is reserved but holds no data yet (a victim one cycle after its pass, or a direct write of an empty-mask port), with memory answering the read before the write. Expect the newest data.
-   * - ``bank_model_cex_5``
+     - A direct write of four bytes of X from a partition with an empty mask and a read of X from 3 cycles before to 12 cycles after it, with a memory that lets a read overtake a write and 120-cycle write responses. Expect the read to return the written bytes whenever the write went downstream. The victim case of this trace is the stimulus of ``top_model_cex_5``.
+     - passes
+   * - ``top_model_cex_5``
      - DR-2
-     - A read of a victim line reaches D one cycle after the pass that evicts it, and memory answers the fill read before the write-back. Expect the evicted data.
-   * - ``bank_model_cex_6``
+     - Dirty line X is evicted by a read miss under a one-way mask, and a read of X is sent from 4 cycles before to 24 cycles after the fill latency, from a partition with every way or none, with an overtaking memory and 150-cycle write responses. Expect the dirty data, one write-back and no fill of X, whichever side of the pass the read fell.
+     - passes
+   * - ``top_model_cex_6``
      - DR-4
-     - More reads and writes of one missing line than an entry has targets, from two ports. Expect the extra requests rejected and replayed and each one answered once.
-   * - ``bank_model_cex_7``
+     - 12 to 18 one-beat reads and byte writes of one missing line from two ports, two per cycle, with a 200-cycle fill. Expect one fill, one response per request and the model's line afterwards.
+     - passes
+   * - ``top_model_cex_7``
      - DR-10
-     - Two dirty evictions (a fill pass, a clean or a direct write) while the buffer write of the victim register is held off. Expect the second rejected until the register empties.
-   * - ``bank_model_cex_8``
+     - The stimulus of ``top_model_cex_1`` in every bank at once, so that four victim registers wait for the buffer's one write per cycle. Expect every dirty line written back with its data.
+     - passes
+   * - ``top_model_cex_8``
      - newest entry
-     - Dirty line X is evicted to a full entry, a port with an empty mask writes part of X, and another port reads X. Expect the read to wait for the partial entry's B and return both writes.
-   * - ``bank_model_cex_9``
+     - Dirty X is evicted to a full entry whose B takes 150 cycles, a partition with an empty mask writes 8 bytes of X, and a read of X follows from 2 cycles before to 10 cycles after that write, with an overtaking memory. When the write went downstream, expect the read to return both writes after one fill, and otherwise the victim data without a fill.
+     - passes
+   * - ``top_model_cex_9``
      - held entry
-     - A read of an evicted line waits to forward while that entry's B returns, and a clean or eviction then needs an entry. Expect the forward to complete with the evicted data before the entry is reused.
-   * - ``bank_model_cex_10``
+     - The stimulus of ``top_model_cex_2``, with two full-line write misses per bank that evict dirty lines sent together with the reads, so that entries are needed while the victims' Bs return, and with the window extended to 60 cycles. The new entries come from evictions, not cleans. Expect the checks of ``top_model_cex_2`` and every write-back.
+     - passes
+   * - ``top_model_cex_10``
      - preload
-     - A core of one partition misses line X, and a preload of X for a partition with other ways arrives before the fill. Expect the preload retried after the fill and X locked in a way of the preloading partition.
-   * - ``bank_model_cex_11``
+     - A PRELOAD of one idle line first. Then a read miss of X, and in a second round a partial write miss of X, by partition 0 with mask 0x00FF and a 300-cycle fill, and a PRELOAD of X for partition 2 with mask 0xFF00 while the fill is outstanding. Expect one fill, LOCK_FAIL_CNT 0, X in one way of the tag array, in the way the model chooses, locked, owned by partition 2 and dirty as before, OCC as the model has it, and X kept while partition 2 misses ten more lines of the set.
+     - passes
+   * - ``top_model_cex_11``
      - write after read
-     - A read and then a write of one missing line. Expect the write rejected until the fill pass and the read answered with the data from before the write.
-   * - ``bank_model_cex_12``
+     - A read miss of X with a 150-cycle fill, and a write of 8 bytes of X from another port 1 to 16 cycles later. Expect one fill, and a read that does not contain the write when the write follows by 10 cycles or more, because an uncontended request reaches D within the 8 cycles of a hit.
+     - passes
+   * - ``top_model_cex_12``
      - partial entry
-     - A port with an empty mask writes part of X, and a read miss of X follows while that write is downstream, with memory serving the read first. Expect the read to wait for the B and see the write.
-   * - ``bank_model_cex_13``
+     - A partition with an empty mask writes 2 bytes of X, and once that write is downstream a read miss of X follows 0 to 12 cycles later, with an overtaking memory and 150-cycle write responses. Expect the read to return the written bytes.
+     - passes
+   * - ``top_model_cex_13``
      - one line downstream
-     - Two partial writes of one line from a port with an empty mask, with memory able to perform them in reverse order. Expect the later value in memory.
-   * - ``bank_model_cex_14``
+     - Two writes of overlapping bytes of X from one port with an empty mask, 0 to 2 cycles apart with one or two IDs, with write responses of 5 to 120 cycles and random AW and W ready. Expect both writes downstream in order and memory ending with the later bytes.
+     - passes
+   * - ``top_model_cex_14``, ``top_model_cex_14_m4``
      - kill and rewind
-     - A queue with two requests in flight whose first is rejected for MSHRs or quota. Expect both accepted later in queue order.
-   * - ``bank_model_cex_15``
+     - Port 2 writes X (a miss over its partition's quota of 1, or with every MSHR of the bank taken), then hits Y, then writes the same bytes of X again, one cycle apart, sent in steps of 4 cycles (8 with the MSHRs taken) from before to after the first blocking entry is released. A reader on port 4 reads Y and then X every 10 cycles. Expect X to end with the last write, and every reader that sees the write of Y to see X written.
+     - passes
+   * - ``top_model_cex_15``, ``top_model_cex_15_min``
      - DR-1
-     - Two read misses of one line on consecutive cycles, from two ports and from one port with two IDs. Expect one MSHR and one fill.
-   * - ``bank_model_cex_16``
+     - Two misses of one line 0 to 6 cycles apart: reads from two ports, reads from one port with two IDs, and writes of other bytes from two ports. Expect one fill and one way holding the line in the tag array.
+     - passes
+   * - ``top_model_cex_16``
      - DR-3
-     - A byte store hit followed on the next cycles by a full-word store, a read and a fill into the same way. Expect each to wait for the merge write and to see the byte.
-   * - ``bank_model_cex_17``
+     - Dirty X in the one way of a partition's mask. A byte store, a full-word store and a read of X from a partition with an empty mask on consecutive cycles, from 2 cycles before to 22 cycles after the fill latency of a read miss that evicts X. Expect memory to end with X and both stores, whichever side of the eviction each store fell, and the read checked by the scoreboard.
+     - passes
+   * - ``top_model_cex_17``
      - DR-5
-     - Partition quota 1, with the partition's next miss at D in the cycle its only MSHR sends its last response. Expect the queue to resume in the next cycle, under the cycle watchdog.
-   * - ``bank_model_cex_18``
+     - Quota 1, and a second miss of the partition in the same bank sent from 12 cycles before to 12 cycles after the first miss's response is due, with the cycle watchdog at 3,000 cycles. Expect the second miss answered within one fill time (60 cycles of latency and 60 more) of the first.
+     - passes
+   * - ``top_model_cex_18``, ``top_model_cex_18_min``
      - tag-write bubble
-     - A fill pass installs a line, and a read of that line is due to enter A in the install cycle. Expect a hit on the installed line and no second MSHR.
-   * - ``bank_model_cex_19``
+     - A read miss of X, and a read of X from another port from 2 cycles before to 22 cycles after the fill latency. Expect one fill and one way holding X.
+     - passes
+   * - ``top_model_cex_19``
      - tag row forwarding
-     - A read of a line whose fill pass is one cycle ahead of it at D. Expect a hit and one copy.
-   * - ``bank_model_cex_20``
+     - The stimulus of ``top_model_cex_18`` with a write of X, followed in the next cycle by a read of X and a read miss of another line of the set. Expect one fill of X and one way holding it.
+     - passes
+   * - ``top_model_cex_20``
      - rank forwarding
-     - Two ways hold lines, and a read hit makes one of them most recent in the cycle a fill pass enters A. Expect the other way evicted.
-   * - ``bank_model_cex_21``
+     - Dirty lines P and Q in a two-way mask, Q the more recent, a miss in the set, and a read of P from a partition with an empty mask from 2 cycles before to 22 cycles after the fill latency. Expect Q written back when the read hit and P when it missed.
+     - passes
+   * - ``top_model_cex_21``
      - kill and rewind
-     - A queue's request is rejected at D in the cycle its next request enters A. Expect the next request killed and both accepted in order.
-   * - ``bank_model_cex_22``
+     - The writes of ``top_model_cex_14`` at quota 1, 0 to 8 cycles apart, while the first write is blocked. Expect the checks of ``top_model_cex_14``.
+     - passes
+   * - ``top_model_cex_22``
      - data RAM booking
-     - A hit follows a fill with a dirty victim by one cycle, and another follows a byte store by three cycles. Expect each hit held for the booked cycle.
+     - A read hit of a resident line from 2 cycles before to 22 cycles after the fill latency of a miss that evicts a dirty line of the same bank, then reads of a line 0 to 6 cycles after a byte store or a full-word store to it. Expect the read data, the write-back and the model's lines.
+     - passes

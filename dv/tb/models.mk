@@ -22,4 +22,8 @@ TB_TESTS += \
   top_model_cex_19:default:219 \
   top_model_cex_20:default:220 \
   top_model_cex_21:default:221 \
-  top_model_cex_22:default:222
+  top_model_cex_22:default:222 \
+  top_model_cex_14_m4:m4:223:top_model_cex_14 \
+  top_model_cex_1_min:min:224:top_model_cex_1 \
+  top_model_cex_15_min:min:225:top_model_cex_15 \
+  top_model_cex_18_min:min:226:top_model_cex_18

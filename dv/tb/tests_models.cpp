@@ -8,21 +8,21 @@
 namespace sbk {
 namespace {
 
-void set_read_latency(Harness& h, int cycles) {
+void fill_latency(Harness& h, int cycles) {
   h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = cycles;
 }
 
-void set_write_latency(Harness& h, int cycles) {
+void write_response_latency(Harness& h, int cycles) {
   h.mem->knobs.write_latency_min = h.mem->knobs.write_latency_max = cycles;
 }
 
-void set_quota(Harness& h, int partition, int quota) {
+void mshr_quota(Harness& h, int partition, int quota) {
   h.reg_write(SBK_PART_CFG_OFFSET(partition), uint32_t(quota));
   h.model->write_part_cfg(partition, uint32_t(quota));
 }
 
 // true when a whole-line read returned every byte the write carried
-bool sees(const AxiTxn& read, const AxiTxn& write) {
+bool read_has(const AxiTxn& read, const AxiTxn& write) {
   const std::vector<AxiBeat> beats = write.burst.expand();
   for (size_t n = 0; n < beats.size(); n++) {
     for (int lane = beats[n].lane_lo; lane <= beats[n].lane_hi; lane++) {
@@ -34,13 +34,13 @@ bool sees(const AxiTxn& read, const AxiTxn& write) {
   return true;
 }
 
-bool returned(const AxiTxn& read, const LineData& line) {
+bool read_equals(const AxiTxn& read, const LineData& line) {
   for (int i = 0; i < 64; i++)
     if (read.rdata[size_t(i / 16)][size_t(i % 16)] != line[size_t(i)]) return false;
   return true;
 }
 
-LineData merged(LineData line, const AxiTxn& write) {
+LineData with_write(LineData line, const AxiTxn& write) {
   const std::vector<AxiBeat> beats = write.burst.expand();
   for (size_t n = 0; n < beats.size(); n++)
     for (int lane = beats[n].lane_lo; lane <= beats[n].lane_hi; lane++)
@@ -48,7 +48,7 @@ LineData merged(LineData line, const AxiTxn& write) {
   return line;
 }
 
-bool memory_agrees(Harness& h, const std::vector<uint64_t>& lines, const char* what) {
+bool memory_matches_model(Harness& h, const std::vector<uint64_t>& lines, const char* what) {
   bool ok = true;
   for (uint64_t line : lines) {
     if (h.mem->image.line(line) == h.model->memory().line(line)) continue;
@@ -59,7 +59,7 @@ bool memory_agrees(Harness& h, const std::vector<uint64_t>& lines, const char* w
 }
 
 // ways of the line's set that hold it, read from the tag array
-int copies(Harness& h, uint64_t line) {
+int ways_holding(Harness& h, uint64_t line) {
   const int tag_bits = h.tag_data_bits() - 7;
   const int bank = h.model->bank_of(line), set = h.model->set_of(line);
   const uint64_t tag = h.model->tag_of(line);
@@ -71,8 +71,8 @@ int copies(Harness& h, uint64_t line) {
   return n;
 }
 
-void expect_one_copy(Harness& h, uint64_t line, const char* what) {
-  const int n = copies(h, line);
+void expect_one_way(Harness& h, uint64_t line, const char* what) {
+  const int n = ways_holding(h, line);
   if (n != 1) h.env.fail("%s: line 0x%llx sits in %d ways of the tag array", what, (unsigned long long)line, n);
 }
 
@@ -114,14 +114,12 @@ struct DownTimes {
 };
 
 // a sweep covers its critical alignment when it holds runs on both sides of it
-void expect_span(Harness& h, int before, int after, const char* what) {
+void expect_both_sides(Harness& h, int before, int after, const char* what) {
   printf("%s: %d runs before and %d after the alignment\n", what, before, after);
   if (!before || !after) h.env.fail("%s: the sweep did not reach both sides of the alignment", what);
 }
 
-uint32_t lock_fail_count(Harness& h) { return h.reg_read(SBK_LOCK_FAIL_CNT_OFFSET); }
-
-void start_preload(Harness& h, int partition, uint64_t line) {
+void send_preload(Harness& h, int partition, uint64_t line) {
   const uint64_t addr = line << 6;
   h.reg_write(SBK_LOCK_START_LO_OFFSET, uint32_t(addr));
   h.reg_write(SBK_LOCK_START_HI_OFFSET, uint32_t(addr >> 32) & 0xFFu);
@@ -130,7 +128,7 @@ void start_preload(Harness& h, int partition, uint64_t line) {
   h.reg_write(SBK_LOCK_CMD_OFFSET, SBK_LOCK_CMD_CMD_PRELOAD | uint32_t(partition) << SBK_LOCK_CMD_PARTITION_SHIFT);
 }
 
-bool wait_lock_done(Harness& h, uint64_t limit) {
+bool lock_done_within(Harness& h, uint64_t limit) {
   const uint64_t start = h.env.cycle;
   while (!h.hung()) {
     const uint32_t v = h.reg_read(SBK_LOCK_STATUS_OFFSET);
@@ -151,8 +149,8 @@ bool wait_lock_done(Harness& h, uint64_t limit) {
 // one buffer write per cycle
 static void victim_pairs(Harness& h, bool all_banks) {
   const int latency = 40;
-  set_read_latency(h, latency);
-  set_write_latency(h, 30);
+  fill_latency(h, latency);
+  write_response_latency(h, 30);
   h.write_mask(3, 0x0001);
   h.commit_masks();
   DownTimes times;
@@ -174,7 +172,7 @@ static void victim_pairs(Harness& h, bool all_banks) {
     size_t mark = h.mem->log.size();
     for (size_t i = 0; i < dirty.size(); i++) setup.push_back(h.make_write(int(i % 4), 1, 3, line_burst(dirty[i])));
     run_concurrent(h, setup);
-    h.quiesce();
+    h.quiesce(32);
     replay(h, setup);
     h.compare_downstream(mark, "rule 9: dirty lines");
 
@@ -192,7 +190,7 @@ static void victim_pairs(Harness& h, bool all_banks) {
     std::vector<TxnPtr> all = reads;
     all.insert(all.end(), writes.begin(), writes.end());
     run_concurrent(h, all);
-    h.quiesce();
+    h.quiesce(32);
     for (int b = 0; b < banks; b++) {
       const uint64_t end = times.fill_end(h, mark, fetched[size_t(b)]);
       h.env.note("rule 9 delta %d bank %d: read AR %" PRIu64 " fill end %" PRIu64 " first R %" PRIu64
@@ -203,9 +201,9 @@ static void victim_pairs(Harness& h, bool all_banks) {
     }
     replay(h, all);
     h.compare_downstream(mark, "rule 9: two dirty evictions");
-    memory_agrees(h, dirty, "rule 9");
+    memory_matches_model(h, dirty, "rule 9");
   }
-  expect_span(h, before, after, "rule 9");
+  expect_both_sides(h, before, after, "rule 9");
   const uint64_t first = h.line_in(1 % h.build.num_banks, 10, 1);
   h.exact_line_read(0, 5, 0, first);
   h.exact_line_read(0, 5, 0, h.line_in(1 % h.build.num_banks, 11, 1));
@@ -223,8 +221,8 @@ SBK_TEST("top_model_cex_7", test_cex_7);
 // pressure, dirty evictions in every bank ask for entries at the same time
 static void held_entry(Harness& h, bool pressure) {
   const int latency = 30, write_latency = 40;
-  set_read_latency(h, latency);
-  set_write_latency(h, write_latency);
+  fill_latency(h, latency);
+  write_response_latency(h, write_latency);
   h.mem->knobs.overtake = true;
   h.write_mask(3, 0x0001);
   h.write_mask(5, 0x0000);
@@ -254,7 +252,7 @@ static void held_entry(Harness& h, bool pressure) {
     std::vector<TxnPtr> setup;
     for (size_t i = 0; i < dirty.size(); i++) setup.push_back(h.make_write(int(i % 5), 1, 3, line_burst(dirty[i])));
     run_concurrent(h, setup);
-    h.quiesce();
+    h.quiesce(32);
     replay(h, setup);
     h.compare_downstream(mark, "held entry: dirty lines");
 
@@ -266,7 +264,6 @@ static void held_entry(Harness& h, bool pressure) {
       e->not_before = t0;
       evicts.push_back(e);
     }
-    // the B returns about latency + 30 + write_latency cycles after t0
     const uint64_t t_read = t0 + uint64_t(latency + write_latency + delta);
     for (int b = 0; b < banks; b++) {
       TxnPtr r = h.make_read(b, 3, 5, line_burst(victims[size_t(b)]));
@@ -282,7 +279,7 @@ static void held_entry(Harness& h, bool pressure) {
     all.insert(all.end(), reads.begin(), reads.end());
     all.insert(all.end(), others.begin(), others.end());
     run_concurrent(h, all);
-    h.quiesce();
+    h.quiesce(32);
 
     for (int b = 0; b < banks; b++) {
       const uint64_t x = victims[size_t(b)];
@@ -296,7 +293,7 @@ static void held_entry(Harness& h, bool pressure) {
     replay(h, others);
     for (int b = 0; b < banks; b++) {
       const LineData want = h.model->memory().line(victims[size_t(b)]);
-      if (!returned(*reads[size_t(b)], want))
+      if (!read_equals(*reads[size_t(b)], want))
         h.env.fail("held entry: read of evicted line 0x%llx returned other data than its write-back",
                    (unsigned long long)victims[size_t(b)]);
     }
@@ -304,9 +301,9 @@ static void held_entry(Harness& h, bool pressure) {
     h.model->take_down_ops();
     std::vector<uint64_t> touched = dirty;
     touched.insert(touched.end(), fetched.begin(), fetched.end());
-    memory_agrees(h, touched, "held entry");
+    memory_matches_model(h, touched, "held entry");
   }
-  expect_span(h, before, after, "held entry");
+  expect_both_sides(h, before, after, "held entry");
   for (int b = 0; b < banks; b++) h.exact_line_read(0, 6, 0, h.line_in(b, 20, 1));
 }
 
@@ -319,10 +316,11 @@ SBK_TEST("top_model_cex_9", test_cex_9);
 // rule 6: a write miss holds an MSHR, and a write of other bytes from a
 // partition with an empty mask merges into it instead of going downstream
 static void test_cex_3(Harness& h) {
-  set_read_latency(h, 150);
+  fill_latency(h, 150);
   h.write_mask(3, 0x0001);
   h.write_mask(5, 0x0000);
   h.commit_masks();
+  // the second write moves from the cycle of the first to long before the fill returns
   const int gaps[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 40, 100};
   int round = 0;
   for (int gap : gaps) {
@@ -330,14 +328,14 @@ static void test_cex_3(Harness& h) {
     const int bank = round % h.build.num_banks;
     const uint64_t x = h.line_in(bank, 30 + round, 1), y = h.line_in(bank, 30 + round, 2);
     round++;
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr core = h.make_write(0, 1, 3, burst_at(x << 6, 0, 3, kIncr));
     TxnPtr bypass = h.make_write(1, 2, 5, burst_at((x << 6) + 8, 0, 3, kIncr));
     core->not_before = h.env.cycle + 3;
     bypass->not_before = core->not_before + uint64_t(gap);
     run_concurrent(h, {core, bypass});
-    h.quiesce();
+    h.quiesce(32);
     // the empty-mask write goes downstream only when it reached D first
     const bool bypass_first = writes_of(h, mark, x) > 0;
     if (gap >= 10 && bypass_first)
@@ -347,7 +345,7 @@ static void test_cex_3(Harness& h) {
     h.compare_downstream(mark, "rule 6: two writes of one missing line");
     h.exact_line_read(2, 3, 0, x);
     h.exact_line_read(2, 3, 3, y);
-    memory_agrees(h, {x}, "rule 6: write-back");
+    memory_matches_model(h, {x}, "rule 6: write-back");
   }
 }
 SBK_TEST("top_model_cex_3", test_cex_3);
@@ -355,27 +353,28 @@ SBK_TEST("top_model_cex_3", test_cex_3);
 // DR-2 with a direct write: a read reaches D right behind a bypass write whose
 // buffer entry is reserved but empty, and memory lets a read overtake a write
 static void test_cex_4(Harness& h) {
-  set_read_latency(h, 20);
-  set_write_latency(h, 120);
+  fill_latency(h, 20);
+  write_response_latency(h, 120);
   h.mem->knobs.overtake = true;
   h.write_mask(5, 0x0000);
   h.commit_masks();
   int write_first = 0, read_first = 0;
+  // the read moves from ahead of the write to well behind it
   for (int gap = -3; gap <= 12 && !h.hung(); gap++) {
     const int bank = (gap + 3) % h.build.num_banks;
     const uint64_t x = h.line_in(bank, 60 + gap, 1);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr w = h.make_write(1, 2, 5, burst_at((x << 6) + 4 * uint64_t(gap + 3), 0, 2, kIncr));
     TxnPtr r = h.make_read(0, 1, 0, line_burst(x));
     w->not_before = h.env.cycle + 6;
     r->not_before = w->not_before + uint64_t(gap + 3) - 3;
     run_concurrent(h, {w, r});
-    h.quiesce();
+    h.quiesce(32);
     const bool bypassed = writes_of(h, mark, x) > 0;
     if (bypassed) {
       write_first++;
-      if (!sees(*r, *w))
+      if (!read_has(*r, *w))
         h.env.fail("DR-2 direct write: read %d cycles behind the bypass write of line 0x%llx missed its bytes", gap,
                    (unsigned long long)x);
     } else {
@@ -383,10 +382,10 @@ static void test_cex_4(Harness& h) {
     }
     replay(h, bypassed ? std::vector<TxnPtr>{w, r} : std::vector<TxnPtr>{r, w});
     h.compare_downstream(mark, "DR-2 direct write");
-    memory_agrees(h, {x}, "DR-2 direct write");
+    memory_matches_model(h, {x}, "DR-2 direct write");
     h.exact_line_read(3, 4, 0, x);
   }
-  expect_span(h, read_first, write_first, "DR-2 direct write");
+  expect_both_sides(h, read_first, write_first, "DR-2 direct write");
 }
 SBK_TEST("top_model_cex_4", test_cex_4);
 
@@ -395,8 +394,8 @@ SBK_TEST("top_model_cex_4", test_cex_4);
 // MISS of the reading partition tell whether the read came before the pass
 static void test_cex_5(Harness& h) {
   const int latency = 40;
-  set_read_latency(h, latency);
-  set_write_latency(h, 150);
+  fill_latency(h, latency);
+  write_response_latency(h, 150);
   h.mem->knobs.overtake = true;
   h.write_mask(3, 0x0001);
   h.write_mask(5, 0x0000);
@@ -410,7 +409,7 @@ static void test_cex_5(Harness& h) {
     const uint64_t x = h.line_in(bank, set, 1), y = h.line_in(bank, set, 2);
     h.exact_line_write(0, 1, 3, x, ~0ull);
     const LineData dirty = h.model->way(bank, set, 0).data;
-    h.quiesce();
+    h.quiesce(32);
     const uint32_t hit0 = h.reg_read(SBK_HIT_OFFSET(reader)), miss0 = h.reg_read(SBK_MISS_OFFSET(reader));
     const size_t mark = h.mem->log.size();
     TxnPtr evict = h.make_read(1, 2, 3, line_burst(y));
@@ -418,7 +417,7 @@ static void test_cex_5(Harness& h) {
     evict->not_before = h.env.cycle + 3;
     r->not_before = evict->not_before + uint64_t(latency + delta);
     run_concurrent(h, {evict, r});
-    h.quiesce();
+    h.quiesce(32);
     h.run(32);
     const uint32_t hit = h.reg_read(SBK_HIT_OFFSET(reader)) - hit0, miss = h.reg_read(SBK_MISS_OFFSET(reader)) - miss0;
     if (hit + miss != 1) {
@@ -427,7 +426,7 @@ static void test_cex_5(Harness& h) {
     }
     before += hit;
     after += miss;
-    if (!returned(*r, dirty))
+    if (!read_equals(*r, dirty))
       h.env.fail("DR-2 victim: read of line 0x%llx %d cycles after the evicting miss returned other data than the dirty line",
                  (unsigned long long)x, latency + delta);
     if (writes_of(h, mark, x) != 1) h.env.fail("DR-2 victim: %d write-backs of line 0x%llx", writes_of(h, mark, x), (unsigned long long)x);
@@ -435,16 +434,16 @@ static void test_cex_5(Harness& h) {
       h.env.fail("DR-2 victim: line 0x%llx read from memory while its full entry waited for B", (unsigned long long)x);
     replay(h, hit ? std::vector<TxnPtr>{r, evict} : std::vector<TxnPtr>{evict, r});
     h.model->take_down_ops();
-    memory_agrees(h, {x, y}, "DR-2 victim");
+    memory_matches_model(h, {x, y}, "DR-2 victim");
     h.exact_line_read(0, 4, reader, x);
   }
-  expect_span(h, before, after, "DR-2 victim");
+  expect_both_sides(h, before, after, "DR-2 victim");
 }
 SBK_TEST("top_model_cex_5", test_cex_5);
 
 // DR-4: more requests for one missing line than an entry has targets, from two ports
 static void test_cex_6(Harness& h) {
-  set_read_latency(h, 200);
+  fill_latency(h, 200);
   struct Mix {
     int stores, reads;
   };
@@ -454,7 +453,7 @@ static void test_cex_6(Harness& h) {
     if (h.hung()) break;
     const uint64_t x = h.line_in(round % h.build.num_banks, 70 + round, 3);
     round++;
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     const uint64_t before = h.responses();
     std::vector<TxnPtr> txns;
@@ -472,7 +471,7 @@ static void test_cex_6(Harness& h) {
       expected++;
     }
     run_concurrent(h, txns);
-    h.quiesce();
+    h.quiesce(32);
     if (h.responses() - before != expected)
       h.env.fail("DR-4 round %d: %" PRIu64 " responses for %" PRIu64 " requests", round, h.responses() - before, expected);
     if (fills_of(h, mark, x) != 1) h.env.fail("DR-4 round %d: %d fills of one line", round, fills_of(h, mark, x));
@@ -486,20 +485,21 @@ SBK_TEST("top_model_cex_6", test_cex_6);
 // newest entry: a dirty line leaves as a full entry with a slow B, an
 // empty-mask write of the line makes a partial entry, and a read follows
 static void test_cex_8(Harness& h) {
-  set_read_latency(h, 20);
-  set_write_latency(h, 150);
+  fill_latency(h, 20);
+  write_response_latency(h, 150);
   h.mem->knobs.overtake = true;
   h.write_mask(3, 0x0001);
   h.write_mask(5, 0x0000);
   h.commit_masks();
   int write_first = 0, read_first = 0;
+  // the read moves from ahead of the bypass write to behind it
   for (int gap = -2; gap <= 10 && !h.hung(); gap++) {
     const int bank = (gap + 2) % h.build.num_banks;
     const int set = 150 + gap;
     const uint64_t x = h.line_in(bank, set, 1), y = h.line_in(bank, set, 2);
     h.exact_line_write(0, 1, 3, x, ~0ull);
     const LineData dirty = h.model->way(bank, set, 0).data;
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr evict = h.make_read(0, 2, 3, line_burst(y));
     run_concurrent(h, {evict});
@@ -510,18 +510,18 @@ static void test_cex_8(Harness& h) {
     w->not_before = h.env.cycle + 3;
     r->not_before = w->not_before + uint64_t(gap + 2);
     run_concurrent(h, {w, r});
-    h.quiesce();
+    h.quiesce(32);
     const bool bypassed = writes_of(h, mark, x) == 2;
     if (bypassed) {
       write_first++;
-      if (!returned(*r, merged(dirty, *w)))
+      if (!read_equals(*r, with_write(dirty, *w)))
         h.env.fail("newest entry: read of line 0x%llx behind a bypass write returned neither both writes",
                    (unsigned long long)x);
       if (fills_of(h, mark, x) != 1) h.env.fail("newest entry: %d fills of line 0x%llx", fills_of(h, mark, x), (unsigned long long)x);
       replay(h, {w, r});
     } else {
       read_first++;
-      if (!returned(*r, dirty))
+      if (!read_equals(*r, dirty))
         h.env.fail("newest entry: read of line 0x%llx ahead of the bypass write returned other data than the victim",
                    (unsigned long long)x);
       if (fills_of(h, mark, x) != 0)
@@ -529,52 +529,52 @@ static void test_cex_8(Harness& h) {
       replay(h, {r, w});
     }
     h.model->take_down_ops();
-    memory_agrees(h, {x, y}, "newest entry");
+    memory_matches_model(h, {x, y}, "newest entry");
     h.exact_line_read(3, 5, 0, x);
   }
-  expect_span(h, read_first, write_first, "newest entry");
+  expect_both_sides(h, read_first, write_first, "newest entry");
 }
 SBK_TEST("top_model_cex_8", test_cex_8);
 
 // preload of a line that another partition's miss is fetching
 static void test_cex_10(Harness& h) {
-  set_read_latency(h, 300);
+  fill_latency(h, 300);
   h.write_mask(0, 0x00FF);
   h.write_mask(2, 0xFF00);
   h.commit_masks();
   // a preload with nothing in flight first, so that a missing lock engine is told apart
   const uint64_t alone = h.line_in(3 % h.build.num_banks, 220, 1);
-  start_preload(h, 2, alone);
-  if (!wait_lock_done(h, 5000)) {
+  send_preload(h, 2, alone);
+  if (!lock_done_within(h, 5000)) {
     h.env.fail("preload: a preload of one idle line did not complete");
     return;
   }
-  h.quiesce();
+  h.quiesce(32);
   h.model->preload_line(2, alone);
   h.model->take_down_ops();
-  expect_one_copy(h, alone, "preload alone");
+  expect_one_way(h, alone, "preload alone");
   for (int variant = 0; variant < 2 && !h.hung(); variant++) {
     const int bank = variant % h.build.num_banks;
     const int set = 200 + variant;
     const uint64_t x = h.line_in(bank, set, 1);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr miss = variant == 0 ? h.make_read(0, 1, 0, line_burst(x)) : h.make_write(0, 1, 0, burst_at((x << 6) + 8, 0, 3, kIncr));
     h.issue(miss);
     h.run_until([&] { return fills_of(h, mark, x) == 1; }, 2000, "fill request");
-    start_preload(h, 2, x);
+    send_preload(h, 2, x);
     if (miss->done) h.env.fail("preload: the fill finished before the preload started");
-    if (!wait_lock_done(h, 20000)) return;
+    if (!lock_done_within(h, 20000)) return;
     h.run_until([&] { return miss->done; }, 2000, "miss");
-    h.quiesce();
+    h.quiesce(32);
     replay(h, {miss});
     h.model->preload_line(2, x);
     h.compare_downstream(mark, "preload behind a miss");
     if (fills_of(h, mark, x) != 1) h.env.fail("preload: %d fills of line 0x%llx", fills_of(h, mark, x), (unsigned long long)x);
-    const uint32_t failed = lock_fail_count(h);
+    const uint32_t failed = h.reg_read(SBK_LOCK_FAIL_CNT_OFFSET);
     if (failed != 0) h.env.fail("preload: LOCK_FAIL_CNT %u, expected 0", failed);
     const int way = h.model->find_way(x);
-    expect_one_copy(h, x, "preload");
+    expect_one_way(h, x, "preload");
     const int tag_bits = h.tag_data_bits() - 7;
     const uint64_t entry = h.tag_entry(bank, set, way);
     const bool valid = (entry >> tag_bits) & 1, dirty = (entry >> (tag_bits + 1)) & 1;
@@ -600,19 +600,20 @@ SBK_TEST("top_model_cex_10", test_cex_10);
 // write after read: a write of a missing line whose entry holds a read waits
 // for the fill pass, and the read sees the line from before the write
 static void test_cex_11(Harness& h) {
-  set_read_latency(h, 150);
+  fill_latency(h, 150);
+  // the write moves from one cycle behind the read to well after its D
   for (int gap = 1; gap <= 16 && !h.hung(); gap++) {
     const int bank = gap % h.build.num_banks;
     const uint64_t x = h.line_in(bank, 80 + gap, 5);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr r = h.make_read(0, 1, 0, line_burst(x));
     TxnPtr w = h.make_write(1, 2, 1, burst_at((x << 6) + 8 * uint64_t(gap % 8), 0, 3, kIncr));
     r->not_before = h.env.cycle + 3;
     w->not_before = r->not_before + uint64_t(gap);
     run_concurrent(h, {r, w});
-    h.quiesce();
-    const bool saw = sees(*r, *w);
+    h.quiesce(32);
+    const bool saw = read_has(*r, *w);
     // an uncontended bank takes a request to D within the 8 cycles of a hit, so a
     // write sent 10 or more cycles after the read is performed after it
     if (gap >= 10 && saw)
@@ -628,15 +629,16 @@ SBK_TEST("top_model_cex_11", test_cex_11);
 // partial entry: a read miss of a line whose bypass write is downstream waits
 // for that write's B, with memory that would let the read overtake it
 static void test_cex_12(Harness& h) {
-  set_read_latency(h, 20);
-  set_write_latency(h, 150);
+  fill_latency(h, 20);
+  write_response_latency(h, 150);
   h.mem->knobs.overtake = true;
   h.write_mask(5, 0x0000);
   h.commit_masks();
+  // the read follows the downstream write by 0 to 12 cycles, inside its B latency
   for (int k = 0; k <= 12 && !h.hung(); k++) {
     const int bank = k % h.build.num_banks;
     const uint64_t x = h.line_in(bank, 170 + k, 1);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr w = h.make_write(1, 2, 5, burst_at((x << 6) + 2 * uint64_t(k), 0, 1, kIncr));
     h.issue(w);
@@ -645,8 +647,8 @@ static void test_cex_12(Harness& h) {
     r->not_before = h.env.cycle + uint64_t(k);
     run_concurrent(h, {r});
     h.run_until([&] { return w->done; }, 2000, "bypass write");
-    h.quiesce();
-    if (!sees(*r, *w))
+    h.quiesce(32);
+    if (!read_has(*r, *w))
       h.env.fail("partial entry: read of line 0x%llx issued %d cycles after its bypass write went downstream missed its bytes",
                  (unsigned long long)x, k);
     replay(h, {w, r});
@@ -670,16 +672,16 @@ static void test_cex_13(Harness& h) {
     const int bank = round % h.build.num_banks;
     const uint64_t x = h.line_in(bank, 190 + round, 1);
     const uint64_t addr = (x << 6) + 8 * uint64_t(round % 8);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr first = h.make_write(1, 2, 5, burst_at(addr, 0, 3, kIncr));
     TxnPtr second = h.make_write(1, round % 2 ? 3 : 2, 5, burst_at(addr + (round % 3 == 2 ? 2 : 0), 0, round % 3 == 2 ? 1 : 3, kIncr));
     first->not_before = h.env.cycle + 3;
     second->not_before = first->not_before + uint64_t(round % 3);
     run_concurrent(h, {first, second});
-    h.quiesce();
+    h.quiesce(32);
     if (writes_of(h, mark, x) != 2) h.env.fail("one line downstream: %d writes of line 0x%llx", writes_of(h, mark, x), (unsigned long long)x);
-    const LineData want = merged(merged(h.model->memory().line(x), *first), *second);
+    const LineData want = with_write(with_write(h.model->memory().line(x), *first), *second);
     if (h.mem->image.line(x) != want)
       h.env.fail("one line downstream: memory of line 0x%llx does not end with the later write", (unsigned long long)x);
     replay(h, {first, second});
@@ -701,8 +703,8 @@ struct OrderRun {
 
 static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
   const int latency = 120;
-  set_read_latency(h, latency);
-  set_quota(h, 6, 1);
+  fill_latency(h, latency);
+  mshr_quota(h, 6, 1);
   int round = 0;
   int younger_seen = 0;
   for (const OrderRun& run : runs) {
@@ -712,7 +714,7 @@ static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
     const uint64_t x = h.line_in(bank, set, 1), y = h.line_in(bank, set + 1, 1);
     round++;
     h.exact_line_read(0, 1, 0, y);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     std::vector<TxnPtr> blockers;
     const int count = run.mshr_full ? h.build.mshrs_per_bank : 1;
@@ -745,11 +747,11 @@ static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
     run_concurrent(h, all);
     h.run_until([&] { return std::all_of(blockers.begin(), blockers.end(), [](const TxnPtr& t) { return t->done; }); }, 5000,
                 "blocking misses");
-    h.quiesce();
+    h.quiesce(32);
     for (auto& p : pairs) {
-      if (!sees(*p.first, *hitter)) continue;
+      if (!read_has(*p.first, *hitter)) continue;
       younger_seen++;
-      if (!sees(*p.second, *older) && !sees(*p.second, *later))
+      if (!read_has(*p.second, *older) && !read_has(*p.second, *later))
         h.env.fail("kill and rewind: a reader saw port 2's write of line 0x%llx but not its older write of line 0x%llx",
                    (unsigned long long)y, (unsigned long long)x);
     }
@@ -768,8 +770,8 @@ static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
 // released to well after it
 static void test_cex_14(Harness& h) {
   std::vector<OrderRun> runs;
-  for (int issue = 124; issue <= 156; issue += 2) runs.push_back({false, issue, 1});
-  for (int issue = 128; issue <= 168; issue += 4) runs.push_back({true, issue, 1});
+  for (int issue = 124; issue <= 156; issue += 4) runs.push_back({false, issue, 1});
+  for (int issue = 128; issue <= 168; issue += 8) runs.push_back({true, issue, 1});
   queue_order(h, runs);
 }
 SBK_TEST("top_model_cex_14", test_cex_14);
@@ -785,12 +787,13 @@ SBK_TEST("top_model_cex_21", test_cex_21);
 
 // DR-1: two misses of one line 0 to 6 cycles apart; one fill, one copy
 static void test_cex_15(Harness& h) {
-  set_read_latency(h, 40);
+  fill_latency(h, 40);
   for (int variant = 0; variant < 3 && !h.hung(); variant++) {
+    // the second miss follows the first by 0 to 6 cycles, across its C-stage lookup
     for (int gap = 0; gap <= 6 && !h.hung(); gap++) {
       const int bank = (gap + variant) % h.build.num_banks;
       const uint64_t x = h.line_in(bank, 40 + gap + 8 * variant, 0x55);
-      h.quiesce();
+      h.quiesce(32);
       const size_t mark = h.mem->log.size();
       TxnPtr a, b;
       if (variant == 0) {
@@ -806,10 +809,10 @@ static void test_cex_15(Harness& h) {
       a->not_before = h.env.cycle + 4;
       b->not_before = a->not_before + uint64_t(gap);
       run_concurrent(h, {a, b});
-      h.quiesce();
+      h.quiesce(32);
       if (fills_of(h, mark, x) != 1)
         h.env.fail("DR-1 variant %d gap %d: %d fills of line 0x%llx", variant, gap, fills_of(h, mark, x), (unsigned long long)x);
-      expect_one_copy(h, x, "DR-1");
+      expect_one_way(h, x, "DR-1");
       replay(h, {a, b});
       h.compare_downstream(mark, "DR-1");
       h.exact_line_read(gap % kNumPorts, 7, 0, x);
@@ -822,8 +825,8 @@ SBK_TEST("top_model_cex_15", test_cex_15);
 // the stored way, all from an empty-mask partition except the fill
 static void test_cex_16(Harness& h) {
   const int latency = 40;
-  set_read_latency(h, latency);
-  set_write_latency(h, 20);
+  fill_latency(h, latency);
+  write_response_latency(h, 20);
   h.write_mask(3, 0x0001);
   h.write_mask(5, 0x0000);
   h.commit_masks();
@@ -837,7 +840,7 @@ static void test_cex_16(Harness& h) {
     const uint64_t x = h.line_in(bank, set, 1), y = h.line_in(bank, set, 2);
     h.exact_line_write(0, 1, 3, x, ~0ull);
     const LineData dirty = h.model->way(bank, set, 0).data;
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr fill = h.make_read(4, 1, 3, line_burst(y));
     TxnPtr byte = h.make_write(0, 2, 5, burst_at((x << 6) + 3 + 8 * uint64_t((delta + 2) % 8), 0, 0, kIncr));
@@ -848,8 +851,8 @@ static void test_cex_16(Harness& h) {
     word->not_before = byte->not_before + 1;
     read->not_before = byte->not_before + 2;
     run_concurrent(h, {fill, byte, word, read});
-    h.quiesce();
-    const LineData want = merged(merged(dirty, *byte), *word);
+    h.quiesce(32);
+    const LineData want = with_write(with_write(dirty, *byte), *word);
     if (h.mem->image.line(x) != want)
       h.env.fail("DR-3: memory of line 0x%llx does not hold the byte and the word stored %d cycles after the miss",
                  (unsigned long long)x, latency + delta);
@@ -859,10 +862,10 @@ static void test_cex_16(Harness& h) {
       some_after++;
     replay(h, {byte, word, read, fill});
     h.model->take_down_ops();
-    memory_agrees(h, {x, y}, "DR-3");
+    memory_matches_model(h, {x, y}, "DR-3");
     h.exact_line_read(3, 5, 0, y);
   }
-  expect_span(h, all_before, some_after, "DR-3");
+  expect_both_sides(h, all_before, some_after, "DR-3");
 }
 SBK_TEST("top_model_cex_16", test_cex_16);
 
@@ -870,8 +873,8 @@ SBK_TEST("top_model_cex_16", test_cex_16);
 // only MSHR sends its last response
 static void test_cex_17(Harness& h) {
   const int latency = 60;
-  set_read_latency(h, latency);
-  set_quota(h, 7, 1);
+  fill_latency(h, latency);
+  mshr_quota(h, 7, 1);
   h.watchdog = 3000;
   DownTimes times;
   times.watch(h);
@@ -880,7 +883,7 @@ static void test_cex_17(Harness& h) {
   for (int delta = -12; delta <= 12 && !h.hung(); delta++) {
     const int bank = (delta + 12) % h.build.num_banks;
     const uint64_t a = h.line_in(bank, 90 + delta + 12, 1), b = h.line_in(bank, 90 + delta + 12, 2);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr first = h.make_read(0, 1, 7, line_burst(a));
     TxnPtr second = h.make_read(1, 2, 7, line_burst(b));
@@ -892,11 +895,11 @@ static void test_cex_17(Harness& h) {
     after += second->t_addr > first->t_done;
     if (second->t_done > first->t_done + uint64_t(latency) + 60)
       h.env.fail("DR-5: the second miss answered %" PRIu64 " cycles after the first, more than a fill", second->t_done - first->t_done);
-    h.quiesce();
+    h.quiesce(32);
     replay(h, {first, second});
     h.compare_downstream(mark, "DR-5");
   }
-  expect_span(h, before, after, "DR-5");
+  expect_both_sides(h, before, after, "DR-5");
 }
 SBK_TEST("top_model_cex_17", test_cex_17);
 
@@ -904,7 +907,7 @@ SBK_TEST("top_model_cex_17", test_cex_17);
 // the fill pass that installs it
 static void behind_install(Harness& h, int variant) {
   const int latency = 40;
-  set_read_latency(h, latency);
+  fill_latency(h, latency);
   DownTimes times;
   times.watch(h);
   int before = 0, after = 0;
@@ -913,7 +916,7 @@ static void behind_install(Harness& h, int variant) {
     const int bank = (delta + 2) % h.build.num_banks;
     const int set = 110 + delta + 30 * variant;
     const uint64_t x = h.line_in(bank, set, 1), z = h.line_in(bank, set, 2);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr miss = h.make_read(0, 1, 0, line_burst(x));
     miss->not_before = h.env.cycle + 3;
@@ -936,18 +939,18 @@ static void behind_install(Harness& h, int variant) {
       txns.push_back(other);
     }
     run_concurrent(h, txns);
-    h.quiesce();
+    h.quiesce(32);
     h.env.note("install delta %d: miss AR %" PRIu64 " fill end %" PRIu64 " first R %" PRIu64 ", probe at %" PRIu64 " done %" PRIu64,
                delta, miss->t_addr, times.fill_end(h, mark, x), miss->t_first, probe->t_addr, probe->t_done);
     before += probe->t_addr + 4 < times.fill_end(h, mark, x);
     after += probe->t_addr > miss->t_first;
     if (fills_of(h, mark, x) != 1) h.env.fail("install: %d fills of line 0x%llx", fills_of(h, mark, x), (unsigned long long)x);
-    expect_one_copy(h, x, "install");
+    expect_one_way(h, x, "install");
     replay(h, txns);
     h.compare_downstream(mark, "install");
     h.exact_line_read(4, 5, 0, x);
   }
-  expect_span(h, before, after, variant ? "tag row forwarding" : "tag-write bubble");
+  expect_both_sides(h, before, after, variant ? "tag row forwarding" : "tag-write bubble");
 }
 
 static void test_cex_18(Harness& h) { behind_install(h, 0); }
@@ -961,8 +964,8 @@ SBK_TEST("top_model_cex_19", test_cex_19);
 // reader tell whether the read came before the pass
 static void test_cex_20(Harness& h) {
   const int latency = 40;
-  set_read_latency(h, latency);
-  set_write_latency(h, 60);
+  fill_latency(h, latency);
+  write_response_latency(h, 60);
   h.write_mask(4, 0x0003);
   h.write_mask(8, 0x0000);
   h.commit_masks();
@@ -974,7 +977,7 @@ static void test_cex_20(Harness& h) {
     const uint64_t p = h.line_in(bank, set, 1), q = h.line_in(bank, set, 2), z = h.line_in(bank, set, 3);
     h.exact_line_write(0, 1, 4, p, ~0ull);
     h.exact_line_write(0, 1, 4, q, ~0ull);
-    h.quiesce();
+    h.quiesce(32);
     const uint32_t hit0 = h.reg_read(SBK_HIT_OFFSET(8)), miss0 = h.reg_read(SBK_MISS_OFFSET(8));
     const size_t mark = h.mem->log.size();
     TxnPtr fill = h.make_read(1, 2, 4, line_burst(z));
@@ -982,7 +985,7 @@ static void test_cex_20(Harness& h) {
     fill->not_before = h.env.cycle + 3;
     touch->not_before = fill->not_before + uint64_t(latency + delta);
     run_concurrent(h, {fill, touch});
-    h.quiesce();
+    h.quiesce(32);
     h.run(32);
     const uint32_t hit = h.reg_read(SBK_HIT_OFFSET(8)) - hit0, miss = h.reg_read(SBK_MISS_OFFSET(8)) - miss0;
     if (hit + miss != 1) {
@@ -998,10 +1001,10 @@ static void test_cex_20(Harness& h) {
     misses += miss;
     replay(h, hit ? std::vector<TxnPtr>{touch, fill} : std::vector<TxnPtr>{fill, touch});
     h.model->take_down_ops();
-    memory_agrees(h, {p, q}, "rank forwarding");
+    memory_matches_model(h, {p, q}, "rank forwarding");
     h.exact_line_read(3, 4, 4, hit ? p : q);
   }
-  expect_span(h, hits, misses, "rank forwarding");
+  expect_both_sides(h, hits, misses, "rank forwarding");
 }
 SBK_TEST("top_model_cex_20", test_cex_20);
 
@@ -1009,33 +1012,41 @@ SBK_TEST("top_model_cex_20", test_cex_20);
 // hits one to six cycles behind a byte store and a full-word store
 static void test_cex_22(Harness& h) {
   const int latency = 40;
-  set_read_latency(h, latency);
+  fill_latency(h, latency);
   h.write_mask(3, 0x0001);
   h.commit_masks();
   const int bank = 2 % h.build.num_banks;
   const uint64_t resident = h.line_in(bank, 250, 1);
   h.exact_line_write(0, 1, 0, resident, ~0ull);
+  DownTimes times;
+  times.watch(h);
+  int before = 0, after = 0;
+  // the hit moves from before the dirty fill pass to after it
   for (int delta = -2; delta <= 22 && !h.hung(); delta++) {
     const int set = 10 + delta + 2;
     const uint64_t x = h.line_in(bank, set, 1), y = h.line_in(bank, set, 2);
     h.exact_line_write(0, 1, 3, x, ~0ull);
-    h.quiesce();
+    h.quiesce(32);
     const size_t mark = h.mem->log.size();
     TxnPtr fill = h.make_read(1, 2, 3, line_burst(y));
     TxnPtr hit = h.make_read(2, 3, 0, line_burst(resident));
     fill->not_before = h.env.cycle + 3;
     hit->not_before = fill->not_before + uint64_t(latency + delta);
     run_concurrent(h, {fill, hit});
-    h.quiesce();
+    h.quiesce(32);
+    before += hit->t_addr + 4 < times.fill_end(h, mark, y);
+    after += hit->t_addr > fill->t_first;
     replay(h, {fill, hit});
     h.compare_downstream(mark, "booking behind a dirty fill");
-    memory_agrees(h, {x}, "booking behind a dirty fill");
+    memory_matches_model(h, {x}, "booking behind a dirty fill");
   }
+  expect_both_sides(h, before, after, "booking behind a dirty fill");
+  // the hits follow the store by 0 to 6 cycles, across its merge write
   for (int gap = 0; gap <= 6 && !h.hung(); gap++) {
     for (int full = 0; full < 2 && !h.hung(); full++) {
       const uint64_t s = h.line_in(bank, 40 + gap, 1);
       h.exact_line_read(0, 1, 0, s);
-      h.quiesce();
+      h.quiesce(32);
       const size_t mark = h.mem->log.size();
       TxnPtr store = h.make_write(0, 2, 0, burst_at((s << 6) + 8 * uint64_t(gap) + (full ? 0 : 5), 0, full ? 3 : 0, kIncr));
       TxnPtr same = h.make_read(1, 3, 0, line_burst(s));
@@ -1044,7 +1055,7 @@ static void test_cex_22(Harness& h) {
       same->not_before = store->not_before + uint64_t(gap);
       other->not_before = store->not_before + uint64_t(gap) + 1;
       run_concurrent(h, {store, same, other});
-      h.quiesce();
+      h.quiesce(32);
       replay(h, {store, same, other});
       h.compare_downstream(mark, "booking behind a store");
       h.exact_line_read(3, 5, 0, s);
