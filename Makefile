@@ -119,14 +119,18 @@ lint-sva:
 
 # Shared builds are made first, so that parallel tests never build one target together. A build
 # that fails is left to fail again in each test that needs it.
+# Tests start longest first, by the durations of the last run in this build folder.
 test:
 	@mkdir -p $(TEST_BUILD)/logs
 	@if [ -n "$(strip $(TEST_PREREQS))" ]; then \
+	  started=$$(date +%s); \
 	  echo "test: shared builds $(strip $(TEST_PREREQS))"; \
 	  $(MAKE) --no-print-directory -k -j$(PREREQ_JOBS) $(TEST_PREREQS) > $(TEST_BUILD)/logs/prereqs.log 2>&1 \
 	    || echo "test: a shared build failed, see $(TEST_BUILD)/logs/prereqs.log"; \
+	  echo "test: shared builds took $$(( $$(date +%s) - started )) s"; \
 	fi
-	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs $(TESTS)
+	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs \
+	  --durations $(TEST_BUILD)/durations.txt $(TESTS)
 
 # synthesis lint and synthesis
 

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import signal
 import subprocess
 import sys
 import time
@@ -25,23 +26,74 @@ def read_known_issues(path):
     return known
 
 
+# tests that ran longest in earlier runs, started first when no durations were recorded
+KNOWN_LONG = []
+
+
+def read_durations(path):
+    durations = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, _, seconds = line.partition(" ")
+            try:
+                durations[name] = float(seconds)
+            except ValueError:
+                continue
+    return durations
+
+
+def write_durations(path, durations):
+    lines = [f"{name} {seconds:.1f}" for name, seconds in sorted(durations.items())]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def run_order(tests, durations):
+    """Longest first, by the last measured durations or else by the list of known long tests."""
+    if durations:
+        known = sorted(durations.values())
+        # a test not measured yet counts as long if the list names it, else as a median one
+        guess = known[len(known) // 2]
+        longest = known[-1]
+        return sorted(tests, key=lambda name: -durations.get(
+            name, longest if name in KNOWN_LONG else guess))
+    rank = {name: index for index, name in enumerate(KNOWN_LONG)}
+    return sorted(tests, key=lambda name: rank.get(name, len(rank)))
+
+
+# process groups of the tests running now, ended when the runner is interrupted
+RUNNING = set()
+
+
+def stop_running():
+    for group in list(RUNNING):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
 def run_one(name, make, log_dir, timeout):
     log_path = log_dir / f"{name}.log"
     start = time.monotonic()
     with log_path.open("w") as log:
+        # a group of its own, so that a time-out ends the simulator too and not only make
+        process = subprocess.Popen(
+            [make, "--no-print-directory", f"test-{name}"],
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        RUNNING.add(process.pid)
         try:
-            result = subprocess.run(
-                [make, "--no-print-directory", f"test-{name}"],
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL,
-                timeout=timeout,
-                check=False,
-            )
-            status = "pass" if result.returncode == 0 else "fail"
+            status = "pass" if process.wait(timeout=timeout) == 0 else "fail"
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             log.write(f"\nrunner: stopped after {timeout} s\n")
             status = "timeout"
+        finally:
+            RUNNING.discard(process.pid)
     return name, status, time.monotonic() - start, log_path
 
 
@@ -52,6 +104,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200, help="seconds for one test")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--logs", default="build/test/logs")
+    parser.add_argument("--durations", default="build/test/durations.txt",
+                        help="seconds each test took, read to order the run and written after it")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
     args = parser.parse_args()
 
@@ -72,12 +126,15 @@ def main():
 
     passed = failed = known_failed = 0
     jobs = max(1, args.jobs)
+    durations_path = pathlib.Path(args.durations)
+    durations = read_durations(durations_path)
+    order = run_order(args.tests, durations)
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [
-            pool.submit(run_one, name, args.make, log_dir, args.timeout) for name in args.tests
-        ]
+        futures = [pool.submit(run_one, name, args.make, log_dir, args.timeout) for name in order]
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, log_path = future.result()
+            durations[name] = seconds
             if status == "pass":
                 passed += 1
                 note = "  (listed as known, now passes)" if name in known else ""
@@ -92,7 +149,9 @@ def main():
     if not args.tests:
         print("error: no tests to run")
         failed += 1
-    lines = []
+    durations_path.parent.mkdir(parents=True, exist_ok=True)
+    write_durations(durations_path, durations)
+    lines = [f"run time {time.monotonic() - start:.0f} s at {jobs} jobs"]
     if known_failed:
         lines.append(f"{known_failed} known failures, listed in {args.known}")
     lines.append(f"{passed} passed, {failed} failed")
@@ -102,4 +161,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(1))
+    try:
+        sys.exit(main())
+    finally:
+        stop_running()
