@@ -127,6 +127,7 @@ def main():
     passed = failed = known_failed = 0
     jobs = max(1, args.jobs)
     durations_path = pathlib.Path(args.durations)
+    durations_path.parent.mkdir(parents=True, exist_ok=True)
     durations = read_durations(durations_path)
     order = run_order(args.tests, durations)
     start = time.monotonic()
@@ -135,6 +136,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, log_path = future.result()
             durations[name] = seconds
+            write_durations(durations_path, durations)
             if status == "pass":
                 passed += 1
                 note = "  (listed as known, now passes)" if name in known else ""
@@ -149,8 +151,6 @@ def main():
     if not args.tests:
         print("error: no tests to run")
         failed += 1
-    durations_path.parent.mkdir(parents=True, exist_ok=True)
-    write_durations(durations_path, durations)
     lines = [f"run time {time.monotonic() - start:.0f} s at {jobs} jobs"]
     if known_failed:
         lines.append(f"{known_failed} known failures, listed in {args.known}")
