@@ -80,19 +80,19 @@ module tb_regs;
     end
   end
 
-  assign umon_bus.epoch_end        = 1'b0;
-  assign umon_bus.count            = '0;
-  assign umon_bus.alloc_busy       = status_drive.alloc_busy;
-  assign umon_bus.alloc_err        = status_drive.alloc_err;
-  assign umon_bus.epoch_irq        = unit_event_drive.epoch;
-  assign engctl.lock_busy          = status_drive.lock_busy;
-  assign engctl.lock_done          = status_drive.lock_done;
-  assign engctl.lock_fail_count    = status_drive.lock_fail_count;
-  assign engctl.lock_done_event    = unit_event_drive.lock_done;
-  assign engctl.maint_busy         = status_drive.maint_busy;
-  assign engctl.maint_done         = status_drive.maint_done;
-  assign engctl.maint_done_event   = unit_event_drive.maint_done;
-  assign engctl.scrub_busy         = status_drive.scrub_busy;
+  assign umon_bus.epoch_end      = 1'b0;
+  assign umon_bus.count          = '0;
+  assign umon_bus.alloc_busy     = status_drive.alloc_busy;
+  assign umon_bus.alloc_err      = status_drive.alloc_err;
+  assign umon_bus.epoch_irq      = unit_event_drive.epoch;
+  assign engctl.lock_busy        = status_drive.lock_busy;
+  assign engctl.lock_done        = status_drive.lock_done;
+  assign engctl.lock_fail_count  = status_drive.lock_fail_count;
+  assign engctl.lock_done_event  = unit_event_drive.lock_done;
+  assign engctl.maint_busy       = status_drive.maint_busy;
+  assign engctl.maint_done       = status_drive.maint_done;
+  assign engctl.maint_done_event = unit_event_drive.maint_done;
+  assign engctl.scrub_busy       = status_drive.scrub_busy;
 
   assign mask_bus.alloc_commit   = alloc_commit;
   assign mask_bus.alloc_part_sel = alloc_part_sel;
@@ -215,15 +215,15 @@ module tb_regs;
     end
     if (engctl.maint_cmd_valid) begin
       maint_seen.push_back({
-        engctl.maint_op,
-        engctl.maint_scope,
-        engctl.maint_part,
-        engctl.maint_bank,
-        engctl.maint_set,
-        engctl.maint_way,
-        engctl.maint_start,
-        engctl.maint_end
-      });
+                           engctl.maint_op,
+                           engctl.maint_scope,
+                           engctl.maint_part,
+                           engctl.maint_bank,
+                           engctl.maint_set,
+                           engctl.maint_way,
+                           engctl.maint_start,
+                           engctl.maint_end
+                           });
     end
     if (umon_bus.bind_write != '0) bind_seen.push_back(umon_bus.bind_write);
   end
@@ -240,7 +240,9 @@ module tb_regs;
     end else begin
       if (apb.psel && apb.penable && apb.pwrite &&
           {apb.paddr[REG_ADDR_W-1:2], 2'b00} == REG_CNT_CLEAR_OFFSET &&
-          ((apb.pwdata & strobe_bits(apb.pstrb)) >> REG_CNT_CLEAR_CLEAR_LSB & 1)) begin
+          ((apb.pwdata & strobe_bits(
+              apb.pstrb
+          )) >> REG_CNT_CLEAR_CLEAR_LSB & 1)) begin
         for (int part = 0; part < MAX_PARTS; part++) begin
           hit_model[part]       = '0;
           miss_model[part]      = '0;
@@ -350,7 +352,8 @@ module tb_regs;
         (32'(status_drive.scrub_busy) << REG_STATUS_SCRUB_BUSY_LSB);
   endfunction
 
-  function automatic logic [31:0] counter_read(addr_t offset, addr_t base, logic [31:0] values[MAX_PARTS]);
+  function automatic logic [31:0] counter_read(addr_t offset, addr_t base,
+                                               logic [31:0] values[MAX_PARTS]);
     int part;
     part = partition_of(offset, base);
     return part < int'(NUM_PARTITIONS) ? values[part] : '0;
@@ -369,8 +372,10 @@ module tb_regs;
       return (32'(status_drive.maint_busy) << REG_MAINT_STATUS_BUSY_LSB) |
           (32'(status_drive.maint_done) << REG_MAINT_STATUS_DONE_LSB);
     end
-    if (is_partition_array(offset, REG_OCC_OFFSET)) return counter_read(offset, REG_OCC_OFFSET, occ_model);
-    if (is_partition_array(offset, REG_HIT_OFFSET)) return counter_read(offset, REG_HIT_OFFSET, hit_model);
+    if (is_partition_array(offset, REG_OCC_OFFSET))
+      return counter_read(offset, REG_OCC_OFFSET, occ_model);
+    if (is_partition_array(offset, REG_HIT_OFFSET))
+      return counter_read(offset, REG_HIT_OFFSET, hit_model);
     if (is_partition_array(offset, REG_MISS_OFFSET)) begin
       return counter_read(offset, REG_MISS_OFFSET, miss_model);
     end
@@ -423,23 +428,25 @@ module tb_regs;
         end
         if (offset == REG_LOCK_CMD_OFFSET && ((data & bits) >> REG_LOCK_CMD_CMD_LSB & 3) != 0) begin
           lock_expected.push_back({
-            2'((data & bits) >> REG_LOCK_CMD_CMD_LSB),
-            PART_W'((data & bits) >> REG_LOCK_CMD_PARTITION_LSB),
-            address_pair(REG_LOCK_START_LO_OFFSET, REG_LOCK_START_HI_OFFSET),
-            address_pair(REG_LOCK_END_LO_OFFSET, REG_LOCK_END_HI_OFFSET)
-          });
+                                  2'((data & bits) >> REG_LOCK_CMD_CMD_LSB),
+                                  PART_W'((data & bits) >> REG_LOCK_CMD_PARTITION_LSB),
+                                  address_pair(REG_LOCK_START_LO_OFFSET, REG_LOCK_START_HI_OFFSET),
+                                  address_pair(REG_LOCK_END_LO_OFFSET, REG_LOCK_END_HI_OFFSET)
+                                  });
         end
         if (offset == REG_MAINT_CMD_OFFSET) begin
           maint_expected.push_back({
-            2'((data & bits) >> REG_MAINT_CMD_OP_LSB),
-            2'((data & bits) >> REG_MAINT_CMD_SCOPE_LSB),
-            PART_W'((data & bits) >> REG_MAINT_CMD_PARTITION_LSB),
-            BANK_W'((data & bits) >> REG_MAINT_CMD_BANK_LSB),
-            SET_W'((data & bits) >> REG_MAINT_CMD_SET_LSB),
-            WAY_W'((data & bits) >> REG_MAINT_CMD_WAY_LSB),
-            address_pair(REG_MAINT_START_LO_OFFSET, REG_MAINT_START_HI_OFFSET),
-            address_pair(REG_MAINT_END_LO_OFFSET, REG_MAINT_END_HI_OFFSET)
-          });
+                                   2'((data & bits) >> REG_MAINT_CMD_OP_LSB),
+                                   2'((data & bits) >> REG_MAINT_CMD_SCOPE_LSB),
+                                   PART_W'((data & bits) >> REG_MAINT_CMD_PARTITION_LSB),
+                                   BANK_W'((data & bits) >> REG_MAINT_CMD_BANK_LSB),
+                                   SET_W'((data & bits) >> REG_MAINT_CMD_SET_LSB),
+                                   WAY_W'((data & bits) >> REG_MAINT_CMD_WAY_LSB),
+                                   address_pair(
+                                       REG_MAINT_START_LO_OFFSET, REG_MAINT_START_HI_OFFSET
+                                   ),
+                                   address_pair(REG_MAINT_END_LO_OFFSET, REG_MAINT_END_HI_OFFSET)
+                                   });
         end
         if (offset == REG_ERR_CLEAR_OFFSET && (data & bits) >> REG_ERR_CLEAR_CLEAR_LSB & 1) begin
           log_valid    = 1'b0;
@@ -455,7 +462,7 @@ module tb_regs;
 
   // error events, applied after any clear of the same cycle
   function automatic void model_events(sbk_err_evt_t events[NUM_EVT_SOURCES],
-                                      unit_events_t unit_events);
+                                       unit_events_t unit_events);
     logic [31:0] irq_bits;
     irq_bits = '0;
     irq_bits[REG_IRQ_STATUS_EPOCH_LSB] = unit_events.epoch;
@@ -541,12 +548,22 @@ module tb_regs;
                    32'(binding[REG_UMON_BIND_PARTITION_LSB+:REG_UMON_BIND_PARTITION_WIDTH]));
     end
     checks++;
-    if (engctl.lock_start !== address_pair(REG_LOCK_START_LO_OFFSET, REG_LOCK_START_HI_OFFSET) ||
-        engctl.lock_end !== address_pair(REG_LOCK_END_LO_OFFSET, REG_LOCK_END_HI_OFFSET) ||
-        engctl.maint_start !== address_pair(REG_MAINT_START_LO_OFFSET, REG_MAINT_START_HI_OFFSET) ||
-        engctl.maint_end !== address_pair(REG_MAINT_END_LO_OFFSET, REG_MAINT_END_HI_OFFSET)) begin
-      fail($sformatf("engine addresses %h %h %h %h", engctl.lock_start, engctl.lock_end,
-                     engctl.maint_start, engctl.maint_end));
+    if (engctl.lock_start !== address_pair(
+            REG_LOCK_START_LO_OFFSET, REG_LOCK_START_HI_OFFSET
+        ) || engctl.lock_end !== address_pair(
+            REG_LOCK_END_LO_OFFSET, REG_LOCK_END_HI_OFFSET
+        ) || engctl.maint_start !== address_pair(
+            REG_MAINT_START_LO_OFFSET, REG_MAINT_START_HI_OFFSET
+        ) || engctl.maint_end !== address_pair(
+            REG_MAINT_END_LO_OFFSET, REG_MAINT_END_HI_OFFSET
+        )) begin
+      fail($sformatf(
+           "engine addresses %h %h %h %h",
+           engctl.lock_start,
+           engctl.lock_end,
+           engctl.maint_start,
+           engctl.maint_end
+           ));
     end
   endtask
 
@@ -563,13 +580,13 @@ module tb_regs;
       end
     end
     if (maint_seen.size() != maint_expected.size()) begin
-      fail($sformatf("%0d maintenance commands, expected %0d", maint_seen.size(),
-                     maint_expected.size()));
+      fail($sformatf(
+           "%0d maintenance commands, expected %0d", maint_seen.size(), maint_expected.size()));
     end else begin
       foreach (maint_seen[index]) begin
         if (maint_seen[index] !== maint_expected[index]) begin
-          fail($sformatf("maintenance command %h, expected %h", maint_seen[index],
-                         maint_expected[index]));
+          fail($sformatf(
+               "maintenance command %h, expected %h", maint_seen[index], maint_expected[index]));
         end
       end
     end
@@ -881,9 +898,8 @@ module tb_regs;
   endtask
 
   // a random bank event; occupancy leaves only partitions whose model count allows it
-  function automatic sbk_perf_evt_t random_perf(ref longint available[MAX_PARTS],
-                                                ref longint total, input int inc_weight,
-                                                input int dec_density);
+  function automatic sbk_perf_evt_t random_perf(ref longint available[MAX_PARTS], ref longint total,
+                                                input int inc_weight, input int dec_density);
     sbk_perf_evt_t event_record;
     int kind;
     event_record = '0;
@@ -984,14 +1000,16 @@ module tb_regs;
     for (int count = 0; count < 3000; count++) begin
       addr_t target;
       logic [31:0] data;
-      target = targets[$urandom_range(targets.size() - 1)];
+      target = targets[$urandom_range(targets.size()-1)];
       if (target == REG_UMON_BIND_OFFSET) target += addr_t'(4 * $urandom_range(UMON_SLOTS - 1));
       if (target == REG_PART_CFG_OFFSET) target += addr_t'(4 * $urandom_range(MAX_PARTS - 1));
       data = $urandom;
       // short lengths and intervals, and command fields at their ends
       if (target == REG_EPOCH_LEN_OFFSET && $urandom_range(1)) data = $urandom_range(70000);
       if (target == REG_SCRUB_INTERVAL_OFFSET && $urandom_range(1)) data = $urandom_range(2);
-      if ((target == REG_LOCK_CMD_OFFSET || target == REG_MAINT_CMD_OFFSET) && $urandom_range(3) == 0) begin
+      if ((target == REG_LOCK_CMD_OFFSET || target == REG_MAINT_CMD_OFFSET) && $urandom_range(
+              3
+          ) == 0) begin
         data = $urandom_range(1) ? 32'h0 : 32'hFFFF_FFFF;
       end
       if ($urandom_range(4) == 0) begin
@@ -1029,7 +1047,7 @@ module tb_regs;
     for (int round = 0; round < 300; round++) begin
       status_drive = random_status();
       if ($urandom_range(3) == 0) init_done = ~init_done;
-      check_reg(status_regs[$urandom_range(status_regs.size() - 1)]);
+      check_reg(status_regs[$urandom_range(status_regs.size()-1)]);
     end
 
     // a status register shows its level in the access phase, whatever it was in the setup phase
@@ -1039,7 +1057,8 @@ module tb_regs;
       logic [31:0] expected;
       bit irq_round;
       irq_round = $urandom_range(3) == 0;
-      target = irq_round ? REG_IRQ_STATUS_OFFSET : status_regs[$urandom_range(status_regs.size() - 1)];
+      target = irq_round ? REG_IRQ_STATUS_OFFSET :
+          status_regs[$urandom_range(status_regs.size()-1)];
       if (target == REG_LOCK_FAIL_CNT_OFFSET) target = REG_STATUS_OFFSET;
       status_drive = random_status();
       @(negedge clk);
@@ -1077,7 +1096,7 @@ module tb_regs;
       pending_unit_events.epoch      = $urandom_range(2) == 0;
       pending_unit_events.lock_done  = $urandom_range(2) == 0;
       pending_unit_events.maint_done = $urandom_range(2) == 0;
-      kind = $urandom_range(3);
+      kind                           = $urandom_range(3);
       case (kind)
         0: apb_access(1'b1, REG_IRQ_STATUS_OFFSET, 32'hFF, 4'h1, ignored, no_events);
         1: apb_access(1'b1, REG_IRQ_STATUS_OFFSET, $urandom, 4'($urandom), ignored, no_events);
@@ -1088,7 +1107,11 @@ module tb_regs;
     end
 
     // each event against a clear of its own bit in the same cycle
-    for (int bit_index = REG_IRQ_STATUS_EPOCH_LSB; bit_index <= REG_IRQ_STATUS_MAINT_DONE_LSB; bit_index++) begin
+    for (
+        int bit_index = REG_IRQ_STATUS_EPOCH_LSB;
+        bit_index <= REG_IRQ_STATUS_MAINT_DONE_LSB;
+        bit_index++
+    ) begin
       write_reg(REG_IRQ_STATUS_OFFSET, 32'hFF);
       check_reg(REG_IRQ_STATUS_OFFSET);
       pending_unit_events.epoch      = bit_index == REG_IRQ_STATUS_EPOCH_LSB;
@@ -1109,7 +1132,8 @@ module tb_regs;
     for (int round = 0; round < 4; round++) begin
       addr_t order[$];
       randomize_umon_counts();
-      for (int offset = REG_UMON_CNT_OFFSET; offset < 'h800; offset += 4) order.push_back(addr_t'(offset));
+      for (int offset = REG_UMON_CNT_OFFSET; offset < 'h800; offset += 4)
+      order.push_back(addr_t'(offset));
       order.shuffle();
       foreach (order[index]) begin
         check_reg(order[index]);
@@ -1146,7 +1170,8 @@ module tb_regs;
       begin
         repeat (40) begin
           idle($urandom_range(5));
-          write_reg(REG_CNT_CLEAR_OFFSET, $urandom_range(3) == 0 ? 32'h2 : 32'h1, 4'($urandom_range(1, 15)));
+          write_reg(REG_CNT_CLEAR_OFFSET, $urandom_range(3) == 0 ? 32'h2 : 32'h1, 4'($urandom_range(
+                    1, 15)));
         end
       end
     join
@@ -1167,7 +1192,7 @@ module tb_regs;
       if (phase == 0) setup_perf = events;
       if (phase == 1) access_perf = events;
       if (phase == 2) begin
-        setup_perf = events;
+        setup_perf  = events;
         access_perf = events;
       end
       apb_access(1'b1, REG_CNT_CLEAR_OFFSET, 32'h1, 4'h1, ignored, no_events);
