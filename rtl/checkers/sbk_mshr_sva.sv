@@ -15,8 +15,11 @@ module sbk_mshr_sva
     input logic        [MSHRS_PER_BANK-1:0]                  in_flight_q,
     input logic        [MSHRS_PER_BANK-1:0]                  free_next,
     input logic        [     MAX_PARTS-1:0]                  part_full,
+    input logic        [MSHRS_PER_BANK-1:0]                  preload,
+    input logic        [MSHRS_PER_BANK-1:0]                  failed,
 
     input logic              alloc,
+    input logic              alloc_preload,
     input logic [MSHR_W-1:0] alloc_idx,
     input logic [PART_W-1:0] alloc_part,
     input logic              merge,
@@ -83,6 +86,15 @@ module sbk_mshr_sva
   not_alloc_and_merge :
   assert property (!(alloc && merge))
   else $error("sbk_mshr: allocation and merge in one cycle");
+
+  // preload entries
+  preload_without_target :
+  assert property (alloc && alloc_preload |=> !has_read[$past(alloc_idx)] && !full[$past(alloc_idx)])
+  else $error("sbk_mshr: preload entry %0d allocated with a target", $past(alloc_idx));
+
+  failed_pass_only_for_preload :
+  assert property (pass && failed[pass_idx] |-> preload[pass_idx])
+  else $error("sbk_mshr: fill pass for entry %0d whose fill failed", pass_idx);
 
   // line arrival
   ar_for_fill_request :

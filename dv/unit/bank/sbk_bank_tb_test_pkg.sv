@@ -1399,6 +1399,25 @@ package sbk_bank_tb_test_pkg;
         if (k != 0 && model.stat_invalidations == invals) fail($sformatf("maintenance op %0d invalidated no line", ops[k]));
       end
 
+      // maintenance between an exclusive read and its exclusive write
+      for (int round = 0; round < 6; round++) begin
+        l = ln(5200 + round, 112 + round);
+        wr(0, l, rng_data(), '1, 0, 1);
+        wait_idle();
+        rd(1, l, 0, 14, 1);
+        wait_idle();
+        case (round % 3)
+          0: maint_line(OP_CLEAN_INVAL, l);
+          1: maint_way(OP_INVAL, 112 + round, model.find_way(l));
+          default: maint_way(OP_CLEAN_INVAL, 112 + round, model.find_way(l), SCOPE_PART, 0);
+        endcase
+        wait_idle();
+        wr(1, l, rng_data(), ~strb_t'(16'hFF00), 0, 14, 1);
+        wait_idle();
+        rd(2, l, 0, 3);
+        wait_idle();
+      end
+
       // a line request meets a miss entry in flight and acts on the installed line
       busy = model.reject_count[RSN_LINE_BUSY];
       l = ln(5100, 110);
