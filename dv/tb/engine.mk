@@ -28,3 +28,7 @@ TB_TESTS += \
   top_scrub_traffic:default:65 \
   top_ecc_traffic:default:66 \
   top_dr6_tag_flip_fills_pending:m4:67
+TB_TESTS += \
+  top_counters:default:70 \
+  top_irq_sources:default:71 \
+  top_irq_sources_p8:p8:72:top_irq_sources

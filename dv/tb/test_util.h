@@ -129,6 +129,17 @@ inline bool exact_maint(Harness& h, int op, int scope, int partition, int bank, 
   if (!h.quiesce()) return false;
   h.model->take_down_ops();
   const size_t mark = h.mem->log.size();
+  // an invalidate drops dirty data, which the scoreboard then takes from memory
+  std::vector<uint64_t> dirty;
+  if (op == SBK_MAINT_CMD_OP_INVALIDATE) {
+    const ModelConfig& c = h.model->config();
+    for (int b = 0; b < c.num_banks; b++)
+      for (int st = 0; st < c.sets_per_bank; st++)
+        for (int w = 0; w < c.num_ways; w++) {
+          const CacheModel::Way& v = h.model->way(b, st, w);
+          if (v.valid && v.dirty) dirty.push_back(h.model->line_at(b, st, v.tag));
+        }
+  }
   if (!h.maint_command(op, scope, Harness::maint_target(partition, bank, set, way), start, end)) return false;
   const MemImage at_done = h.mem->image;
   const CacheModel::MaintOp mop = CacheModel::MaintOp(op);
@@ -141,6 +152,8 @@ inline bool exact_maint(Harness& h, int op, int scope, int partition, int bank, 
   char what[128];
   snprintf(what, sizeof what, "maintenance op %d scope %d (partition %d, bank %d set %d way %d, 0x%llx..0x%llx)", op,
            scope, partition, bank, set, way, (unsigned long long)start, (unsigned long long)end);
+  for (uint64_t line : dirty)
+    if (h.model->find_way(line) < 0) h.sb->resync_line(line, h.mem->image);
   std::vector<DownOp> ops = h.model->take_down_ops();
   bool ok = true;
   for (const DownOp& d : ops) {

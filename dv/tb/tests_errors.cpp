@@ -301,6 +301,29 @@ void ecc_tag(Harness& h) {
   if (o != Outcome::kHit) h.env.fail("the line beside the invalid entry reads as %s", outcome_name(o));
   h.check_error_log("double error in an invalid entry");
   h.check_counters("tag errors");
+
+  // double errors that change the stored bits above the tag of a valid entry: whatever owner the
+  // stored bits give, no OCC may go below 0 or above the capacity
+  const uint32_t capacity = uint32_t(banks * 256 * h.build.num_ways);
+  const int tag_bits = h.tag_data_bits() - 7;
+  for (int bit = tag_bits; bit < h.tag_data_bits() && !h.hung(); bit++) {
+    const int set = 54 + bit - tag_bits;
+    const uint64_t line = h.line_in(0, set, 0x49);
+    h.exact_line_read(0, 1, 0, line);
+    const Place pl = place_of(h, line);
+    h.flip_tag_bit(pl.bank, pl.set, pl.way, bit);
+    h.flip_tag_bit(pl.bank, pl.set, pl.way, h.tag_data_bits());
+    h.errors.set_ecc_line(line);
+    TxnPtr t = h.make_read(1, 2, 0, line_burst(line));
+    h.issue(t);
+    h.run_until([&] { return t->done; }, 10000, "read meeting a double error above the tag");
+    h.quiesce();
+    h.run(32);
+    for (int q = 0; q < h.build.num_partitions; q++) {
+      const uint32_t occ = h.reg_read(SBK_OCC_OFFSET(q));
+      if (occ > capacity) h.env.fail("entry bit %d flipped: OCC[%d] reads %u, above the capacity", bit, q, occ);
+    }
+  }
 }
 
 // DR-8: a dirty line with a double error leaves with the word's strobes clear, the poison table
@@ -443,6 +466,7 @@ void scrub_idle(Harness& h) {
   h.model->log_event(CacheModel::kErrCorrTag, set_line(h, t1), t1.bank, t1.set, t1.way);
   h.model->log_event(CacheModel::kErrUncorrTag, set_line(h, t2), t2.bank, t2.set, t2.way);
   h.model->maint_way(CacheModel::kInvalidate, t2.bank, t2.set, t2.way);
+  h.sb->resync_line(tag2, h.mem->image);
   h.model->log_event(CacheModel::kErrCorrData, data1, d1.bank, d1.set, d1.way);
   h.model->log_event(CacheModel::kErrUncorrData, data2, d2.bank, d2.set, d2.way);
   h.check_error_log("one patrol");
