@@ -21,7 +21,7 @@ bind sbk_umon_atd sbk_umon_sva #(
     .compare_base (cmp_base),
     .update_valid (upd_q.valid),
     .update_row   (upd_q.row),
-    .update_base  (upd_base),
+    .update_base  ({upd_base, upd_chained_q ? write_q.data.rank : upd_base_q.rank}),
     .evt_valid    (evt.valid),
     .evt_index    (evt.index)
 );

@@ -56,6 +56,12 @@ module sbk_umon_atd
     sbk_atd_row_t     data;
   } written_t;
 
+  // valid bits and partial tags of a row, without the ranks
+  typedef struct packed {
+    logic [ATD_ENTRIES-1:0]             valid;
+    logic [ATD_ENTRIES-1:0][PTAG_W-1:0] tag;
+  } entries_t;
+
   // outcome of one update on the ranks of a row
   typedef struct packed {
     logic [ATD_ENTRIES-1:0]                 select;
@@ -131,7 +137,7 @@ module sbk_umon_atd
   logic         [ ATD_ENTRIES-1:0] upd_match_q;
   logic                            upd_chained_q;
   logic                            upd_same_ptag_q;
-  sbk_atd_row_t                    upd_base;
+  entries_t                        upd_base;
   logic         [ ATD_ENTRIES-1:0] upd_chained_match;
   touch_t                          upd_own_touch;
   touch_t                          upd_chained_touch;
@@ -280,7 +286,8 @@ module sbk_umon_atd
   // its touched entry now holds its own partial tag, so the match is corrected for that entry.
   // Both outcomes are formed at once and the chained flag picks one at the end, so that its fan-out
   // is not in series with the rank update that closes the loop through this stage.
-  assign upd_base = upd_chained_q ? write_q.data : upd_base_q;
+  assign upd_base.valid = upd_chained_q ? write_q.data.valid : upd_base_q.valid;
+  assign upd_base.tag   = upd_chained_q ? write_q.data.tag : upd_base_q.tag;
 
   always_comb begin
     for (int entry = 0; entry < ATD_ENTRIES; entry++) begin
