@@ -44,15 +44,11 @@ module sbk_alloc
     return total;
   endfunction
 
-  // the lowest need ways of avail
+  // the lowest need ways of avail: a way is taken when fewer than need ways of avail lie below it
   function automatic way_vec_t lowest_ways(input way_vec_t avail, input count_t need);
     way_vec_t take;
-    count_t   seen;
-    take = '0;
-    seen = '0;
     for (int w = 0; w < MAX_WAYS; w++) begin
-      if (avail[w] && seen < need) take[w] = 1'b1;
-      seen = seen + COUNT_W'(avail[w]);
+      take[w] = avail[w] && way_total(avail & ((way_vec_t'(1) << w) - way_vec_t'(1))) < need;
     end
     return take;
   endfunction
@@ -119,6 +115,7 @@ module sbk_alloc
   slot_t                                                               spread_slot_q;
 
   way_vec_t                                                            avail;
+  logic            [UMON_SLOTS-1:0][      COUNT_W-1:0]                 slot_need;
   count_t                                                              need;
   way_vec_t                                                            take;
 
@@ -178,13 +175,20 @@ module sbk_alloc
   end
 
   // keep and fill, one slot per cycle
+  // Every slot's need is formed before the slot is picked.
+  always_comb begin
+    for (int s = 0; s < UMON_SLOTS; s++) begin
+      slot_need[s] = count_q[s] - way_total(assigned_q[s]);
+    end
+  end
+
   always_comb begin
     if (state_q == ST_KEEP) begin
       avail = old_mask_q[slot] & pool_q & ~claimed_q;
     end else begin
       avail = left_q & ~claimed_q;
     end
-    need = count_q[slot] - way_total(assigned_q[slot]);
+    need = slot_need[slot];
     take = lowest_ways(avail, need);
   end
 

@@ -20,6 +20,38 @@ package sbk_alloc_pkg;
   localparam int unsigned RANK_LEVELS = UMON_SLOT_W;
   localparam int unsigned RANK_CYCLES = 2 * RANK_LEVELS;
 
+  // A product is registered as two rows whose sum it is, and the compare behind the register adds
+  // them. Formed with its carry network, a product did not fit one cycle.
+  typedef struct packed {
+    logic [PRODUCT_W-1:0] sum;
+    logic [PRODUCT_W-1:0] carry;
+  } sbk_alloc_product_t;
+
+  // sum x extent: one shifted row per extent bit, reduced to two rows by full adders
+  function automatic sbk_alloc_product_t cross_product(input logic [SUM_W-1:0] sum,
+                                                       input logic [EXTENT_W-1:0] extent);
+    logic               [ EXTENT_W-1:0][PRODUCT_W-1:0] rows;
+    logic               [PRODUCT_W-1:0]                row_sum;
+    sbk_alloc_product_t                                product;
+    for (int row = 0; row < EXTENT_W; row++) begin
+      rows[row] = extent[row] ? PRODUCT_W'(sum) << row : '0;
+    end
+    product.sum   = rows[0];
+    product.carry = rows[1];
+    for (int row = 2; row < EXTENT_W; row++) begin
+      row_sum = product.sum ^ product.carry ^ rows[row];
+      product.carry = ((product.sum & product.carry) | (product.sum & rows[row]) |
+                       (product.carry & rows[row])) << 1;
+      product.sum = row_sum;
+    end
+    return product;
+  endfunction
+
+  function automatic logic product_greater(input sbk_alloc_product_t left,
+                                           input sbk_alloc_product_t right);
+    return left.sum + left.carry > right.sum + right.carry;
+  endfunction
+
   // best extent of one slot, or the winner of a ranking node
   typedef struct packed {
     logic                   valid;

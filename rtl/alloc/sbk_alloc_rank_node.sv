@@ -10,22 +10,24 @@ module sbk_alloc_rank_node
     output sbk_alloc_best_t winner
 );
 
-  sbk_alloc_best_t                 lower_q;
-  sbk_alloc_best_t                 upper_q;
-  logic            [PRODUCT_W-1:0] lower_product_q;
-  logic            [PRODUCT_W-1:0] upper_product_q;
-  logic                            upper_wins;
-  sbk_alloc_best_t                 winner_q;
+  sbk_alloc_best_t    lower_q;
+  sbk_alloc_best_t    upper_q;
+  sbk_alloc_product_t lower_product_q;
+  sbk_alloc_product_t upper_product_q;
+  logic               upper_wins;
+  sbk_alloc_best_t    winner_q;
 
   // cross products first, the comparison one cycle later
   always_ff @(posedge clk) begin
     lower_q         <= lower;
     upper_q         <= upper;
-    lower_product_q <= PRODUCT_W'(lower.sum) * PRODUCT_W'(upper.extent);
-    upper_product_q <= PRODUCT_W'(upper.sum) * PRODUCT_W'(lower.extent);
+    lower_product_q <= cross_product(lower.sum, upper.extent);
+    upper_product_q <= cross_product(upper.sum, lower.extent);
   end
 
-  assign upper_wins = upper_q.valid && (!lower_q.valid || upper_product_q > lower_product_q);
+  assign upper_wins = upper_q.valid && (!lower_q.valid || product_greater(
+      upper_product_q, lower_product_q
+  ));
 
   always_ff @(posedge clk) begin
     winner_q <= upper_wins ? upper_q : lower_q;

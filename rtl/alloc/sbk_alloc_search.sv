@@ -21,51 +21,61 @@ module sbk_alloc_search
     output logic [EXTENT_W-1:0] best_extent
 );
 
-  logic [POSITION_W-1:0] position;
-  logic [POSITION_W-1:0] position_q;
-  logic [UMON_CNT_W-1:0] counter;
-  logic [     SUM_W-1:0] sum_q;
-  logic [     SUM_W-1:0] sum_prev_q;
+  logic               [POSITION_W-1:0] position;
+  logic               [POSITION_W-1:0] next_position;
+  logic               [POSITION_W-1:0] position_q;
+  logic               [UMON_CNT_W-1:0] first_counter;
+  logic               [UMON_CNT_W-1:0] next_counter;
+  logic               [UMON_CNT_W-1:0] counter_q;
+  logic               [     SUM_W-1:0] sum_q;
+  logic               [     SUM_W-1:0] sum_prev_q;
 
   // products for extent j + 1, for either outcome of the comparison of extent j
-  logic [ PRODUCT_W-1:0] taken_extent_product_q;
-  logic [ PRODUCT_W-1:0] kept_extent_product_q;
-  logic [ PRODUCT_W-1:0] taken_best_product_q;
-  logic [ PRODUCT_W-1:0] kept_best_product_q;
-  logic                  taken_q;
-  logic [ PRODUCT_W-1:0] extent_product;
-  logic [ PRODUCT_W-1:0] best_product;
-  logic                  take;
+  sbk_alloc_product_t                  taken_extent_product_q;
+  sbk_alloc_product_t                  kept_extent_product_q;
+  sbk_alloc_product_t                  taken_best_product_q;
+  sbk_alloc_product_t                  kept_best_product_q;
+  logic                                taken_q;
+  logic                                take_after_taken;
+  logic                                take_after_kept;
+  logic                                take;
 
-  logic [     SUM_W-1:0] best_sum_q;
-  logic [  EXTENT_W-1:0] best_extent_q;
+  logic               [     SUM_W-1:0] best_sum_q;
+  logic               [  EXTENT_W-1:0] best_extent_q;
 
   // counter C(a + j), zero past C16
+  // The first step loads its counter without an add. Each later counter is read one step ahead
+  // into counter_q, so the running sum takes no counter mux in front of its adder.
   assign position = accumulate_first ? POSITION_W'(base) : position_q;
-  assign counter  = (position < POSITION_W'(UTIL_COUNTERS)) ? counters[position[WAY_W-1:0]] : '0;
+  assign next_position = position + POSITION_W'(1);
+  assign first_counter = (POSITION_W'(base) < POSITION_W'(UTIL_COUNTERS)) ?
+      counters[base[WAY_W-1:0]] : '0;
+  assign next_counter  = (next_position < POSITION_W'(UTIL_COUNTERS)) ?
+      counters[next_position[WAY_W-1:0]] : '0;
 
   always_ff @(posedge clk) begin
     if (accumulate) begin
-      position_q <= position + POSITION_W'(1);
-      sum_q      <= (accumulate_first ? '0 : sum_q) + SUM_W'(counter);
+      position_q <= next_position;
+      counter_q  <= next_counter;
+      sum_q      <= accumulate_first ? SUM_W'(first_counter) : sum_q + SUM_W'(counter_q);
       sum_prev_q <= sum_q;
     end
   end
 
   // S(j) / j beats the best B / b exactly when S(j) x b > B x j. The products of the next extent
-  // are registered for both outcomes of this comparison and chosen after the register, so that no
-  // multiplier sits behind the comparison and each gets a cycle of its own.
-  assign extent_product = taken_q ? taken_extent_product_q : kept_extent_product_q;
-  assign best_product   = taken_q ? taken_best_product_q : kept_best_product_q;
-  assign take           = compare_first || (extent_product > best_product);
+  // are registered for both outcomes of this comparison, and both pairs are compared, so that no
+  // multiplier sits behind the comparison and the outcome picks only a bit.
+  assign take_after_taken = product_greater(taken_extent_product_q, taken_best_product_q);
+  assign take_after_kept = product_greater(kept_extent_product_q, kept_best_product_q);
+  assign take = compare_first || (taken_q ? take_after_taken : take_after_kept);
 
   always_ff @(posedge clk) begin
     if (compare) begin
       taken_q                <= take;
-      taken_extent_product_q <= PRODUCT_W'(sum_q) * PRODUCT_W'(extent);
-      taken_best_product_q   <= PRODUCT_W'(sum_prev_q) * PRODUCT_W'(extent_next);
-      kept_extent_product_q  <= PRODUCT_W'(sum_q) * PRODUCT_W'(best_extent_q);
-      kept_best_product_q    <= PRODUCT_W'(best_sum_q) * PRODUCT_W'(extent_next);
+      taken_extent_product_q <= cross_product(sum_q, extent);
+      taken_best_product_q   <= cross_product(sum_prev_q, extent_next);
+      kept_extent_product_q  <= cross_product(sum_q, best_extent_q);
+      kept_best_product_q    <= cross_product(best_sum_q, extent_next);
       if (take) begin
         best_sum_q    <= sum_prev_q;
         best_extent_q <= extent;
