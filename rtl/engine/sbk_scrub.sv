@@ -21,8 +21,7 @@ module sbk_scrub
   localparam logic [WAY_W-1:0] LAST_WAY = WAY_W'(NUM_WAYS - 1);
 
   logic                                  running;
-  logic     [INTERVAL_W-1:0]             interval;
-  logic     [INTERVAL_W-1:0]             elapsed;
+  logic     [INTERVAL_W-1:0]             count;
   logic                                  tick;
   logic     [ NUM_BANKS-1:0]             valid;
   sbk_req_t [ NUM_BANKS-1:0]             request;
@@ -37,17 +36,18 @@ module sbk_scrub
 
   assign running = ctl.scrub_enable && init_done;
 
-  // interval timer, 0 acting as 1
-  assign interval = (ctl.scrub_interval == '0) ? INTERVAL_W'(1) : ctl.scrub_interval;
-  assign tick = running && elapsed >= interval - 1'b1;
+  // interval timer
+  // The count starts at 1, so it ticks at the interval without a subtract, and an interval of 0
+  // acts as 1.
+  assign tick = running && count >= ctl.scrub_interval;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      elapsed <= '0;
+      count <= INTERVAL_W'(1);
     end else if (!running || tick) begin
-      elapsed <= '0;
+      count <= INTERVAL_W'(1);
     end else begin
-      elapsed <= elapsed + 1'b1;
+      count <= count + 1'b1;
     end
   end
 
