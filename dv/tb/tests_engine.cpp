@@ -427,8 +427,11 @@ void maint_traffic(Harness& h) {
       targets.push_back(h.line_in(bank, set, 0x1000));
       for (int t = 0; t < 3; t++) others.push_back(h.line_in(bank, set, 0x1100 + uint64_t(t)));
     }
+  // targets belong to partition 0 and the other lines to partition 1, so that a partition
+  // operation on 0 acts on the targets alone
   for (int round = 0; round < 6 && !h.hung(); round++) {
     const int op = round % 3 == 0 ? kClean : round % 3 == 1 ? kCleanInvalidate : kInvalidate;
+    const int scope = round < 3 ? kRange : kPartition;
     // dirty every target first, except before an invalidate, which would drop the data
     if (op != kInvalidate) {
       for (uint64_t line : targets) h.issue(h.make_write(int(line % 5), 1, 0, line_burst(line)));
@@ -443,6 +446,7 @@ void maint_traffic(Harness& h) {
     for (int p = 0; p < kNumPorts; p++) {
       mixes[size_t(p)].lines = p < 3 ? targets : others;
       mixes[size_t(p)].write_share = p < 3 ? 0.0 : 0.6;
+      mixes[size_t(p)].partitions = {p < 3 ? 0 : 1};
     }
     TrafficRunner runner(h, mixes);
     runner.start(300);
@@ -453,7 +457,7 @@ void maint_traffic(Harness& h) {
         h.reg_write_async(SBK_MAINT_START_HI_OFFSET, uint32_t(byte_addr(targets.front()) >> 32));
         h.reg_write_async(SBK_MAINT_END_LO_OFFSET, uint32_t(line_end(targets.back())));
         h.reg_write_async(SBK_MAINT_END_HI_OFFSET, uint32_t(line_end(targets.back()) >> 32));
-        h.reg_write_async(SBK_MAINT_CMD_OFFSET, uint32_t(op) | (uint32_t(kRange) << SBK_MAINT_CMD_SCOPE_SHIFT));
+        h.reg_write_async(SBK_MAINT_CMD_OFFSET, uint32_t(op) | (uint32_t(scope) << SBK_MAINT_CMD_SCOPE_SHIFT));
         started = true;
       }
     };
