@@ -711,8 +711,8 @@ uint8_t secded_tag_check(uint64_t data, int width) {
 // row. The harness takes tile t as rows t*1024 to t*1024+1023 of the data array and column c as
 // row bits c*64 to c*64+63, word w of a data row as row bits w*72 to w*72+71 with the check bits
 // on top, and the entry of way w in a tag row as bits w*E to w*E+E-1 (E = tag_entry_bits()) with
-// the check bits on top. check_data_row() and check_tag_row() test this against the codes, and
-// every injection test calls them first.
+// the check bits on top. The test top_array_map checks this against the codes with
+// check_data_row() and check_tag_row().
 static bool index_after(const std::string& name, const char* key, int& value) {
   const size_t at = name.find(key);
   if (at == std::string::npos) return false;

@@ -139,8 +139,8 @@ class Harness {
   // ERR_INFO, ERR_ADDR, both counts and IRQ_STATUS (EPOCH left out unless asked for)
   bool check_error_log(const char* what, bool with_epoch = false);
 
-  // tag and data arrays through the SRAM macro models, laid out as the architecture manual's RAM
-  // organisation table gives them (see array_layout_note in harness.cpp for what it leaves open)
+  // tag and data arrays through the SRAM macro models; the bit placement inside a row, which the
+  // architecture manual leaves open, is stated in harness.cpp ahead of find_arrays()
   bool arrays_found() const { return array_error_.empty(); }
   const std::string& array_error() const { return array_error_; }
   int tag_data_bits() const;
