@@ -481,11 +481,19 @@ stimulus of a directed test of the top-level harness, written in ``dv/tb/tests_m
 A trace places requests at D, which the ports cannot do. A test whose trace puts a request at D next to a
 fill pass, a write-back B or a bypass write therefore sends it over a window of relative timings, one cycle
 apart, and fails unless some runs fall on each side of that event. These are ``top_model_cex_1``, 2, 4, 5,
-7, 8, 9, 16 to 20 and 22. The side is read from the HIT and MISS counters of the reading partition in
-``top_model_cex_5`` and ``top_model_cex_20``, and from whether the bypass write went downstream in
-``top_model_cex_4`` and ``top_model_cex_8``. The others compare the issue cycle with the return of the fill
-data, the B or the first response, which bounds the window but does not show the order at D. The
-remaining tests sweep the gap between requests sent into idle ports, or need no alignment.
+7, 8, 9, 16 to 20 and 22. The side of a run is read as follows.
+
+* HIT and MISS of the reading partition (``top_model_cex_5``, 18, 19 and 20).
+* A forward or a fill of the victim line, which shows whether its entry had been freed (``top_model_cex_2``
+  and 9).
+* Whether the bypass write went downstream (``top_model_cex_4`` and 8), or a store reached memory as a
+  bypass write (``top_model_cex_16``).
+* A B to the port before the fill data of the other request returned, or an address handshake after that
+  request's first R beat (``top_model_cex_1`` and 7).
+* The issue cycle against the return of the fill data and the first response (``top_model_cex_17`` and
+  22). This bounds the window but does not show the order at D.
+
+The remaining tests sweep the gap between requests sent into idle ports, or need no alignment.
 
 Every test runs under the scoreboard and the cycle watchdog, and the memory fails any fill sent while a
 write of its line has no B. Where the order of concurrent requests is known, the test replays them into the
@@ -493,8 +501,8 @@ reference model in that order and compares the downstream traffic, the memory co
 with it. The model sends a fill where the bank forwards a line from the eviction buffer, so for a forwarded
 line the test counts fills and write-backs itself.
 
-Every test was run with ``make test-NAME`` and passes. The runs took 2,000 to 19,500 simulated cycles
-each. No test has been run against a design that carries the fault of its trace, so none is shown to
+Every test was run with ``make test-NAME`` and passes. Each run took between 2,000 and 19,500 simulated
+cycles, as its status line reports. No test has been run against a design that carries the fault of its trace, so none is shown to
 catch that fault.
 
 .. list-table::

@@ -76,10 +76,10 @@ void expect_one_way(Harness& h, uint64_t line, const char* what) {
   if (n != 1) h.env.fail("%s: line 0x%llx sits in %d ways of the tag array", what, (unsigned long long)line, n);
 }
 
-// last R beats and B handshakes downstream, so that a fill or write-back found
-// in the log can be given the cycle its data or response came back
+// last R beat of every fill downstream, so that a fill found in the log can be
+// given the cycle its data came back
 struct DownTimes {
-  std::vector<std::pair<int, uint64_t>> last_r, b;
+  std::vector<std::pair<int, uint64_t>> last_r;
   Harness* owner = nullptr;
   ~DownTimes() {
     if (owner) owner->on_cycle = nullptr;
@@ -89,7 +89,6 @@ struct DownTimes {
     h.on_cycle = [this, &h] {
       Vsbk_llc* d = h.dut();
       if (d->m_rvalid && d->m_rready && d->m_rlast) last_r.push_back({int(d->m_rid), h.env.cycle});
-      if (d->m_bvalid && d->m_bready) b.push_back({int(d->m_bid), h.env.cycle});
     };
   }
   static uint64_t first_after(const std::vector<std::pair<int, uint64_t>>& events, int id, uint64_t cycle) {
@@ -101,13 +100,6 @@ struct DownTimes {
     for (size_t i = mark; i < h.mem->log.size(); i++) {
       const DownEvent& e = h.mem->log[i];
       if (e.kind == DownEvent::kRead && e.line == line) return first_after(last_r, e.id, e.cycle);
-    }
-    return 0;
-  }
-  uint64_t write_b(const Harness& h, size_t mark, uint64_t line) const {
-    for (size_t i = mark; i < h.mem->log.size(); i++) {
-      const DownEvent& e = h.mem->log[i];
-      if (e.kind == DownEvent::kWrite && e.line == line) return first_after(b, e.id, e.cycle);
     }
     return 0;
   }
@@ -218,7 +210,8 @@ SBK_TEST("top_model_cex_7", test_cex_7);
 // rule 10 and the held entry: every bank evicts a dirty line, and reads of the
 // victims from a partition with an empty mask reach D around the write-back
 // B while four forwards compete for the buffer's one read per cycle; with
-// pressure, dirty evictions in every bank ask for entries at the same time
+// pressure, dirty evictions in every bank ask for entries at the same time;
+// a forward or a fill shows whether a read came before or after its entry was freed
 static void held_entry(Harness& h, bool pressure) {
   const int latency = 30, write_latency = 40;
   fill_latency(h, latency);
@@ -227,8 +220,6 @@ static void held_entry(Harness& h, bool pressure) {
   h.write_mask(3, 0x0001);
   h.write_mask(5, 0x0000);
   h.commit_masks();
-  DownTimes times;
-  times.watch(h);
   const int banks = h.build.num_banks;
   int before = 0, after = 0;
   // the reads reach D from before the first B to after the last
@@ -283,9 +274,8 @@ static void held_entry(Harness& h, bool pressure) {
 
     for (int b = 0; b < banks; b++) {
       const uint64_t x = victims[size_t(b)];
-      const uint64_t b_cycle = times.write_b(h, mark, x);
-      before += reads[size_t(b)]->t_addr + 4 < b_cycle;
-      after += reads[size_t(b)]->t_addr + 4 > b_cycle;
+      before += fills_of(h, mark, x) == 0;
+      after += fills_of(h, mark, x) == 1;
       if (writes_of(h, mark, x) != 1) h.env.fail("held entry: %d write-backs of line 0x%llx", writes_of(h, mark, x), (unsigned long long)x);
       if (fills_of(h, mark, x) > 1) h.env.fail("held entry: %d fills of line 0x%llx", fills_of(h, mark, x), (unsigned long long)x);
     }
@@ -904,7 +894,9 @@ static void test_cex_17(Harness& h) {
 SBK_TEST("top_model_cex_17", test_cex_17);
 
 // tag-write bubble and tag row forwarding: requests for a line right behind
-// the fill pass that installs it
+// the fill pass that installs it; HIT and MISS of the reading partition tell
+// whether its read came before the install (a write behind a read target
+// always waits for the install)
 static void behind_install(Harness& h, int variant) {
   const int latency = 40;
   fill_latency(h, latency);
@@ -917,6 +909,8 @@ static void behind_install(Harness& h, int variant) {
     const int set = 110 + delta + 30 * variant;
     const uint64_t x = h.line_in(bank, set, 1), z = h.line_in(bank, set, 2);
     h.quiesce(32);
+    const int reader = variant ? 2 : 1;
+    const uint32_t hit0 = h.reg_read(SBK_HIT_OFFSET(reader)), miss0 = h.reg_read(SBK_MISS_OFFSET(reader));
     const size_t mark = h.mem->log.size();
     TxnPtr miss = h.make_read(0, 1, 0, line_burst(x));
     miss->not_before = h.env.cycle + 3;
@@ -942,8 +936,12 @@ static void behind_install(Harness& h, int variant) {
     h.quiesce(32);
     h.env.note("install delta %d: miss AR %" PRIu64 " fill end %" PRIu64 " first R %" PRIu64 ", probe at %" PRIu64 " done %" PRIu64,
                delta, miss->t_addr, times.fill_end(h, mark, x), miss->t_first, probe->t_addr, probe->t_done);
-    before += probe->t_addr + 4 < times.fill_end(h, mark, x);
-    after += probe->t_addr > miss->t_first;
+    h.run(32);
+    const uint32_t hit = h.reg_read(SBK_HIT_OFFSET(reader)) - hit0, missed = h.reg_read(SBK_MISS_OFFSET(reader)) - miss0;
+    if (hit + missed != 1)
+      h.env.fail("install: HIT[%d] rose by %u and MISS[%d] by %u for one request", reader, hit, reader, missed);
+    before += missed;
+    after += hit;
     if (fills_of(h, mark, x) != 1) h.env.fail("install: %d fills of line 0x%llx", fills_of(h, mark, x), (unsigned long long)x);
     expect_one_way(h, x, "install");
     replay(h, txns);
