@@ -54,6 +54,7 @@ module sbk_bank
   logic         [    LINE_BYTES-1:0]                  d_wstrb;
   logic         [         WAY_W-1:0]                  d_way;
   logic         [         WAY_W-1:0]                  d_alt_way;
+  logic         [      NUM_WAYS-1:0]                  d_mask;
   logic                                               d_bypass;
   logic                                               d_respec;
   // stage status for the bound checker
@@ -178,6 +179,7 @@ module sbk_bank
       .d_wstrb          (d_wstrb),
       .d_way            (d_way),
       .d_alt_way        (d_alt_way),
+      .d_mask           (d_mask),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
       .hold_d           (hold_d),
@@ -213,6 +215,7 @@ module sbk_bank
       .d_wstrb          (d_wstrb),
       .d_way            (d_way),
       .d_alt_way        (d_alt_way),
+      .d_mask           (d_mask),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
       .cfg_mask         (cfg.mask),

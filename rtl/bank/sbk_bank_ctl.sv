@@ -23,6 +23,7 @@ module sbk_bank_ctl
     input logic       [    LINE_BYTES-1:0]             d_wstrb,
     input logic       [         WAY_W-1:0]             d_way,
     input logic       [         WAY_W-1:0]             d_alt_way,
+    input logic       [      NUM_WAYS-1:0]             d_mask,
     input logic                                        d_bypass,
     input logic                                        d_respec,
 
@@ -300,7 +301,7 @@ module sbk_bank_ctl
       .d_way         (d_way),
       .d_alt_way     (d_alt_way),
       .d_bypass      (d_bypass),
-      .mask          (mask),
+      .mask          (d_mask),
       .match_any     (match_any),
       .match_idx     (match_idx),
       .quota_full    (mshr_part_full[req.part]),

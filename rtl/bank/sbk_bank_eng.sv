@@ -23,6 +23,7 @@ module sbk_bank_eng
     input logic       [   WAY_W-1:0]       d_way,
     input logic       [   WAY_W-1:0]       d_alt_way,
     input logic                            d_bypass,
+    // the requester's mask as the victim was chosen with it
     input logic       [NUM_WAYS-1:0]       mask,
     input logic                            match_any,
     input logic       [  MSHR_W-1:0]       match_idx,

@@ -47,6 +47,7 @@ module sbk_bank_pipe
     output logic       [    LINE_BYTES-1:0]             d_wstrb,
     output logic       [         WAY_W-1:0]             d_way,
     output logic       [         WAY_W-1:0]             d_alt_way,
+    output logic       [      NUM_WAYS-1:0]             d_mask,
     output logic                                        d_bypass,
     output logic                                        d_respec,
 
@@ -567,6 +568,7 @@ module sbk_bank_pipe
 
   assign d_valid = d_valid_q;
   assign d_req   = d_req_q;
+  assign d_mask  = d_mask_q;
 
   // RAM writes one cycle after their decision
   always_ff @(posedge clk) begin

@@ -27,6 +27,7 @@ bind sbk_bank sbk_bank_sva #(
     .tag_write_ways  (tag_write_ways),
     .tag_write_row   (tag_write_row),
     .d_way           (d_way),
+    .d_way_mask      (d_mask),
     .release_ways    (u_ctl.eng_release_ways),
     .pass_failed     (pass_failed),
     .mshr_merge      (mshr_merge),

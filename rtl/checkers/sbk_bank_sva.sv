@@ -36,6 +36,7 @@ module sbk_bank_sva
     input logic       [NUM_WAYS-1:0]           tag_write_ways,
     input tag_entry_t [NUM_WAYS-1:0]           tag_write_row,
     input logic       [   WAY_W-1:0]           d_way,
+    input logic       [NUM_WAYS-1:0]           d_way_mask,
     input logic       [NUM_WAYS-1:0]           release_ways,
     input logic                                pass_failed,
     input logic                                mshr_merge,
@@ -250,6 +251,10 @@ module sbk_bank_sva
                    && tag_write_ways[data_way] && tag_write_row[data_way].valid
                    && tag_write_row[data_way].lock)
   else $error("sbk_bank: relocation from way %0d to way %0d is not one row write", d_way, data_way);
+
+  move_into_mask :
+  assert property (move |-> d_way_mask[data_way] && !d_way_mask[d_way])
+  else $error("sbk_bank: relocation from way %0d into way %0d, mask %h", d_way, data_way, d_way_mask);
 
   move_into_unlocked :
   assert property (move |-> !d_locked_ways[data_way] && d_hit[d_way])
