@@ -518,7 +518,7 @@ catch that fault.
      - passes
    * - ``top_model_cex_2``
      - architecture as written, rule 10
-     - Every bank evicts a dirty line, and reads of the four victims from a partition with an empty mask are sent together, from 4 cycles before to 36 cycles after the write-back B is due, so that the reads reach D around the B while their forwards compete for the buffer. Expect each read answered with the evicted data, one write-back and at most one fill per line, and memory as the model has it.
+     - Every bank evicts a dirty line, and reads of the four victims from a partition with an empty mask are sent together, 4 cycles before to 36 cycles after the fill latency plus the write response latency (counted from the evicting misses), so that the reads reach D around the B while their forwards compete for the buffer. Expect each read answered with the evicted data, one write-back and at most one fill per line, and memory as the model has it.
      - passes
    * - ``top_model_cex_3``
      - architecture as written, rule 6

@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <cinttypes>
-#include <map>
 
 #include "sbk_llc_regs.h"
 #include "test_util.h"
