@@ -341,133 +341,133 @@ rerun may report a different trace of the same fault.
      - A write with an empty mask goes downstream even though an MSHR holds its line.
      - ``data: a cached line holds the last write``
      - 7
-     - ``bank_model_cex_3``
+     - ``top_model_cex_3``
    * - ``msg_entry_freed_under_forward``
      - message, committed
      - An entry is freed when its B returns even though an MSHR still waits to forward from it.
      - ``deadlock``
      - 16
-     - ``bank_model_cex_9``
+     - ``top_model_cex_9``
    * - ``msg_full_target_list_dropped``
      - message, committed
      - DR-4: a request that finds the target list full is accepted and dropped.
      - ``lost: every accepted request is answered exactly once``
      - 7
-     - ``bank_model_cex_6``
+     - ``top_model_cex_6``
    * - ``msg_oldest_entry_matches``
      - message, committed
      - A lookup takes the oldest buffer entry for the line instead of the newest.
      - ``data: a cached line holds the last write``
      - 13
-     - ``bank_model_cex_8``
+     - ``top_model_cex_8``
    * - ``msg_partial_entry_not_awaited``
      - message, committed
      - A miss behind a partial buffer entry sends its fill read at once instead of after that entry's B.
      - ``data: a cached line holds the last write``
      - 10
-     - ``bank_model_cex_12``
+     - ``top_model_cex_12``
    * - ``msg_preload_merges``
      - message, wide
      - A preload that finds its line held by an MSHR merges into it instead of waiting.
      - ``lock: a preload leaves its line locked in a way of its partition``
      - 7
-     - ``bank_model_cex_10``
+     - ``top_model_cex_10``
    * - ``msg_reserved_entry_hidden``
      - message, committed
      - DR-2: a reserved eviction buffer entry takes no part in lookups until its data arrives.
      - ``data: a cached line holds the last write``
      - 10
-     - ``bank_model_cex_4``
+     - ``top_model_cex_4``
    * - ``msg_same_line_writes_overlap``
      - message, committed
      - Buffer entries for one line go downstream in any order and together.
      - ``data: a line held nowhere in the bank has its last write in memory``
      - 14
-     - ``bank_model_cex_13``
+     - ``top_model_cex_13``
    * - ``msg_victim_register_unchecked``
      - message, committed
      - DR-10: a reservation needs only a free entry, so a second victim overwrites the victim register.
      - ``deadlock``
      - 14
-     - ``bank_model_cex_7``
+     - ``top_model_cex_7``
    * - ``msg_write_merges_after_read``
      - message, committed
      - A write merges into an entry that already holds a read target.
      - ``data: a read target returns the last write before it``
      - 8
-     - ``bank_model_cex_11``
+     - ``top_model_cex_11``
    * - ``msg_younger_not_killed``
      - message, committed
      - A reject removes only the rejected request and leaves the younger ones of its queue in the pipeline.
      - ``order: a request reached D ahead of an older one of its queue``
      - 7
-     - ``bank_model_cex_14``
+     - ``top_model_cex_14``
    * - ``pipe_allocation_not_corrected``
      - pipeline, committed
      - DR-1: the C-stage MSHR lookup is not corrected for the allocation made at D one cycle earlier.
      - ``copy: a line is cached or held by one MSHR, never both``
      - 6
-     - ``bank_model_cex_15``
+     - ``top_model_cex_15``
    * - ``pipe_booked_ram_used``
      - pipeline, committed
      - D uses the data RAM in a cycle booked by a pending write.
      - ``ram: a data RAM access while the RAM is booked``
      - 13
-     - ``bank_model_cex_22``
+     - ``top_model_cex_22``
    * - ``pipe_entering_request_not_killed``
      - pipeline, committed
      - A request of the rejected queue that enters A in the reject cycle is not killed.
      - ``order: a request reached D ahead of an older one of its queue``
      - 9
-     - ``bank_model_cex_21``
+     - ``top_model_cex_21``
    * - ``pipe_free_ignores_same_cycle_match``
      - pipeline, committed
      - An entry whose B returns is freed unless an MSHR waited on it before this cycle's D.
      - ``deadlock``
      - 20
-     - ``bank_model_cex_2``
+     - ``top_model_cex_2``
    * - ``pipe_no_set_hold``
      - pipeline, committed
      - DR-3: a younger request uses the set between the read and the write of a read-modify-write.
      - ``data: a cached line holds the last write``
      - 13
-     - ``bank_model_cex_16``
+     - ``top_model_cex_16``
    * - ``pipe_no_tag_write_bubble``
      - pipeline, committed
      - The arbiter issues into A in the cycle of a tag write, so the one-port tag RAM read returns the old row.
      - ``copy: a line is cached or held by one MSHR, never both``
      - 13
-     - ``bank_model_cex_18``
+     - ``top_model_cex_18``
    * - ``pipe_ranks_not_forwarded``
      - pipeline, wide
      - The state RAM read at A misses the ranks written at D in the same cycle.
      - ``lru: a fill evicts the least recently used way of the set as it stands at D``
      - 19
-     - ``bank_model_cex_20``
+     - ``top_model_cex_20``
    * - ``pipe_reserved_entry_hidden``
      - pipeline, committed
      - DR-2: a reserved eviction buffer entry takes no part in lookups until its data arrives.
      - ``data: a cached line holds the last write``
      - 19
-     - ``bank_model_cex_5``
+     - ``top_model_cex_5``
    * - ``pipe_row_not_forwarded_to_d``
      - pipeline, committed
      - The row moving from C to D misses the tag write made at D in that cycle.
      - ``copy: a line is cached or held by one MSHR, never both``
      - 12
-     - ``bank_model_cex_19``
+     - ``top_model_cex_19``
    * - ``pipe_victim_register_reservation_ignored``
      - pipeline, committed
      - DR-10: a pass checks the victim register for data only, so a victim still on its way from E is overwritten.
      - ``deadlock``
      - 21
-     - ``bank_model_cex_1``
+     - ``top_model_cex_1``
    * - ``pipe_wake_on_release_event``
      - pipeline, committed
      - DR-5: a queue blocked on MSHR count or quota wakes on a release pulse instead of a level.
      - ``deadlock``
      - 17
-     - ``bank_model_cex_17``
+     - ``top_model_cex_17``
 
 Counterexamples and directed tests
 ----------------------------------
