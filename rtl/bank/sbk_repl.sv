@@ -88,8 +88,8 @@ module sbk_repl
     end
   end
 
-  // A released way takes the rank after every kept way and every released way younger than it;
-  // a kept way counts only the kept ways younger than it. Both orders survive.
+  // A released way takes the rank after every kept way and after the released ways younger than
+  // it. A kept way counts only the kept ways younger than it, so both orders survive.
   localparam int unsigned COUNT_W = RANK_W + 1;
 
   logic [NUM_WAYS-1:0][NUM_WAYS-1:0] younger;

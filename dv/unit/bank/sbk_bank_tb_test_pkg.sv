@@ -1393,6 +1393,8 @@ package sbk_bank_tb_test_pkg;
           wr(w, ln(5020 + w, set), rng_data(), rand_strb(30), w % 2);
           wait_idle();
         end
+        preload(ln(5021, set), 1);
+        wait_idle();
         for (int w = 0; w < 5; w++) maint_way(ops[k], set, w, SCOPE_PART, 1);
         wait_idle();
         if (k != 1 && model.stat_cleans == cleans) fail($sformatf("maintenance op %0d cleaned no line", ops[k]));
