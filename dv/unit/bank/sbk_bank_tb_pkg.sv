@@ -334,6 +334,7 @@ package sbk_bank_tb_pkg;
     bit      eng_fail[$];
     int      stat_preload_locks, stat_relocations, stat_preload_fails, stat_preload_misses;
     int      stat_releases, stat_cleans, stat_invalidations, stat_scrubs;
+    int      stat_engine_rejects[8];
     // set and way of a relocation victim written back while its preload held D
     int      evicted_set = -1;
     int      evicted_way = -1;
@@ -1360,6 +1361,7 @@ package sbk_bank_tb_pkg;
         else if (m.dut_idx != idx) fail($sformatf("%s: LINE_BUSY names MSHR %0d, the line is in MSHR %0d", where, idx, m.dut_idx));
       end
       if (evicted_set >= 0) fail($sformatf("%s: rejected after its victim was written back", where));
+      if (r.op == OP_PRELOAD) stat_engine_rejects[reason]++;
       if (!ok) fail($sformatf("%s: rejected %s, which does not hold", where, reason_name(reason)));
     endfunction
 

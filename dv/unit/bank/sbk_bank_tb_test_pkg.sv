@@ -1183,6 +1183,24 @@ package sbk_bank_tb_test_pkg;
       foreach (behind[k]) note($sformatf("preload: port request entered A %0d cycles after the relocation %0d times", k, behind[k]));
       if (!behind.exists(1)) fail("preload: no read entered A one cycle after a relocation");
 
+      // no eviction buffer entry for the dirty victim: the relocation waits and then moves
+      b = ln(3150, 28);
+      wr(1, b, rng_data(), '1, 5);
+      wait_idle();
+      for (int w = 4; w < 8; w++) begin
+        wr(1, ln(3150 + w, 28), rng_data(), '1, 3);
+        wait_idle();
+      end
+      relocs = model.stat_relocations;
+      busy = model.stat_engine_rejects[RSN_EB_FULL];
+      env.eb_grant_pct = 0;
+      preload(b, 3);
+      tick(40);
+      env.eb_grant_pct = 100;
+      wait_idle();
+      if (model.stat_engine_rejects[RSN_EB_FULL] == busy) fail("preload: the relocation met no missing eviction buffer grant");
+      if (model.stat_relocations != relocs + 1) fail("preload: the relocation did not follow its retry");
+
       // relocation into an invalid way of the mask
       b = ln(3200, 30);
       rd(1, b, 5);
