@@ -1507,6 +1507,16 @@ package sbk_bank_tb_test_pkg;
       if (model.evicted_line.size() == 0 || model.evicted_line[$] != x)
         fail("scrub: the line written first was not the victim");
 
+      // an invalidated way is not read, even when its old data holds an error
+      quiesce();
+      flip_data(z, 6, 1);
+      resume();
+      maint_line(OP_INVAL, z);
+      wait_idle();
+      for (int w = 0; w < num_ways; w++) if (!model.ways[set][w].valid) scrub(set, w);
+      wait_idle();
+      if (env.err_events[ERR_DATA_CORR] != corr + 1) fail("scrub: an invalid way was read and checked");
+
       // tag errors in the set of a scrub
       tcorr = env.err_events[ERR_TAG_CORR];
       tuncorr = env.err_events[ERR_TAG_UNCORR];
