@@ -465,6 +465,7 @@ HIT and MISS count every port line request that reaches a bank, including failed
 Requests answered SLVERR for an uncorrectable tag entry count in neither.
 Engine, fill, correction and scrub passes count in neither.
 HIT, MISS and WB are 32-bit and wrap, and CNT_CLEAR clears them.
+An event reaches its counter in time for a read whose setup phase is 2 cycles after the bank reported it, and CNT_CLEAR also drops the events of the cycle before it.
 The counters follow the serialization point by a few cycles, so software reads them after the traffic it counts has drained.
 OCC is never cleared except by reset.
 The valid bit and owner of an uncorrectable tag entry cannot be trusted, so when such an entry is invalidated OCC is decremented for the owner its stored bits give, only if its stored valid bit is 1 and that owner is below ``NUM_PARTITIONS``, and OCC never goes below 0.
@@ -671,7 +672,7 @@ An epoch lasts max(EPOCH_LEN, 65536) cycles, counted from INIT_DONE.
 Writing EPOCH_LEN does not restart the running epoch, and if the running count already exceeds the new length, the epoch ends in the next cycle.
 At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
 An event in that same cycle is applied to the halved value.
-A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is.
+A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is, even when all its strobes are clear.
 An event for that slot in the cycle of the clear is lost.
 
 A request reaches its counter 7 cycles after its serialization point, so it counts in the epoch in which that update falls, and a request performed up to 7 cycles before a UMON_BIND write can still be counted after the clear.
@@ -937,6 +938,7 @@ Offsets that the map does not list read 0 and ignore writes.
 Array entries for partitions at or above ``NUM_PARTITIONS`` read 0 and ignore writes.
 Way bits at or above ``NUM_WAYS`` in MASK_SHADOW, MASK_ACTIVE, ALLOC_POOL and ALLOC_PIN read 0.
 A write takes effect in the cycle after its access phase.
+A read returns the value a register held in the cycle of the setup phase, except STATUS, IRQ_STATUS, LOCK_STATUS and MAINT_STATUS, which return their value in the access phase.
 
 Register map
 ~~~~~~~~~~~~
