@@ -60,6 +60,7 @@ module sbk_perf
 
       // stage 2: counters
       logic        [     OCC_W-1:0]                occ_q;
+      logic signed [       OCC_W:0]                occ_next;
       logic        [   COUNT_W-1:0]                hit_q;
       logic        [   COUNT_W-1:0]                miss_q;
       logic        [   COUNT_W-1:0]                writeback_q;
@@ -109,6 +110,9 @@ module sbk_perf
         end
       end
 
+      // An uncorrectable tag entry can report an owner that held no line, so occupancy stops at 0.
+      assign occ_next = $signed({1'b0, occ_q}) + (OCC_W + 1)'(delta_q);
+
       // A clear drops the sums in stage 1, which hold the events of the cycles before it, and
       // keeps the events of its own cycle, which enter stage 1 as it acts.
       always_ff @(posedge clk) begin
@@ -118,7 +122,7 @@ module sbk_perf
           miss_q      <= '0;
           writeback_q <= '0;
         end else begin
-          occ_q <= occ_q + OCC_W'(delta_q);
+          occ_q <= occ_next[OCC_W] ? '0 : occ_next[OCC_W-1:0];
           if (clear) begin
             hit_q       <= '0;
             miss_q      <= '0;
