@@ -206,7 +206,7 @@ module sbk_bank_ctl
   logic hold_rsp;
   logic blocked;
   logic eng_ready;
-  logic eng_evict_hold;
+  logic eng_decide_hold;
   logic leave;
 
   // Full-word write hits and installs write at M. Engine requests read at D whether or not they
@@ -218,7 +218,7 @@ module sbk_bank_ctl
   assign hold_rsp  = is_port && 32'(rsp_count) + 32'(rsp_inflight) + 1 > RSP_FIFO_DEPTH;
   assign blocked   = hold_book || hold_set || hold_rsp || d_respec;
   assign eng_ready = d_valid && is_engine && !blocked;
-  assign hold_d    = d_valid && (blocked || eng_evict_hold);
+  assign hold_d    = d_valid && (blocked || eng_decide_hold);
 
   // the data RAM read at D is side-effect free, so it does not wait for the decision
   assign ram_read  = d_valid && need_now;
@@ -259,80 +259,80 @@ module sbk_bank_ctl
   end
 
   // engine operations
-  logic                                     eng_accept;
-  reason_e                                  eng_reason;
-  logic       [     MSHR_W-1:0]             eng_reason_mshr;
-  logic                                     eng_alloc;
-  data_op_e                                 eng_data_op;
-  logic       [      WAY_W-1:0]             eng_data_way;
-  logic                                     eng_eb_alloc;
-  eb_kind_e                                 eng_eb_kind;
-  logic       [LINE_ADDR_W-1:0]             eng_eb_line;
-  logic       [     PART_W-1:0]             eng_eb_part;
-  logic       [   NUM_WAYS-1:0]             eng_write_ways;
-  logic       [   NUM_WAYS-1:0]             eng_install_ways;
-  tag_entry_t [   NUM_WAYS-1:0]             eng_row;
-  logic                                     eng_touch;
-  logic       [      WAY_W-1:0]             eng_touch_way;
-  logic       [   NUM_WAYS-1:0]             eng_release_ways;
-  logic       [   NUM_WAYS-1:0]             eng_release_candidates;
-  logic                                     eng_occ_inc;
-  logic       [   NUM_WAYS-1:0]             eng_occ_dec;
-  logic                                     eng_writeback;
-  logic       [     PART_W-1:0]             eng_writeback_part;
-  logic                                     eng_result_valid;
-  logic                                     eng_result_pending;
-  logic                                     eng_result_fail;
+  logic                         eng_accept;
+  reason_e                      eng_reason;
+  logic       [     MSHR_W-1:0] eng_reason_mshr;
+  logic                         eng_alloc;
+  data_op_e                     eng_data_op;
+  logic       [      WAY_W-1:0] eng_data_way;
+  logic                         eng_eb_alloc;
+  eb_kind_e                     eng_eb_kind;
+  logic       [LINE_ADDR_W-1:0] eng_eb_line;
+  logic       [     PART_W-1:0] eng_eb_part;
+  logic       [   NUM_WAYS-1:0] eng_write_ways;
+  logic       [   NUM_WAYS-1:0] eng_install_ways;
+  tag_entry_t [   NUM_WAYS-1:0] eng_row;
+  logic                         eng_touch;
+  logic       [      WAY_W-1:0] eng_touch_way;
+  logic       [   NUM_WAYS-1:0] eng_release_ways;
+  logic       [   NUM_WAYS-1:0] eng_release_candidates;
+  logic                         eng_occ_inc;
+  logic       [   NUM_WAYS-1:0] eng_occ_dec;
+  logic                         eng_writeback;
+  logic       [     PART_W-1:0] eng_writeback_part;
+  logic                         eng_result_valid;
+  logic                         eng_result_pending;
+  logic                         eng_result_fail;
 
   sbk_bank_eng #(
       .BANK_INDEX(BANK_INDEX),
       .NUM_BANKS (NUM_BANKS),
       .NUM_WAYS  (NUM_WAYS)
   ) u_eng (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ready         (eng_ready),
-      .leave         (leave && is_engine),
-      .d_req         (d_req),
-      .d_row         (d_row),
-      .base_row      (base_row),
-      .row_valid     (row_valid),
-      .d_hit         (d_hit),
-      .d_way         (d_way),
-      .d_alt_way     (d_alt_way),
-      .d_bypass      (d_bypass),
-      .mask          (d_mask),
-      .match_any     (match_any),
-      .match_idx     (match_idx),
-      .quota_full    (mshr_part_full[req.part]),
-      .mshr_free_any (mshr_free_any),
-      .eb_ready      (eb_ready),
-      .evict_hold    (eng_evict_hold),
-      .read_alt      (read_alt),
-      .accept        (eng_accept),
-      .reason        (eng_reason),
-      .reason_mshr   (eng_reason_mshr),
-      .alloc         (eng_alloc),
-      .data_op       (eng_data_op),
-      .data_way      (eng_data_way),
-      .eb_alloc      (eng_eb_alloc),
-      .eb_kind       (eng_eb_kind),
-      .eb_line       (eng_eb_line),
-      .eb_part       (eng_eb_part),
-      .write_ways    (eng_write_ways),
-      .install_ways  (eng_install_ways),
-      .new_row       (eng_row),
-      .touch         (eng_touch),
-      .touch_way     (eng_touch_way),
-      .release_ways  (eng_release_ways),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ready             (eng_ready),
+      .leave             (leave && is_engine),
+      .d_req             (d_req),
+      .d_row             (d_row),
+      .base_row          (base_row),
+      .row_valid         (row_valid),
+      .d_hit             (d_hit),
+      .d_way             (d_way),
+      .d_alt_way         (d_alt_way),
+      .d_bypass          (d_bypass),
+      .mask              (d_mask),
+      .match_any         (match_any),
+      .match_idx         (match_idx),
+      .quota_full        (mshr_part_full[req.part]),
+      .mshr_free_any     (mshr_free_any),
+      .eb_ready          (eb_ready),
+      .decide_hold       (eng_decide_hold),
+      .read_alt          (read_alt),
+      .accept            (eng_accept),
+      .reason            (eng_reason),
+      .reason_mshr       (eng_reason_mshr),
+      .alloc             (eng_alloc),
+      .data_op           (eng_data_op),
+      .data_way          (eng_data_way),
+      .eb_alloc          (eng_eb_alloc),
+      .eb_kind           (eng_eb_kind),
+      .eb_line           (eng_eb_line),
+      .eb_part           (eng_eb_part),
+      .write_ways        (eng_write_ways),
+      .install_ways      (eng_install_ways),
+      .new_row           (eng_row),
+      .touch             (eng_touch),
+      .touch_way         (eng_touch_way),
+      .release_ways      (eng_release_ways),
       .release_candidates(eng_release_candidates),
-      .occ_inc       (eng_occ_inc),
-      .occ_dec       (eng_occ_dec),
-      .writeback     (eng_writeback),
-      .writeback_part(eng_writeback_part),
-      .result_valid  (eng_result_valid),
-      .result_pending(eng_result_pending),
-      .result_fail   (eng_result_fail)
+      .occ_inc           (eng_occ_inc),
+      .occ_dec           (eng_occ_dec),
+      .writeback         (eng_writeback),
+      .writeback_part    (eng_writeback_part),
+      .result_valid      (eng_result_valid),
+      .result_pending    (eng_result_pending),
+      .result_fail       (eng_result_fail)
   );
 
   // the touched way is the relocation target once the victim cycle is over, else the D way
@@ -576,8 +576,8 @@ module sbk_bank_ctl
           accept = 1'b1;
         end
       endcase
-    end else if (eng_evict_hold) begin
-      // relocation victim: written back while the request holds D
+    end else if (eng_decide_hold) begin
+      // first cycle of a preload: a dirty relocation victim is written back
       data_op           = eng_data_op;
       data_way          = eng_data_way;
       data_line         = eng_eb_line;
@@ -595,8 +595,7 @@ module sbk_bank_ctl
   assign touch_hit = leave && is_port && !bad_any && hit_any
       && !(is_write && req.excl && !xmon_hit);
   assign dirty_hit = touch_hit && is_write && !hit_dirty;
-  assign install = leave && is_fill && !pass_failed && !repl_bypass
-      && !(victim_dirty && !eb_ready);
+  assign install = leave && is_fill && !pass_failed && !repl_bypass && !(victim_dirty && !eb_ready);
 
   always_comb begin
     decided_ways      = '0;
@@ -624,9 +623,9 @@ module sbk_bank_ctl
 
   // miss allocation and the eviction buffer lookup
   assign mshr_alloc_preload = is_engine;
-  assign mshr_alloc_idx    = mshr_free_idx;
-  assign mshr_alloc_eb_idx = eb_lookup_idx;
-  assign eb_claim_idx      = eb_lookup_idx;
+  assign mshr_alloc_idx     = mshr_free_idx;
+  assign mshr_alloc_eb_idx  = eb_lookup_idx;
+  assign eb_claim_idx       = eb_lookup_idx;
 
   always_comb begin
     eb_claim = 1'b0;
@@ -643,31 +642,30 @@ module sbk_bank_ctl
   end
 
   assign mshr_target.is_write = is_write;
-  assign mshr_target.port     = req.port;
-  assign mshr_target.rtag     = req.rtag;
-  assign mshr_target.resp     = req.excl ? RESP_EXOKAY : RESP_OKAY;
+  assign mshr_target.port = req.port;
+  assign mshr_target.rtag = req.rtag;
+  assign mshr_target.resp = req.excl ? RESP_EXOKAY : RESP_OKAY;
 
   // tag write: the decision plus the repair of corrected and uncorrectable entries
-  assign tag_write_ways       = leave ? (decided_ways | d_bad | d_corr) : '0;
-  assign tag_write            = |tag_write_ways;
-  assign tag_write_row        = new_row;
+  assign tag_write_ways = leave ? (decided_ways | d_bad | d_corr) : '0;
+  assign tag_write = |tag_write_ways;
+  assign tag_write_row = new_row;
 
-  assign lru_write            = touch_hit || install
-      || (is_engine && (eng_touch || |eng_release_ways));
-  assign lru_write_ranks      = (d_req.cls == CLS_RELEASE) ? released_ranks : touched_ranks;
+  assign lru_write = touch_hit || install || (is_engine && (eng_touch || |eng_release_ways));
+  assign lru_write_ranks = (d_req.cls == CLS_RELEASE) ? released_ranks : touched_ranks;
 
   // data stages
   assign data_valid           = (accept && (data_op != DOP_NONE || data_rsp.valid))
-      || (eng_evict_hold && eng_eb_alloc);
-  assign data_set             = d_set;
-  assign data_eb_idx          = eb_grant_idx;
+      || (eng_decide_hold && eng_eb_alloc);
+  assign data_set = d_set;
+  assign data_eb_idx = eb_grant_idx;
 
   // outcome broadcast and kill of younger requests of a rejected source
-  assign dres.valid           = leave;
-  assign dres.accept          = accept;
-  assign dres.src             = d_req.src;
-  assign dres.reason          = accept ? RSN_NONE : reason;
-  assign dres.mshr            = reason_mshr;
+  assign dres.valid = leave;
+  assign dres.accept = accept;
+  assign dres.src = d_req.src;
+  assign dres.reason = accept ? RSN_NONE : reason;
+  assign dres.mshr = reason_mshr;
 
   always_comb begin
     kill = '0;
@@ -693,7 +691,7 @@ module sbk_bank_ctl
       end
     end
     if (install && row_valid[victim_index]) occ_dec[victim_index] = 1'b1;
-    if (is_engine && (leave || eng_evict_hold)) occ_dec = occ_dec | eng_occ_dec;
+    if (is_engine && (leave || eng_decide_hold)) occ_dec = occ_dec | eng_occ_dec;
   end
 
   assign preload_pass = leave && is_fill && accept && pass_preload;
@@ -705,13 +703,13 @@ module sbk_bank_ctl
       tag_err.valid <= 1'b0;
       eng           <= '0;
     end else begin
-      perf.hit            <= count_hit;
-      perf.miss           <= count_miss;
-      perf.req_part       <= req.part;
-      perf.req_line       <= req.line;
-      perf.occ_inc        <= install || (leave && is_engine && eng_occ_inc);
-      perf.occ_inc_part   <= req.part;
-      perf.occ_dec        <= MAX_WAYS'(occ_dec);
+      perf.hit          <= count_hit;
+      perf.miss         <= count_miss;
+      perf.req_part     <= req.part;
+      perf.req_line     <= req.line;
+      perf.occ_inc      <= install || (leave && is_engine && eng_occ_inc);
+      perf.occ_inc_part <= req.part;
+      perf.occ_dec      <= MAX_WAYS'(occ_dec);
       for (int way = 0; way < MAX_WAYS; way++) begin
         perf.occ_dec_part[way] <= (way < NUM_WAYS) ? d_row[way%NUM_WAYS].owner : '0;
       end

@@ -106,9 +106,9 @@ module sbk_bank_data
       m_rewrite_q <= 1'b0;
       e_rewrite_q <= 1'b0;
     end else begin
-      m_valid_q   <= data_valid;
-      e_valid_q   <= m_valid_q;
-      m_write_q   <= data_valid && (data_op == DOP_FILL || data_op == DOP_WRITE);
+      m_valid_q <= data_valid;
+      e_valid_q <= m_valid_q;
+      m_write_q <= data_valid && (data_op == DOP_FILL || data_op == DOP_WRITE);
       m_rewrite_q <= data_valid && (data_op == DOP_RMW || data_op == DOP_CORRECT
           || data_op == DOP_MOVE);
       e_rewrite_q <= m_rewrite_q;
@@ -272,9 +272,9 @@ module sbk_bank_data
   always_comb begin
     victim_load        = e_valid_q && ((e_q.op == DOP_FILL && e_q.victim) || e_q.op == DOP_BYPASS
         || e_q.op == DOP_CLEAN);
-    victim_line.idx    = e_q.eb_idx;
-    victim_line.data   = e_line;
-    victim_line.strb   = '1;
+    victim_line.idx = e_q.eb_idx;
+    victim_line.data = e_line;
+    victim_line.strb = '1;
     victim_line.poison = e_double;
     if (e_q.op == DOP_BYPASS) begin
       victim_line.data   = e_q.wdata;

@@ -10,44 +10,44 @@ module sbk_bank_eng
     input logic rst_n,
 
     // engine request at D: ready when nothing else holds it, leave when it goes
-    input logic                            ready,
-    input logic                            leave,
+    input logic                      ready,
+    input logic                      leave,
     // only the class and the request fields the engine operations read
     /* verilator lint_off UNUSEDSIGNAL */
-    input stage_req_t                      d_req,
+    input stage_req_t                d_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input tag_entry_t [NUM_WAYS-1:0]       d_row,
-    input tag_entry_t [NUM_WAYS-1:0]       base_row,
-    input logic       [NUM_WAYS-1:0]       row_valid,
-    input logic       [NUM_WAYS-1:0]       d_hit,
-    input logic       [   WAY_W-1:0]       d_way,
-    input logic       [   WAY_W-1:0]       d_alt_way,
-    input logic                            d_bypass,
+    input tag_entry_t [NUM_WAYS-1:0] d_row,
+    input tag_entry_t [NUM_WAYS-1:0] base_row,
+    input logic       [NUM_WAYS-1:0] row_valid,
+    input logic       [NUM_WAYS-1:0] d_hit,
+    input logic       [   WAY_W-1:0] d_way,
+    input logic       [   WAY_W-1:0] d_alt_way,
+    input logic                      d_bypass,
     // the requester's mask as the victim was chosen with it
-    input logic       [NUM_WAYS-1:0]       mask,
-    input logic                            match_any,
-    input logic       [  MSHR_W-1:0]       match_idx,
-    input logic                            quota_full,
-    input logic                            mshr_free_any,
-    input logic                            eb_ready,
+    input logic       [NUM_WAYS-1:0] mask,
+    input logic                      match_any,
+    input logic       [  MSHR_W-1:0] match_idx,
+    input logic                      quota_full,
+    input logic                      mshr_free_any,
+    input logic                      eb_ready,
 
-    // relocation victim written back while D holds
-    output logic evict_hold,
+    // first cycle of a preload, which holds D
+    output logic decide_hold,
     output logic read_alt,
 
     // decision
-    output logic                 accept,
-    output reason_e              reason,
-    output logic    [MSHR_W-1:0] reason_mshr,
-    output logic                 alloc,
-    output data_op_e             data_op,
-    output logic    [ WAY_W-1:0] data_way,
+    output logic                  accept,
+    output reason_e               reason,
+    output logic     [MSHR_W-1:0] reason_mshr,
+    output logic                  alloc,
+    output data_op_e              data_op,
+    output logic     [ WAY_W-1:0] data_way,
 
     // eviction buffer entry
-    output logic                   eb_alloc,
-    output eb_kind_e               eb_kind,
-    output logic [LINE_ADDR_W-1:0] eb_line,
-    output logic [     PART_W-1:0] eb_part,
+    output logic                       eb_alloc,
+    output eb_kind_e                   eb_kind,
+    output logic     [LINE_ADDR_W-1:0] eb_line,
+    output logic     [     PART_W-1:0] eb_part,
 
     // tag and LRU writes
     output logic       [NUM_WAYS-1:0] write_ways,
@@ -59,10 +59,10 @@ module sbk_bank_eng
     output logic       [NUM_WAYS-1:0] release_candidates,
 
     // counter events
-    output logic                    occ_inc,
-    output logic [    NUM_WAYS-1:0] occ_dec,
-    output logic                    writeback,
-    output logic [      PART_W-1:0] writeback_part,
+    output logic                occ_inc,
+    output logic [NUM_WAYS-1:0] occ_dec,
+    output logic                writeback,
+    output logic [  PART_W-1:0] writeback_part,
 
     // engine result
     output logic result_valid,
@@ -75,19 +75,19 @@ module sbk_bank_eng
   localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  sbk_req_t                 req;
-  tag_entry_t               alt_entry;
+  sbk_req_t                   req;
+  tag_entry_t                 alt_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [    SET_W-1:0] d_set;
-  logic                     is_preload;
-  logic                     is_release;
-  logic                     is_maint;
-  logic                     is_scrub;
-  logic                     hit_any;
-  logic     [WAY_IDX_W-1:0] way_index;
-  logic     [WAY_IDX_W-1:0] alt_index;
-  logic                     way_in_build;
-  tag_entry_t               way_entry;
+  logic       [    SET_W-1:0] d_set;
+  logic                       is_preload;
+  logic                       is_release;
+  logic                       is_maint;
+  logic                       is_scrub;
+  logic                       hit_any;
+  logic       [WAY_IDX_W-1:0] way_index;
+  logic       [WAY_IDX_W-1:0] alt_index;
+  logic                       way_in_build;
+  tag_entry_t                 way_entry;
 
   assign req          = d_req.req;
   assign d_set        = line_set(req.line, BANK_BITS);
@@ -107,7 +107,7 @@ module sbk_bank_eng
   logic hit_in_mask;
   logic relocate;
   logic alt_dirty;
-  logic evicted_q;
+  logic decided_q;
   logic lock_q;
   logic move_q;
   logic written_q;
@@ -120,23 +120,23 @@ module sbk_bank_eng
   // reads the victim way and writes it back when a relocation finds it dirty. The second cycle
   // acts on the registered outcome and reads the line, so neither the hold, the read way nor the
   // touched way waits for the mask.
-  assign evict_hold   = ready && is_preload && !evicted_q;
-  assign read_alt     = is_preload && !evicted_q;
+  assign decide_hold  = ready && is_preload && !decided_q;
+  assign read_alt     = is_preload && !decided_q;
   assign touch_way    = (is_preload && move_q) ? d_alt_way : d_way;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evicted_q <= 1'b0;
+      decided_q <= 1'b0;
       lock_q    <= 1'b0;
       move_q    <= 1'b0;
       written_q <= 1'b0;
-    end else if (evict_hold) begin
-      evicted_q <= 1'b1;
+    end else if (decide_hold) begin
+      decided_q <= 1'b1;
       lock_q    <= hit_any && !locked_other && hit_in_mask;
       move_q    <= relocate;
       written_q <= relocate && alt_dirty && eb_ready;
     end else if (leave) begin
-      evicted_q <= 1'b0;
+      decided_q <= 1'b0;
       lock_q    <= 1'b0;
       move_q    <= 1'b0;
       written_q <= 1'b0;
@@ -195,7 +195,7 @@ module sbk_bank_eng
     result_pending = 1'b0;
     result_fail    = 1'b0;
 
-    if (evict_hold) begin
+    if (decide_hold) begin
       data_way       = d_alt_way;
       eb_kind        = EB_VICTIM;
       eb_line        = way_line(alt_entry.tag, d_set, BANK_ID, BANK_BITS);
@@ -223,13 +223,13 @@ module sbk_bank_eng
               result_pending = 1'b1;
             end
           end else if (lock_q) begin
-            accept                    = 1'b1;
-            write_ways[way_index]     = 1'b1;
-            new_row[way_index].lock   = 1'b1;
-            new_row[way_index].owner  = req.part;
-            touch                     = 1'b1;
-            occ_inc                   = way_entry.owner != req.part;
-            occ_dec[way_index]        = way_entry.owner != req.part;
+            accept                   = 1'b1;
+            write_ways[way_index]    = 1'b1;
+            new_row[way_index].lock  = 1'b1;
+            new_row[way_index].owner = req.part;
+            touch                    = 1'b1;
+            occ_inc                  = way_entry.owner != req.part;
+            occ_dec[way_index]       = way_entry.owner != req.part;
           end else if (!move_q) begin
             // locked by another partition, or no usable way in the mask
             accept      = 1'b1;
@@ -239,20 +239,20 @@ module sbk_bank_eng
             reason = RSN_EB_FULL;
           end else begin
             // One tag row write moves the line and drops the old way, so two copies never exist.
-            accept                  = 1'b1;
-            data_op                 = DOP_MOVE;
-            data_way                = d_alt_way;
-            write_ways[way_index]   = 1'b1;
-            write_ways[alt_index]   = 1'b1;
-            install_ways[alt_index] = 1'b1;
-            new_row[way_index]      = '0;
-            new_row[alt_index]      = way_entry;
-            new_row[alt_index].lock = 1'b1;
+            accept                   = 1'b1;
+            data_op                  = DOP_MOVE;
+            data_way                 = d_alt_way;
+            write_ways[way_index]    = 1'b1;
+            write_ways[alt_index]    = 1'b1;
+            install_ways[alt_index]  = 1'b1;
+            new_row[way_index]       = '0;
+            new_row[alt_index]       = way_entry;
+            new_row[alt_index].lock  = 1'b1;
             new_row[alt_index].owner = req.part;
-            touch                   = 1'b1;
-            occ_inc                 = 1'b1;
-            occ_dec[way_index]      = 1'b1;
-            occ_dec[alt_index]      = row_valid[alt_index];
+            touch                    = 1'b1;
+            occ_inc                  = 1'b1;
+            occ_dec[way_index]       = 1'b1;
+            occ_dec[alt_index]       = row_valid[alt_index];
           end
         end
 

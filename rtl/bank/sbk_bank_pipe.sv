@@ -511,7 +511,7 @@ module sbk_bank_pipe
       d_way     <= way_next;
       d_alt_way <= way_victim;
       d_bypass  <= way_bypass;
-      d_mask_q <= way_mask;
+      d_mask_q  <= way_mask;
     end
   end
 

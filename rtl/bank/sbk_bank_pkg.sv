@@ -100,11 +100,11 @@ package sbk_bank_pkg;
       if (op == OP_CORRECT) cls = CLS_CORRECT;
     end else if (src == SRC_ENGINE) begin
       case (op)
-        OP_PRELOAD:                        cls = CLS_PRELOAD;
-        OP_RELEASE:                        cls = CLS_RELEASE;
+        OP_PRELOAD:                         cls = CLS_PRELOAD;
+        OP_RELEASE:                         cls = CLS_RELEASE;
         OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL: cls = CLS_MAINT;
-        OP_SCRUB:                          cls = CLS_SCRUB;
-        default:                           cls = CLS_INVALID;
+        OP_SCRUB:                           cls = CLS_SCRUB;
+        default:                            cls = CLS_INVALID;
       endcase
     end else if (32'(src) < NUM_PORTS) begin
       if (op == OP_READ) cls = CLS_READ;

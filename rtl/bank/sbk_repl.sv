@@ -107,7 +107,8 @@ module sbk_repl
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (release_ways[way]) begin
-        released_ranks[way] = RANK_W'(kept_count + COUNT_W'($countones(younger[way] & release_ways)));
+        released_ranks[way] =
+            RANK_W'(kept_count + COUNT_W'($countones(younger[way] & release_ways)));
       end else begin
         released_ranks[way] = RANK_W'($countones(younger[way] & ~release_ways));
       end

@@ -32,25 +32,25 @@ module sbk_bank_sva
     input logic       [     MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
 
     // decisions at D
-    input logic                                tag_write,
-    input logic       [NUM_WAYS-1:0]           tag_write_ways,
-    input tag_entry_t [NUM_WAYS-1:0]           tag_write_row,
-    input logic       [   WAY_W-1:0]           d_way,
-    input logic       [NUM_WAYS-1:0]           d_way_mask,
-    input logic       [NUM_WAYS-1:0]           release_ways,
-    input logic                                pass_failed,
-    input logic                                mshr_merge,
-    input logic                                mshr_alloc,
-    input logic                                lru_write,
-    input logic     [NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
-    input logic                                mshr_pass,
-    input logic                                mshr_pass_bypass,
-    input logic                                data_valid,
-    input data_op_e                            data_op,
-    input logic     [   WAY_W-1:0]             data_way,
-    input logic                                data_victim,
-    input logic                                book_now,
-    input logic                                book_next,
+    input logic                                  tag_write,
+    input logic       [NUM_WAYS-1:0]             tag_write_ways,
+    input tag_entry_t [NUM_WAYS-1:0]             tag_write_row,
+    input logic       [   WAY_W-1:0]             d_way,
+    input logic       [NUM_WAYS-1:0]             d_way_mask,
+    input logic       [NUM_WAYS-1:0]             release_ways,
+    input logic                                  pass_failed,
+    input logic                                  mshr_merge,
+    input logic                                  mshr_alloc,
+    input logic                                  lru_write,
+    input logic       [NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
+    input logic                                  mshr_pass,
+    input logic                                  mshr_pass_bypass,
+    input logic                                  data_valid,
+    input data_op_e                              data_op,
+    input logic       [   WAY_W-1:0]             data_way,
+    input logic                                  data_victim,
+    input logic                                  book_now,
+    input logic                                  book_next,
 
     // outputs and their handshakes
     input logic         rsp_valid,
@@ -254,15 +254,17 @@ module sbk_bank_sva
 
   move_into_mask :
   assert property (move |-> d_way_mask[data_way] && !d_way_mask[d_way])
-  else $error("sbk_bank: relocation from way %0d into way %0d, mask %h", d_way, data_way, d_way_mask);
+  else
+    $error("sbk_bank: relocation from way %0d into way %0d, mask %h", d_way, data_way, d_way_mask);
 
   move_into_unlocked :
   assert property (move |-> !d_locked_ways[data_way] && d_hit[d_way])
   else $error("sbk_bank: relocation into locked way %0d or from a way that misses", data_way);
 
   release_ranks_permutation :
-  assert property (release_pass |-> lru_write == |release_ways
-                   && (!lru_write || is_permutation(lru_write_ranks)))
+  assert property (release_pass |-> lru_write == |release_ways && (!lru_write || is_permutation(
+      lru_write_ranks
+  )))
   else $error("sbk_bank: release ranks are not a permutation");
 
   release_to_oldest :
@@ -280,7 +282,9 @@ module sbk_bank_sva
 
   locked_line_kept :
   assert property (tag_write && !(d_req.cls inside {CLS_MAINT, CLS_PRELOAD, CLS_RELEASE})
-                   |-> (d_locked_ways & tag_write_ways & ~tag_write_row_locked(tag_write_row)) == '0)
+                   |-> (d_locked_ways & tag_write_ways & ~tag_write_row_locked(
+      tag_write_row
+  )) == '0)
   else $error("sbk_bank: a locked line lost its lock outside maintenance, preload and release");
 
   engine_result_known :

@@ -89,7 +89,11 @@ module sbk_mshr_sva
 
   // preload entries
   preload_without_target :
-  assert property (alloc && alloc_preload |=> !has_read[$past(alloc_idx)] && !full[$past(alloc_idx)])
+  assert property (alloc && alloc_preload |=> !has_read[$past(
+      alloc_idx
+  )] && !full[$past(
+      alloc_idx
+  )])
   else $error("sbk_mshr: preload entry %0d allocated with a target", $past(alloc_idx));
 
   failed_pass_only_for_preload :
