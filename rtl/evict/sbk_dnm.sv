@@ -14,6 +14,7 @@ module sbk_dnm
 );
 
   localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+  localparam int unsigned BANK_SPAN = 2 ** SEL_W;
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
   localparam int unsigned FILL_INDEX_W = BANK_BITS + MSHR_W;
   localparam int unsigned FILL_IDS = NUM_BANKS * MAX_MSHRS;
@@ -70,6 +71,8 @@ module sbk_dnm
   logic [NUM_BANKS-1:0] ar_ready;
   logic [LINE_ADDR_W-1:0] ar_line[NUM_BANKS];
   logic [MSHR_W-1:0] ar_mshr[NUM_BANKS];
+  logic [LINE_ADDR_W-1:0] ar_line_span[BANK_SPAN];
+  logic [MSHR_W-1:0] ar_mshr_span[BANK_SPAN];
 
   // read address register
   logic [SEL_W-1:0] ar_ptr_q;
@@ -140,10 +143,16 @@ module sbk_dnm
     assign ar_mshr[b]    = fill[b].ar_mshr;
   end
 
+  // padded to every value of a bank index, so a one-bank build reads no entry past the end
+  for (genvar b = 0; b < BANK_SPAN; b++) begin : g_bank_span
+    assign ar_line_span[b] = (b < NUM_BANKS) ? ar_line[b%NUM_BANKS] : '0;
+    assign ar_mshr_span[b] = (b < NUM_BANKS) ? ar_mshr[b%NUM_BANKS] : '0;
+  end
+
   // fill reads, round-robin over banks
   assign ar_pick   = next_bank(ar_request, ar_ptr_q);
   assign ar_take   = init_done && !ar_valid_q && |ar_request;
-  assign ar_new_id = M_ID_W'({BANK_W'(ar_pick), ar_mshr[ar_pick]});
+  assign ar_new_id = M_ID_W'({BANK_W'(ar_pick), ar_mshr_span[ar_pick]});
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ar_ready
     assign ar_ready[b]      = ar_take && ar_pick == SEL_W'(b);
@@ -165,7 +174,7 @@ module sbk_dnm
   always_ff @(posedge clk) begin
     if (ar_take) begin
       ar_id_q   <= ar_new_id;
-      ar_line_q <= ar_line[ar_pick];
+      ar_line_q <= ar_line_span[ar_pick];
     end
   end
 
@@ -186,7 +195,7 @@ module sbk_dnm
   always_comb begin
     fill_mask = '0;
     for (int i = 0; i < POISON_ENTRIES; i++) begin
-      fill_match[i] = poison_valid_q[i] && poison_line_q[i] == ar_line[ar_pick];
+      fill_match[i] = poison_valid_q[i] && poison_line_q[i] == ar_line_span[ar_pick];
       if (fill_match[i]) fill_mask = fill_mask | poison_mask_q[i];
     end
   end

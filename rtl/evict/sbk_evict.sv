@@ -15,6 +15,7 @@ module sbk_evict
 );
 
   localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+  localparam int unsigned BANK_SPAN = 2 ** SEL_W;
   localparam int unsigned ENTRY_W = LINE_W + LINE_BYTES + WORDS_PER_LINE;
 
   typedef enum logic [2:0] {
@@ -112,6 +113,8 @@ module sbk_evict
   logic          [     MSHR_W-1:0] claim_mshr      [ NUM_BANKS];
   logic          [  NUM_BANKS-1:0] data_valid;
   sbk_eb_data_t                    victim          [ NUM_BANKS];
+  sbk_eb_data_t                    victim_span     [ BANK_SPAN];
+  sbk_eb_data_t                    victim_write;
 
   // grants
   logic          [      SEL_W-1:0] rotate_q;
@@ -180,6 +183,11 @@ module sbk_evict
     assign claim_mshr[b]  = eb[b].claim_mshr;
     assign data_valid[b]  = eb[b].data_valid;
     assign victim[b]      = eb[b].data;
+  end
+
+  // victims padded to every value of a bank index, so a one-bank build reads no entry past the end
+  for (genvar b = 0; b < BANK_SPAN; b++) begin : g_bank_span
+    assign victim_span[b] = (b < NUM_BANKS) ? victim[b%NUM_BANKS] : '0;
   end
 
   // state summaries
@@ -337,8 +345,9 @@ module sbk_evict
 
   // victim register writes, one per cycle
   assign write_bank = next_bank(data_valid, write_ptr_q);
-  assign write_en   = |data_valid;
-  assign write_idx  = victim[write_bank].idx;
+  assign write_en = |data_valid;
+  assign victim_write = victim_span[write_bank];
+  assign write_idx = victim_write.idx;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_data_ready
     assign data_ready[b]    = write_en && write_bank == SEL_W'(b);
@@ -401,7 +410,7 @@ module sbk_evict
       .rst_n     (rst_n),
       .write_en  (write_en),
       .write_addr(write_idx),
-      .write_data({victim[write_bank].poison, victim[write_bank].strb, victim[write_bank].data}),
+      .write_data({victim_write.poison, victim_write.strb, victim_write.data}),
       .read_en   (read_en),
       .read_addr (read_idx),
       .read_data (read_data)
