@@ -26,8 +26,34 @@ def read_known_issues(path):
     return known
 
 
-# tests that ran longest in earlier runs, started first when no durations were recorded
-KNOWN_LONG = []
+# Tests that took 40 s or more in a full run at three jobs, longest first. They start first when
+# the build folder holds no durations yet.
+KNOWN_LONG = [
+    "top_alloc_epochs",
+    "top_alloc_epochs_min",
+    "top_dr5_quota_one_random",
+    "bank_verilator",
+    "top_perf_realloc_stall",
+    "top_isolation_umon",
+    "top_umon_counters_s16",
+    "top_irq_sources_p8",
+    "top_umon_counters_b1",
+    "top_umon_counters_p8",
+    "top_dr6_tag_flip_fills_pending",
+    "secded_formal",
+    "top_alloc_commit_fill_min",
+    "top_lock_ranges",
+    "top_umon_counters",
+    "top_umon_counters_max",
+    "top_smoke_max",
+    "top_maint_partition_mask",
+    "top_irq_sources",
+    "top_dr11_random_initial_state",
+    "top_lock_relocate",
+    "top_alloc_commit_fill",
+    "top_engine_random",
+    "top_bursts",
+]
 
 
 def read_durations(path):
