@@ -15,6 +15,7 @@ namespace {
 constexpr uint32_t kEpochLength = 0x10000;
 
 uint32_t way_bits(const Harness& h) { return (1u << h.build.num_ways) - 1u; }
+int popcount(uint32_t v) { return __builtin_popcount(v); }
 
 void write_part_cfg(Harness& h, int partition, int min_ways, bool automatic) {
   const uint32_t value = uint32_t(h.build.mshrs_per_bank) | (uint32_t(min_ways) << SBK_PART_CFG_MIN_WAYS_SHIFT) |
@@ -77,7 +78,8 @@ void check_status(Harness& h, const char* what) {
 }
 
 // cyclic reuse over depth tags in every sampled set of every bank, rounds times: after the first
-// round every access hits the directory at rank depth-1 (C of index depth), the first round misses
+// round every access hits the directory at rank depth-1 (C of index depth), the first round misses;
+// one port carries each set's steps of a partition, so they keep their order
 void reuse_steps(Harness& h, std::vector<MonitorStep>& out, int partition, int depth, int rounds, uint64_t tag_base,
                  int port_offset) {
   const std::vector<int> sets = sampled_sets(h);
@@ -86,7 +88,7 @@ void reuse_steps(Harness& h, std::vector<MonitorStep>& out, int partition, int d
       for (int b = 0; b < h.build.num_banks; b++)
         for (int set : sets) {
           MonitorStep s;
-          s.port = int((set + b + t + port_offset) % kNumPorts);
+          s.port = int((set + b + port_offset) % kNumPorts);
           s.partition = partition;
           s.line = h.line_in(b, set, tag_base + uint64_t(t));
           s.kind = (t + r) % 3 == 0 ? MonitorStep::kFullWrite : MonitorStep::kRead;
@@ -106,8 +108,8 @@ std::string mask_text(const Harness& h, const std::vector<int>& parts) {
 
 }  // namespace
 
-// new masks predicted exactly over five epochs of automatic allocation, with a pinned way, a
-// repeated slot, a monitored partition without AUTO, minima above the pool and a recovery
+// new masks predicted exactly over six epochs of automatic allocation, with a pinned way, a
+// repeated slot, a monitored partition without AUTO, minima above the pool, a recovery and ties
 static void test_alloc_epochs(Harness& h) {
   h.model->set_sampled_sets(h.build.umon_sampled_sets);
   const int ways = h.build.num_ways;
@@ -126,12 +128,21 @@ static void test_alloc_epochs(Harness& h) {
   const std::vector<int> parts{1, 2, 3, 4, 6};
   const uint32_t start_masks = h.model->active_mask(1);
 
-  // reuse depths per epoch and partition 1 to 4
-  const int depth[5][4] = {{2, 5, 9, 14}, {12, 3, 3, 6}, {1, 16, 7, 4}, {4, 4, 4, 4}, {6, 2, 11, 1}};
+  // reuse depths per epoch and partition 1 to 4; the last epoch starts from cleared counters with
+  // no minimum and no pin, so its equal curves tie, and with a pool of 7 ways the lower slots win
+  // 3 ways each and the last way goes to slot 0
+  const int depth[6][4] = {{2, 5, 9, 14}, {12, 3, 3, 6}, {1, 16, 7, 4}, {4, 4, 4, 4}, {6, 2, 11, 1}, {3, 3, 3, 3}};
   bool changed = false;
-  for (int e = 0; e < 5 && !h.hung(); e++) {
+  for (int e = 0; e < 6 && !h.hung(); e++) {
     if (e == 3) write_part_cfg(h, 2, ways, true);
     if (e == 4) write_part_cfg(h, 2, 0, true);
+    if (e == 5) {
+      set_pool(h, 0x007F, 0);
+      write_part_cfg(h, 1, 0, true);
+      write_part_cfg(h, 4, 0, true);
+      for (int s = 0; s < 4; s++) bind_slot(h, s, true, s + 1);
+      h.run(50);
+    }
     std::vector<MonitorStep> steps;
     for (int q = 0; q < 4; q++) reuse_steps(h, steps, q + 1, depth[e][q], 3, 0x1000 * uint64_t(e + 1) + 0x40 * uint64_t(q), q);
     // the monitored partition without AUTO, and traffic outside the sampled sets
@@ -167,6 +178,8 @@ static void test_alloc_epochs(Harness& h) {
            e, st.issued, st.cycles, seen - end_due, h.model->alloc_err(), mask_text(h, parts).c_str());
     changed = changed || h.model->active_mask(1) != start_masks;
     if (e == 3 && !h.model->alloc_err()) h.env.fail("epoch 3: the model did not raise ALLOC_ERR");
+    if (e == 5 && (popcount(h.model->active_mask(1) & 0x7F) != 4 || popcount(h.model->active_mask(2) & 0x7F) != 3))
+      h.env.fail("epoch 5: the model did not give 4 and 3 pool ways to slots 0 and 1");
   }
   if (!changed) h.env.fail("no epoch changed a mask, so the test shows nothing");
   h.quiesce();

@@ -285,7 +285,8 @@ static void test_dr7(Harness& h) {
       for (int b = 0; b < banks; b++)
         for (int set : sets) {
           MonitorStep s;
-          s.port = int((set / 8 + t + b) % kNumPorts);
+          // one port per set keeps the order of its six tags
+          s.port = int((set / 8 + b) % kNumPorts);
           s.partition = b + 1;
           s.line = h.line_in(b, set, 0x300 + uint64_t(t));
           s.kind = MonitorStep::kRead;
