@@ -403,12 +403,12 @@ Allocation engine
 Participants, pins and starting counts take three cycles, and a run whose minima exceed the pool stops there with ALLOC_ERR.
 
 The search (``sbk_alloc_search``) scans the extents j one per cycle for all 8 slots in parallel, with cross-multiplication of a 28-bit sum by a 5-bit extent in place of division.
-The products of the next cycle are formed for both outcomes of the current comparison and registered, and the choice is made after the register, so no multiplier follows a comparison in one cycle.
+The products of the next cycle are formed for both outcomes of the current comparison and registered as carry-save rows, which the comparison adds, and the choice is made after the register, so no multiplier follows a comparison in one cycle.
 A tree of pairwise comparisons (``sbk_alloc_rank``) picks the round's winner in 6 cycles, ties going to the lower slot.
 
 Keep and fill take one slot per cycle, and the new masks are written to ``sbk_mask`` in one cycle.
 IRQ_STATUS.EPOCH is set in that cycle, and ALLOC_ERR clears and ALLOC_BUSY falls one cycle later, when the new masks are visible.
-The longest run (15 rounds of one way each, then one round without utility) is 302 cycles against an epoch of at least 65,536.
+The longest run (15 rounds of one way each, then one round without utility) is about 300 cycles against an epoch of at least 65,536.
 
 Engines
 -------
