@@ -162,6 +162,12 @@ static void test_alloc_epochs(Harness& h) {
                  end_due);
       return;
     }
+    // STATUS.ALLOC_BUSY is 1 from the epoch end until the engine commits
+    if (e != 3) {
+      h.run(end_due + 4 - h.env.cycle);
+      if (!(h.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_ALLOC_BUSY_MASK) && !h.dut()->irq_epoch)
+        h.env.fail("epoch %d: STATUS.ALLOC_BUSY read 0 just after the epoch end", e);
+    }
     const uint64_t seen = wait_epoch_pin(h, 2 * kEpochLength);
     if (!seen) return;
     h.model->epoch_end();
