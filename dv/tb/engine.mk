@@ -32,3 +32,7 @@ TB_TESTS += \
   top_counters:default:70 \
   top_irq_sources:default:71 \
   top_irq_sources_p8:p8:72:top_irq_sources
+TB_TESTS += \
+  top_engine_random_min:min:57:top_engine_random \
+  top_scrub_traffic_min:min:68:top_scrub_traffic \
+  top_irq_sources_min:min:73:top_irq_sources
