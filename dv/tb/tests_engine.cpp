@@ -109,6 +109,7 @@ void lock_relocate(Harness& h) {
   }
   printf("reads around the relocation: AR from %" PRId64 " to %" PRId64 " cycles after the LOCK_CMD write\n", earliest,
          latest);
+  h.check_counters("relocations");
 }
 
 // a partition whose ways are all locked: a third preload per set fails, misses bypass, and
@@ -143,6 +144,7 @@ void lock_all_ways(Harness& h) {
     h.exact_line_read(3, 5, other, h.line_in(bank, 5, 0x600 + uint64_t(pass)), &o);
     expect_outcome(h, o, Outcome::kHit, "locked line after another partition's fills");
   }
+  h.check_counters("every way locked");
 }
 
 // a release sweep racing with misses of the same partition to the same sets
@@ -311,6 +313,7 @@ void lock_suspend(Harness& h) {
     for (int t = 0; t < 9 && !h.hung(); t++) h.exact_line_read(0, 4, part, h.line_in(0, set, 0xBC0 + uint64_t(t)));
   }
   h.check_error_log("after the release");
+  h.check_counters("suspended commands");
 }
 
 // a preload of a line that another partition holds locked fails and leaves it alone
@@ -334,6 +337,7 @@ void lock_other_partition(Harness& h) {
     for (int t = 0; t < 9 && !h.hung(); t++) h.exact_line_read(0, 4, 0, h.line_in(bank, 140, 0xC20 + uint64_t(t)));
   }
   h.check_error_log("preloads of locked lines");
+  h.check_counters("preloads of locked lines");
 }
 
 // ranges over every bank, empty and one-line ranges, and a range larger than the cache
@@ -409,6 +413,7 @@ void maint_ops(Harness& h) {
     }
   }
   h.check_error_log("maintenance operations");
+  h.check_counters("maintenance operations");
 }
 
 // maintenance under random port reads of the same lines and writes of other lines in the same
