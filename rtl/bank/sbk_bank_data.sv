@@ -244,12 +244,18 @@ module sbk_bank_data
       .read_data (ram_rdata)
   );
 
-  // response leaving E
+  // response leaving E; a write that leaves part of a poisoned word poisoned fails
   logic [BEATS_PER_LINE-1:0] e_beat_err;
   logic                      e_read;
+  logic                      e_write_poisoned;
 
-  assign e_read     = e_q.op == DOP_READ;
+  assign e_read = e_q.op == DOP_READ;
   assign e_beat_err = beat_errors(e_double);
+  assign e_write_poisoned = e_is_rmw && |(e_double & touched_words(
+      e_q.wstrb
+  ) & ~full_words(
+      e_q.wstrb
+  ));
 
   always_comb begin
     rsp_push          = e_valid_q && e_q.rsp.valid;
@@ -265,6 +271,8 @@ module sbk_bank_data
       rsp_line.data     = e_line;
     end else if (!e_q.rsp.is_write && e_q.rsp.resp == RESP_SLVERR) begin
       rsp_line.beat_err = '1;
+    end else if (e_write_poisoned) begin
+      rsp_line.resp = RESP_SLVERR;
     end
   end
 

@@ -612,11 +612,14 @@ package sbk_bank_tb_pkg;
         e = new_expect(t, is_write);
         e.due = 1;
         if (is_write) begin
+          // a partial write into a poisoned word is merged, keeps the poison and fails
+          bit poisoned_part;
+          poisoned_part = |(ways[s][w].poison & touched_words(t.wstrb) & ~full_words(t.wstrb));
           ways[s][w].data = merge_bytes(ways[s][w].data, t.wdata, t.wstrb);
           ways[s][w].poison &= ~full_words(t.wstrb);
           ways[s][w].flip1 &= ~touched_words(t.wstrb);
           ways[s][w].dirty = 1;
-          e.resp = r.excl ? RESP_EXOKAY : RESP_OKAY;
+          e.resp = poisoned_part ? RESP_SLVERR : r.excl ? RESP_EXOKAY : RESP_OKAY;
         end else begin
           e.data = ways[s][w].data;
           e.poison = ways[s][w].poison;
