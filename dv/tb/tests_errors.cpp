@@ -540,7 +540,8 @@ void scrub_traffic(Harness& h) {
 void ecc_traffic(Harness& h) {
   const int ways = h.build.num_ways;
   std::vector<uint64_t> pool = lines_in_sets(h, {20, 21, 22}, 0xA0, 5);
-  std::vector<uint64_t> readonly = lines_in_sets(h, {23}, 0xA8, 3);
+  // the read-only set lies outside the 4 KiB pages of the pool, so no pool burst reaches it
+  std::vector<uint64_t> readonly = lines_in_sets(h, {100}, 0xA8, 3);
   for (uint64_t line : readonly) h.errors.set_ecc_line(line);
   std::vector<TrafficMix> mixes(kNumPorts);
   for (int p = 0; p < kNumPorts; p++) {
