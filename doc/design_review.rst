@@ -36,7 +36,7 @@ A case for a unit that is not built yet is stated in the specification and waits
      - data corruption
      - An operation whose write depends on its own read holds its set from D until the write is issued, and younger requests to the set wait at D.
      - ``bank_dr3`` covers back-to-back byte stores to one word, a byte store followed by a full-word store, and a fill pass into the stored way one cycle after the store under a one-way mask (required by the test). ``top_dr3_store_then_fill_one_way`` sends byte stores to one word from four ports beside such a fill. ``bank_ecc_data`` places a byte write right behind the read that queues a data correction but does not check that the two overlap. No test reads right after a relocation.
-     - passes in make test; relocation not built yet (lock engine)
+     - passes in make test; the relocation case is covered by ``bank_preload`` (a read right after a relocation, with and without a dirty victim) and ``top_lock_relocate``
    * - DR-4
      - Nine stores merge into one MSHR during its fill. The ninth finds the target list full, has no rule, is dropped, and its ID hangs.
      - hang
@@ -53,20 +53,20 @@ A case for a unit that is not built yet is stated in the specification and waits
      - A single tag bit flips in a set with four fills pending at 4 MSHRs per bank. Every fill pass is rejected for the syndrome and fill passes outrank the correction pass, so the bank livelocks.
      - hang
      - Correction passes rank above fill passes, and a single-bit tag error no longer rejects (see DR-14).
-     - ``bank_dr6`` (4 MSHRs) flips a tag bit in a set with every MSHR's fill pending, and requires the set to drain, the entry to be rewritten and the error to be logged. The top-level harness cannot flip array bits, so there is no top-level test.
-     - passes in make test (bank only)
+     - ``bank_dr6`` (4 MSHRs) flips a tag bit in a set with every MSHR's fill pending, and requires the set to drain, the entry to be rewritten and the error to be logged. ``top_dr6_tag_flip_fills_pending`` flips a tag bit through the macro models in a set with four fills pending at 4 MSHRs per bank, under the cycle watchdog.
+     - passes in make test
    * - DR-7
      - Sampling on the global set index puts every sampled set in bank 0. Bank 0's directory needs four times the rows, and partitions that avoid bank 0 show no utility.
      - performance, sizing
      - Sample on the set-within-bank index, a multiple of ``NUM_BANKS`` x 256 / ``UMON_SAMPLED_SETS`` in every bank.
-     - No test yet. The reference model does not predict monitor counters yet.
-     - not built yet (utility monitors)
+     - ``top_dr7_sampling_all_banks`` and ``top_dr7_sampling_all_banks_max`` send a partition's traffic to banks 1 to 3 only and require its counters as the model predicts them. ``top_umon_counters_b1`` and ``top_umon_counters_s16`` cover one bank and 16 sampled sets, and ``umon_atd_random`` runs the slice at every bank and sampled-set count.
+     - passes in make test
    * - DR-8
      - A dirty line with a double-bit error is evicted with that word's strobes cleared. A later read fills the old word from memory and returns it with OKAY.
      - data corruption
      - An 8-entry poison table at the downstream master marks such words, a matching fill installs them poisoned, a full-word write clears them, and a full table raises a fatal error.
-     - ``bank_ecc_data`` evicts a dirty line with a double-bit error and reads it back as SLVERR against the bench's memory model, and checks that a partial write keeps the poison and a full-word write clears it. ``evict_poison`` makes, matches and clears table entries and requires POISON_FULL on the ninth line. ``evict_random_poison`` adds random traffic.
-     - passes in make test; the round trip through both units is not run, because the top-level harness cannot flip array bits
+     - ``bank_ecc_data`` evicts a dirty line with a double-bit error and reads it back as SLVERR against the bench's memory model, and checks that a partial write keeps the poison and a full-word write clears it. ``top_dr8_poison_round_trip`` makes the round trip through the macro models, the bank and the downstream master. ``evict_poison`` makes, matches and clears table entries and requires POISON_FULL on the ninth line. ``evict_random_poison`` adds random traffic.
+     - passes in make test
    * - DR-9
      - With 16 MSHRs in all, an MSHR lives about 68 cycles plus a replay, which caps downstream R at about 89%.
      - performance
@@ -107,11 +107,11 @@ A case for a unit that is not built yet is stated in the specification and waits
      - Two participants with the same mask both keep ways 0 to 7, ways 8 to 15 go to neither, and a pinned way can be given away.
      - wrong behaviour
      - Pinned ways go first, then each participant keeps its unclaimed current ways in slot order, then the rest are filled from unclaimed pool ways, so every pool way has one owner.
-     - No test yet. The reference model does not predict way assignment yet.
-     - not built yet (allocation engine)
+     - ``alloc_engine`` (and its 8-way and 8-partition builds) runs the directed case of two participants with full masks and a pinned way, then thousands of random snapshots against the model's allocation. ``top_alloc_epochs`` predicts the exact masks over several epochs at the top level.
+     - passes in make test
    * - DR-16
      - A preload meets another partition's miss in flight for its line, merges into it, and the line lands unlocked or locked in the other partition's way.
      - wrong behaviour
      - A preload request that meets an MSHR for its line is rejected and retried after the fill pass.
-     - No test yet.
-     - not built yet (lock engine)
+     - ``bank_preload`` sends a preload into a port miss in flight and requires a reject until the fill pass, then the lock in the preloading partition's way. ``top_lock_preload_vs_miss`` and ``top_model_cex_10`` do the same at the top level.
+     - passes in make test
