@@ -757,6 +757,10 @@ For each line:
 * On a miss, the line is fetched like a read miss of q without a port request and installed locked and owned by q at its fill pass.
 * When q's mask has no way in the set that is invalid or unlocked, the line is not locked and counts as a failure (for a miss, at its fill pass, which then bypasses).
 * A preload request that finds a miss entry in flight for its line waits until that line is installed, then follows the rules above.
+* A preload whose fill receives a downstream error installs nothing and counts as a failure.
+
+The mask used is q's active mask as it stands when the preload request is performed.
+A relocated line keeps its data word by word: correctable words are written corrected, uncorrectable words stay poisoned, and the move logs no data error.
 
 A port request that misses on a line the preload is fetching merges into the preload's miss entry and is answered at its fill pass.
 
