@@ -14,6 +14,8 @@ namespace sbk {
 // of the requests to each sampled set is then the order in which they are issued, which is the
 // order the model applies them in. Requests to unsampled sets run freely beside them.
 
+static constexpr uint32_t kShortEpoch = 0x10000;
+
 std::vector<int> sampled_sets(const Harness& h) {
   std::vector<int> out;
   const int step = h.build.num_banks * 256 / h.build.umon_sampled_sets;
@@ -248,7 +250,7 @@ static void test_umon_counters(Harness& h) {
   // an epoch end halves every counter
   h.reg_write(SBK_IRQ_STATUS_OFFSET, SBK_IRQ_STATUS_EPOCH_MASK);
   h.reg_write(SBK_EPOCH_LEN_OFFSET, 0);
-  wait_epoch(h, 80000);
+  const uint64_t first_end = wait_epoch(h, 80000);
   h.model->epoch_end();
   h.reg_write(SBK_EPOCH_LEN_OFFSET, 0x100000);
   check_monitor_counters(h, "after the epoch end");
@@ -267,6 +269,26 @@ static void test_umon_counters(Harness& h) {
   check_monitor_counters(h, "after the rebind");
   run_ordered(h, random_steps(h, users, 2000, 0x80), 2000000, &st);
   check_monitor_counters(h, "second epoch");
+
+  // a length below the running count ends the epoch in the next cycle
+  if (first_end) {
+    const uint64_t run_to = first_end + 70000;
+    if (h.env.cycle < run_to) h.run(run_to - h.env.cycle);
+    // the irq_epoch pin shows the cycle; the APB write completes in the cycle before `written`
+    h.reg_write(SBK_IRQ_ENABLE_OFFSET, SBK_IRQ_ENABLE_EPOCH_MASK);
+    h.reg_write(SBK_EPOCH_LEN_OFFSET, kShortEpoch);
+    const uint64_t written = h.env.cycle;
+    while (!h.dut()->irq_epoch && h.env.cycle - written < 1000 && !h.hung()) h.tick();
+    const uint64_t rise = h.env.cycle;
+    h.reg_write(SBK_IRQ_STATUS_OFFSET, SBK_IRQ_STATUS_EPOCH_MASK);
+    h.reg_write(SBK_IRQ_ENABLE_OFFSET, 0);
+    h.model->epoch_end();
+    printf("EPOCH_LEN written %" PRIu64 " cycles into the epoch: irq_epoch high %" PRIu64 " cycles after the write\n",
+           written - first_end, rise - written);
+    if (rise - written > 8)
+      h.env.fail("EPOCH_LEN below the running count: irq_epoch rose %" PRIu64 " cycles after the write", rise - written);
+    check_monitor_counters(h, "after the shortened epoch");
+  }
   h.quiesce();
 }
 SBK_TEST("top_umon_counters", test_umon_counters);
