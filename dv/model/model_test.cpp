@@ -768,6 +768,11 @@ static void test_lock() {
   c8.num_partitions = 8;
   CacheModel m8(c8);
   CHECK(m8.preload(9, 0, 0x3FF) == 0 && m8.counters(9).occ == 0);
+  // and leaves LOCK_FAIL_CNT of the last preload alone
+  m8.write_shadow_mask(0, 0);
+  m8.commit_masks();
+  CHECK(m8.preload(0, 0x1000, 0x1000) == 1);
+  CHECK(m8.preload(9, 0, 0x3FF) == 1 && ((m8.error_log().irq_status >> CacheModel::kIrqLockDone) & 1));
   CHECK(m.check_invariants().empty());
 }
 

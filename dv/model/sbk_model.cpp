@@ -744,11 +744,12 @@ CacheModel::PreloadOutcome CacheModel::preload_line(int partition, uint64_t line
 }
 
 uint32_t CacheModel::preload(int partition, uint64_t start, uint64_t end) {
-  lock_fail_ = 0;
+  // a partition outside the build completes at once without effect, LOCK_FAIL_CNT included
+  errors_.irq_status |= 1u << kIrqLockDone;
   if (partition >= config_.num_partitions) return lock_fail_;
+  lock_fail_ = 0;
   for (uint64_t line = start >> 6; line <= end >> 6 && (end >> 6) >= (start >> 6); line++)
     preload_line(partition, line);
-  errors_.irq_status |= 1u << kIrqLockDone;
   return lock_fail_;
 }
 
