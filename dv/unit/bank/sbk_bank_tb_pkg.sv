@@ -45,6 +45,7 @@ package sbk_bank_tb_pkg;
   function automatic void fail(string msg);
     error_count++;
     $display("ERROR @%0d: %s", cycle, msg);
+    if (error_count >= 10) $fatal(1, "stopped at the tenth error");
   endfunction
 
   function automatic void note(string msg);

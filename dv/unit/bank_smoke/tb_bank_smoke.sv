@@ -65,6 +65,7 @@ module tb_bank_smoke;
   task automatic fail(input string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors >= 10) $fatal(1, "stopped at the tenth error");
   endtask
 
   // memory behind the bank and the value every read must return
