@@ -24,11 +24,12 @@ $(ALLOC_BUILD)/$(1)/tb_alloc: $(ALLOC_DEPS)
 endef
 
 # $(call alloc_test,NAME,BUILD,SEED)
+# With SIM_BUILD_ONLY the test passes once its bench is built, as the simulator's tests do.
 define alloc_test
 TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(ALLOC_BUILD)/$(2)/tb_alloc
-	$(ALLOC_BUILD)/$(2)/tb_alloc +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
+	$$(if $$(SIM_BUILD_ONLY),@echo "$(1): built",$(ALLOC_BUILD)/$(2)/tb_alloc +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3))
 endef
 
 $(eval $(call alloc_build,w16_p16,16,16))
