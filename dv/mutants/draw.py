@@ -141,13 +141,20 @@ def candidate_lines(path):
 
 
 def read_tests(path):
+    # a pattern, its test, and the unit when it is not the file's folder
     rules = []
     for text in path.read_text().splitlines():
         text = text.strip()
         if text and not text.startswith("#"):
-            pattern, test = text.split()
-            rules.append((pattern, test))
+            fields = text.split()
+            if len(fields) not in (2, 3):
+                sys.exit(f"draw.py: cannot read the line '{text}' of {path}")
+            rules.append((fields[0], fields[1], fields[2] if len(fields) == 3 else None))
     return rules
+
+
+def rule_for(rules, relative):
+    return next((rule for rule in rules if fnmatch.fnmatch(relative, rule[0])), None)
 
 
 def read_table(path):
@@ -183,6 +190,8 @@ def main():
     parser.add_argument("--random-source", default="dv/mutants/random_source.bin")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", nargs="*", help="folders of rtl/ (default: all but macros and checkers)")
+    parser.add_argument("--files", nargs="*",
+                        help="draw only from files that fit these patterns below rtl/")
     args = parser.parse_args()
 
     rtl = pathlib.Path(args.rtl)
@@ -199,12 +208,15 @@ def main():
             if path.name.endswith(("_pkg.sv", "_if.sv")):
                 continue
             relative = path.relative_to(rtl).as_posix()
+            if args.files and not any(fnmatch.fnmatch(relative, pattern) for pattern in args.files):
+                continue
+            rule = rule_for(rules, relative) or (None, None, None)
             for number, text, applicable, kind in candidate_lines(path):
                 key = f"{relative}:{number}"
                 if (relative, str(number)) in taken:
                     continue
                 pools[kind].append(key)
-                details[key] = (unit, relative, number, text, applicable, kind)
+                details[key] = (rule[2] or unit, relative, number, text, applicable, kind, rule[1])
 
     half = args.count // 2
     drawn = shuf(pools["control"], half, args.random_source)
@@ -217,14 +229,14 @@ def main():
                   default=0) + 1
     new_rows = []
     for position, key in enumerate(drawn):
-        unit, relative, number, text, applicable, kind = details[key]
-        operator = applicable[random_bytes[-1 - (len(rows) + position)] % len(applicable)]
+        unit, relative, number, text, applicable, kind, test = details[key]
+        if test is None:
+            sys.exit(f"draw.py: no test in {args.tests} for {relative}")
+        # the operator takes the byte at the row's id from the end, so no byte serves two rows
+        operator = applicable[random_bytes[-(next_id + position)] % len(applicable)]
         function = dict(OPERATORS)[operator]
         code = code_part(text)
         mutated = function(code) + text[len(code):]
-        test = next((test for pattern, test in rules if fnmatch.fnmatch(relative, pattern)), None)
-        if test is None:
-            sys.exit(f"draw.py: no test in {args.tests} for {relative}")
         new_rows.append({"id": next_id + position, "unit": unit, "file": relative, "line": number,
                          "kind": kind, "operator": operator, "old": text.strip(),
                          "new": mutated.strip(), "test": test})
