@@ -47,6 +47,9 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
   env.rng.seed(seed);
   ctx_ = new VerilatedContext;
   ctx_->commandArgs(argc, argv);
+  // a failed assertion is reported here and ends the run through the harness, so that the run
+  // still prints its result and writes its coverage
+  ctx_->fatalOnError(false);
   dut_ = new Vsbk_llc{ctx_};
   mem = std::make_unique<MemSlave>(env, errors, build.num_banks, build.mshrs_per_bank);
   apb = std::make_unique<ApbMaster>(env);
@@ -172,6 +175,7 @@ void Harness::tick() {
   d->clk = 0;
   d->eval();
   ctx_->timeInc(1);
+  check_assertions();
 
   reset_checks();
   for (auto& p : ports) p->sample(d);
@@ -181,6 +185,7 @@ void Harness::tick() {
   d->clk = 1;
   d->eval();
   ctx_->timeInc(1);
+  check_assertions();
   was_in_reset_ = env.in_reset;
   env.cycle++;
   for (const StuckCell& s : stuck_) {
@@ -210,6 +215,12 @@ void Harness::tick() {
     sb->prune(oldest);
     last_prune_ = env.cycle;
   }
+}
+
+void Harness::check_assertions() {
+  if (!ctx_->gotError() && !ctx_->gotFinish()) return;
+  ctx_->gotError(false);
+  env.fatal("the simulator reported an error (a failed assertion or $stop, printed above)");
 }
 
 void Harness::run(uint64_t cycles) {

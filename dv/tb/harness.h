@@ -190,6 +190,7 @@ class Harness {
 
 
   void write_done(AxiTxn& t);
+  void check_assertions();
   void reset_checks();
 
   VerilatedContext* ctx_ = nullptr;

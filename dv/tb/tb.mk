@@ -32,10 +32,18 @@ TB_PARAMS_max := UMON_SAMPLED_SETS=64
 # Tests run in parallel and share a build, so the build runs under a lock,
 # checks again inside it whether it is still out of date, and replaces the
 # binary by a rename that a running test does not notice.
+# TB_NO_REBUILD=1 runs the binary that is there and fails when there is none, so that a long run
+# of many tests keeps the build it started with.
+TB_NO_REBUILD ?= 0
 define tb_build
+ifeq ($(TB_NO_REBUILD),1)
+$(TB_BUILD)/$(1)/sbk_tb:
+	@test -x $$@ || { echo "tb: no harness at $$@ and TB_NO_REBUILD is 1"; exit 1; }
+else
 $(TB_BUILD)/$(1)/sbk_tb: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)/$(1)
 	@flock $(TB_BUILD)/$(1)/.lock $(MAKE) --no-print-directory tb-build-$(1)
+endif
 
 .PHONY: tb-build-$(1)
 tb-build-$(1):
@@ -102,4 +110,9 @@ TB_TESTS += \
   top_random_min:min:28:top_random \
   top_smoke_max:max:29:top_smoke
 tb_field = $(word $(2),$(subst :, ,$(1)))
-$(foreach t,$(TB_TESTS),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4))))
+tb_define = $(foreach t,$(1),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4))))
+$(call tb_define,$(TB_TESTS))
+
+# a fragment that sorts after this one adds its tests with $(call tb_register,NAME:BUILD:SEED[:TEST] ...),
+# which appends them to TB_TESTS and defines their targets
+tb_register = $(eval TB_TESTS += $(1))$(call tb_define,$(1))

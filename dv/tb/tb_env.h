@@ -34,6 +34,12 @@ class Env {
     }
   }
 
+  // an error that ends the run at once, whatever the count
+  void fatal(const char* what) {
+    stop_after = failures + 1;
+    fail("%s", what);
+  }
+
   void note(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     if (!verbose) return;
     va_list ap;
