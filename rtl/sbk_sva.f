@@ -1,5 +1,6 @@
 checkers/sbk_bank_arb_sva.sv
 checkers/sbk_bank_sva.sv
+checkers/sbk_bank_eng_sva.sv
 checkers/sbk_dnm_sva.sv
 checkers/sbk_evict_sva.sv
 checkers/sbk_fifo_sva.sv
@@ -20,6 +21,7 @@ checkers/sbk_xmon_sva.sv
 checkers/sbk_engine_sva.sv
 checkers/sbk_alloc_sva.sv
 checkers/sbk_bank_bind.sv
+checkers/sbk_bank_eng_bind.sv
 checkers/sbk_common_bind.sv
 checkers/sbk_evict_bind.sv
 checkers/sbk_frontend_bind.sv
