@@ -676,6 +676,96 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
      - not measured
      - 0 stall cycles
 
+Coverage
+--------
+
+``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``), runs the harness tests of the builds in ``COV_BUILDS`` (the default build unless set) with their own seeds at three jobs, and merges the coverage files with ``verilator_coverage``.
+The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
+``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point and every cover property below ``build/coverage``.
+The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, and when the overall line or branch figure is below 90%.
+
+A branch is one arm of an ``if``, ``else`` or ``?:``, and a line is a source line of a statement block, counted as reached when every block that spans it was reached.
+Instances of one module are merged, so a point counts as reached when any instance reached it.
+Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), so 1,743 of the roughly 10,500 non-blank, non-comment lines of the design folders are counted.
+Functions declared in packages are not counted, because no point of a package reaches the coverage file.
+The checker modules and the macro models are not design RTL and are left out.
+The unit testbenches are not counted, because the simulator that runs them does not record line or branch coverage.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason.
+Three lines are excluded, the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states.
+
+The figures below were measured by ``make coverage`` at commit 07e3172 (no uncommitted design or test change) over the 73 harness tests of the default build, all of which passed.
+Both figures are above the 90% target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``rtl/port``
+     - 353 of 359 (98.3%)
+     - 218 of 228 (95.6%)
+   * - ``rtl/bank``
+     - 627 of 641 (97.8%)
+     - 295 of 296 (99.7%)
+   * - ``rtl/evict``
+     - 176 of 176 (100%)
+     - 124 of 128 (96.9%)
+   * - ``rtl/regs``
+     - 109 of 109 (100%)
+     - 149 of 150 (99.3%)
+   * - ``rtl/umon``
+     - 151 of 153 (98.7%)
+     - 42 of 44 (95.5%)
+   * - ``rtl/alloc``
+     - 117 of 117 (100%)
+     - 56 of 58 (96.6%)
+   * - ``rtl/engine``
+     - 157 of 161 (97.5%)
+     - 63 of 66 (95.5%)
+   * - ``rtl/common``
+     - 27 of 27 (100%)
+     - 18 of 18 (100%)
+   * - ``rtl/top``
+     - no points (instances only)
+     - no points
+   * - all
+     - 1,717 of 1,743 (98.5%)
+     - 965 of 988 (97.7%)
+
+The points missed at the default build are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Missed
+   * - ``sbk_port.sv``, ``sbk_frontend.sv``
+     - capture of a partition error and the error log's port rotation after one, which need a partition ID at or above ``NUM_PARTITIONS`` and so cannot occur at 16 partitions
+   * - ``sbk_scrub.sv``
+     - the interval count above 1, and an owed scrub request paid without a tick
+   * - ``sbk_lock.sv``, ``sbk_maint.sv``
+     - a command written during the reset sweep, and the lock engine's failure count saturating
+   * - ``sbk_bank_eng.sv``
+     - a relocation whose dirty victim found no eviction buffer entry, a line maintenance request refused for a matching MSHR, and the default arm of the request class case
+   * - ``sbk_umon_ctr.sv``
+     - the saturating return of the counter add, and a read index past the last counter. The add's plain return is also recorded as missed, which is unlikely for counters that count, and was not investigated (the function is called from continuous assignments).
+   * - ``sbk_mshr.sv``
+     - a partition quota of 0 and one above ``MSHRS_PER_BANK``
+   * - ``sbk_bank_arb.sv``
+     - a weight of 0
+   * - ``sbk_dnm.sv``, ``sbk_evict.sv``, ``sbk_bank_ctl.sv``
+     - the padding entries of arrays read by a bank or way index (unreachable at 4 banks and 16 ways), a write-back that leaves part of a poisoned line poisoned, and a preload whose fill failed
+   * - ``sbk_alloc.sv``, ``sbk_xmon.sv``, ``sbk_regs.sv``
+     - the check step's direct move to KEEP when the total equals the ways left, the spread step that is not its last, an entry of the reservation order that is kept when a spare is looked up, and an error count register saturating
+
+The checkers hold 23 cover properties, of which 21 were reached.
+``c_pin_removed`` (allocation engine) and ``c_every_bank_removes`` (counters) were not.
+None of the cover points of the test plan is written as a cover property, so none of them is counted, and ``make coverage`` does not check that part of the requirement.
+
 Known failures
 --------------
 
@@ -691,8 +781,10 @@ Not run yet
 
    * - Check
      - Reason
-   * - ``make coverage`` (90% of lines and branches, cover points)
-     - No target yet. The harness can be built by Verilator with line coverage (``TB_VERILATE=verilator TB_COVERAGE=1``), but no coverage figure has been collected, and the cover points above are not counted.
+   * - cover points of the test plan in ``make coverage``
+     - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
+   * - coverage of the other harness builds and of the unit testbenches
+     - The figures in Coverage are those of the default build's tests. The unit testbenches run in a simulator that records no line or branch coverage.
    * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
      - No properties written yet. The only proof run is ``secded_formal``.
    * - utility monitors, allocation engine, lock and preload engine, maintenance engine, scrubber, per-partition counters and epochs
