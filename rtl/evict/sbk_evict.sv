@@ -38,22 +38,37 @@ module sbk_evict
     return index;
   endfunction
 
+  // lowest set bit and whether there is one, as a tree of depth EB_W
+  function automatic logic [EB_W:0] lowest_entry(input entry_vec_t vec);
+    entry_vec_t                            node_found;
+    logic       [EB_ENTRIES-1:0][EB_W-1:0] node_index;
+    node_found = vec;
+    node_index = '0;
+    for (int level = 0; level < EB_W; level++) begin
+      for (int n = 0; n < (EB_ENTRIES >> (level + 1)); n++) begin
+        if (node_found[2*n]) begin
+          node_index[n] = node_index[2*n];
+        end else begin
+          node_index[n] = node_index[2*n+1] | (EB_W'(1) << level);
+        end
+        node_found[n] = node_found[2*n] || node_found[2*n+1];
+      end
+    end
+    return {node_found[0], node_index[0]};
+  endfunction
+
   // first set bit at or after start, wrapping
   function automatic logic [EB_W-1:0] next_entry(input entry_vec_t vec,
                                                  input logic [EB_W-1:0] start);
-    logic [EB_W-1:0] index;
-    logic [EB_W-1:0] probe;
-    logic            found;
-    index = '0;
-    found = 1'b0;
-    for (int i = 0; i < EB_ENTRIES; i++) begin
-      probe = start + EB_W'(i);
-      if (!found && vec[probe]) begin
-        index = probe;
-        found = 1'b1;
-      end
-    end
-    return index;
+    entry_vec_t            upper;
+    logic                  upper_found;
+    logic       [EB_W-1:0] upper_index;
+    logic                  any_found;
+    logic       [EB_W-1:0] any_index;
+    for (int i = 0; i < EB_ENTRIES; i++) upper[i] = vec[i] && EB_W'(i) >= start;
+    {upper_found, upper_index} = lowest_entry(upper);
+    {any_found, any_index}     = lowest_entry(vec);
+    return upper_found ? upper_index : any_found ? any_index : '0;
   endfunction
 
   function automatic logic [SEL_W-1:0] next_bank(input logic [NUM_BANKS-1:0] vec,
@@ -80,6 +95,18 @@ module sbk_evict
       if (vec[i]) index = TARGET_W'(i);
     end
     return index;
+  endfunction
+
+  // bits set in a vector, as a balanced adder tree
+  function automatic logic [EB_W:0] count_entries(input entry_vec_t vec);
+    logic [EB_ENTRIES-1:0][EB_W:0] node;
+    for (int i = 0; i < EB_ENTRIES; i++) node[i] = (EB_W + 1)'(vec[i]);
+    for (int level = 0; level < EB_W; level++) begin
+      for (int n = 0; n < (EB_ENTRIES >> (level + 1)); n++) begin
+        node[n] = node[2*n] + node[2*n+1];
+      end
+    end
+    return node[0];
   endfunction
 
   // entry state
@@ -119,8 +146,10 @@ module sbk_evict
   // grants
   logic          [      SEL_W-1:0] rotate_q;
   logic          [  NUM_BANKS-1:0] slot_valid;
+  entry_vec_t                      slot_hot        [ NUM_BANKS];
   logic          [       EB_W-1:0] slot_idx        [ NUM_BANKS];
   logic          [  NUM_BANKS-1:0] grant_valid;
+  entry_vec_t                      grant_hot       [ NUM_BANKS];
   logic          [       EB_W-1:0] grant_idx       [ NUM_BANKS];
 
   // per-entry events
@@ -203,13 +232,19 @@ module sbk_evict
   end
 
   // free entries in index order, dealt to banks in rotating order
+  // Slot k is the free entry with exactly k free entries below it, so the slots are found side by
+  // side instead of one priority search after another.
   always_comb begin
-    entry_vec_t remaining;
-    remaining = free_vec;
+    logic [EB_ENTRIES-1:0][EB_W:0] free_below;
+    for (int e = 0; e < EB_ENTRIES; e++) begin
+      free_below[e] = count_entries(free_vec & ((entry_vec_t'(1) << e) - entry_vec_t'(1)));
+    end
     for (int k = 0; k < NUM_BANKS; k++) begin
-      slot_valid[k] = |remaining;
-      slot_idx[k]   = first_entry(remaining);
-      if (slot_valid[k]) remaining[slot_idx[k]] = 1'b0;
+      for (int e = 0; e < EB_ENTRIES; e++) begin
+        slot_hot[k][e] = free_vec[e] && free_below[e] == (EB_W + 1)'(k);
+      end
+      slot_valid[k] = |slot_hot[k];
+      slot_idx[k]   = first_entry(slot_hot[k]);
     end
   end
 
@@ -218,6 +253,7 @@ module sbk_evict
     for (int b = 0; b < NUM_BANKS; b++) begin
       slot           = SEL_W'((b + NUM_BANKS - int'(rotate_q)) & (NUM_BANKS - 1));
       grant_valid[b] = slot_valid[slot];
+      grant_hot[b]   = slot_hot[slot];
       grant_idx[b]   = slot_idx[slot];
     end
   end
@@ -260,8 +296,8 @@ module sbk_evict
     forward_set  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (alloc[b]) begin
-        alloc_set[grant_idx[b]] = 1'b1;
-        newest_clear            = newest_clear | alloc_hit[b];
+        alloc_set    = alloc_set | grant_hot[b];
+        newest_clear = newest_clear | alloc_hit[b];
       end
       if (claim[b]) claim_set[claim_idx[b]] = 1'b1;
     end
@@ -313,10 +349,12 @@ module sbk_evict
         if (pred_valid_q[e] && ack_set[pred_q[e]]) pred_valid_q[e] <= 1'b0;
       end
 
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (alloc[b]) begin
-          pred_valid_q[grant_idx[b]]   <= |(alloc_hit[b] & ~acked & ~ack_set);
-          target_valid_q[grant_idx[b]] <= alloc_rec[b].target_valid;
+      for (int e = 0; e < EB_ENTRIES; e++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (alloc[b] && grant_hot[b][e]) begin
+            pred_valid_q[e]   <= |(alloc_hit[b] & ~acked & ~ack_set);
+            target_valid_q[e] <= alloc_rec[b].target_valid;
+          end
         end
       end
 
@@ -326,14 +364,18 @@ module sbk_evict
 
   // entry contents
   always_ff @(posedge clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (alloc[b]) begin
-        line_q[grant_idx[b]]    <= alloc_rec[b].line;
-        full_q[grant_idx[b]]    <= alloc_rec[b].full;
-        clean_q[grant_idx[b]]   <= alloc_rec[b].kind == EB_CLEAN;
-        targets_q[grant_idx[b]] <= alloc_rec[b].targets;
-        pred_q[grant_idx[b]]    <= first_entry(alloc_hit[b]);
+    for (int e = 0; e < EB_ENTRIES; e++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (alloc[b] && grant_hot[b][e]) begin
+          line_q[e]    <= alloc_rec[b].line;
+          full_q[e]    <= alloc_rec[b].full;
+          clean_q[e]   <= alloc_rec[b].kind == EB_CLEAN;
+          targets_q[e] <= alloc_rec[b].targets;
+          pred_q[e]    <= first_entry(alloc_hit[b]);
+        end
       end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
       if (claim[b]) begin
         claim_bank_q[claim_idx[b]] <= SEL_W'(b);
         claim_mshr_q[claim_idx[b]] <= claim_mshr[b];

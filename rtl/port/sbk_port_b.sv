@@ -38,7 +38,8 @@ module sbk_port_b
   logic [WRITE_TAGS-1:0][LINE_COUNT_W-1:0] count;
   logic [WRITE_TAGS-1:0]                   all_sent;
   logic [WRITE_TAGS-1:0]                   dep_valid;
-  logic [WRITE_TAGS-1:0][      WTAG_W-1:0] dep_tag;
+  logic [WRITE_TAGS-1:0][  WRITE_TAGS-1:0] dep_hot;
+  logic [WRITE_TAGS-1:0]                   is_tail;
   logic [   NUM_IDS-1:0]                   tail_valid;
   logic [   NUM_IDS-1:0][      WTAG_W-1:0] tail_tag;
   logic [    WTAG_W-1:0]                   start_ptr;
@@ -46,6 +47,10 @@ module sbk_port_b
   logic [WRITE_TAGS-1:0]                   eligible;
   logic                                    pick_found;
   logic [    WTAG_W-1:0]                   pick_index;
+  logic [WRITE_TAGS-1:0]                   pick_hot;
+  logic [WRITE_TAGS-1:0]                   tag_hot;
+  logic [WRITE_TAGS-1:0]                   send_tail;
+  logic [   NUM_IDS-1:0]                   tail_clear;
   logic                                    send;
   logic                                    alloc;
   logic                                    done_err;
@@ -77,6 +82,23 @@ module sbk_port_b
   );
 
   assign send = pick_found && b_ready;
+
+  for (genvar tag = 0; tag < WRITE_TAGS; tag++) begin : g_hot
+    assign pick_hot[tag] = pick_index == WTAG_W'(tag);
+    assign tag_hot[tag]  = tag_index == WTAG_W'(tag);
+  end
+
+  // The tail flags and the dependence vectors are kept per tag, so that a sent burst retires its
+  // ID's tail and its successors' dependences through one-hot selects instead of a lookup of its
+  // ID and then of that ID's tail.
+  assign send_tail = {WRITE_TAGS{send}} & pick_hot & is_tail;
+
+  always_comb begin
+    tail_clear = '0;
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      if (send_tail[tag]) tail_clear[id[tag]] = 1'b1;
+    end
+  end
   assign b_valid = send;
   assign b.id = id[pick_index];
   assign b.resp = err[pick_index] ? RESP_SLVERR
@@ -117,12 +139,10 @@ module sbk_port_b
         valid[pick_index] <= 1'b0;
         start_ptr <= pick_index + 1'b1;
         for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-          if (dep_tag[tag] == pick_index) dep_valid[tag] <= 1'b0;
-        end
-        if (tail_tag[id[pick_index]] == pick_index) begin
-          tail_valid[id[pick_index]] <= 1'b0;
+          if (|(dep_hot[tag] & pick_hot)) dep_valid[tag] <= 1'b0;
         end
       end
+      tail_valid <= tail_valid & ~tail_clear;
       if (alloc) begin
         valid[tag_index] <= 1'b1;
         dep_valid[tag_index] <= tail_valid[burst_id] && !(send && tail_tag[burst_id] == pick_index);
@@ -141,14 +161,19 @@ module sbk_port_b
         all_exokay[tag] <= 1'b1;
         count[tag]      <= LINE_COUNT_W'(beat_line);
         all_sent[tag]   <= beat_last;
-        dep_tag[tag]    <= tail_tag[burst_id];
+        dep_hot[tag]    <= WRITE_TAGS'(1) << tail_tag[burst_id];
       end else begin
         if (beat_done && beat_tag == WTAG_W'(tag)) begin
           all_sent[tag] <= all_sent[tag] || beat_last;
         end
-        count[tag] <= count[tag]
-            + LINE_COUNT_W'(beat_line && beat_tag == WTAG_W'(tag))
-            - LINE_COUNT_W'(done_valid_q && done_tag_q == WTAG_W'(tag));
+        // both steps are formed from the register, so the late beat only picks one
+        unique case ({
+          beat_line && beat_tag == WTAG_W'(tag), done_valid_q && done_tag_q == WTAG_W'(tag)
+        })
+          2'b10:   count[tag] <= count[tag] + LINE_COUNT_W'(1);
+          2'b01:   count[tag] <= count[tag] - LINE_COUNT_W'(1);
+          default: count[tag] <= count[tag];
+        endcase
         if (done_valid_q && done_tag_q == WTAG_W'(tag)) begin
           err[tag]        <= err[tag] || done_err;
           all_exokay[tag] <= all_exokay[tag] && done_resp_q == RESP_EXOKAY;
@@ -157,6 +182,18 @@ module sbk_port_b
     end
     if (alloc) begin
       tail_tag[burst_id] <= tag_index;
+    end
+  end
+
+  // a tag is the tail of its ID until a later burst of that ID takes a tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      is_tail <= '0;
+    end else if (alloc) begin
+      for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+        if (tag_hot[tag]) is_tail[tag] <= 1'b1;
+        else if (id[tag] == burst_id) is_tail[tag] <= 1'b0;
+      end
     end
   end
 

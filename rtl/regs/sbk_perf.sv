@@ -36,6 +36,20 @@ module sbk_perf
     return WAY_SUM_W'(octets[0]) + WAY_SUM_W'(octets[1]);
   endfunction
 
+  // The upper half is incremented beside the lower sum and picked by its carry, so no carry
+  // ripples through all 32 bits in one cycle.
+  localparam int unsigned LOW_W = COUNT_W / 2;
+  localparam int unsigned HIGH_W = COUNT_W - LOW_W;
+
+  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] count,
+                                                   input logic [BANK_SUM_W-1:0] events);
+    logic [LOW_W:0] low_sum;
+    logic [HIGH_W-1:0] high_next;
+    low_sum   = {1'b0, count[LOW_W-1:0]} + (LOW_W + 1)'(events);
+    high_next = count[COUNT_W-1:LOW_W] + HIGH_W'(1);
+    return {low_sum[LOW_W] ? high_next : count[COUNT_W-1:LOW_W], low_sum[LOW_W-1:0]};
+  endfunction
+
   // ways above the build never hold a line
   localparam logic [MAX_WAYS-1:0] WAY_MASK = MAX_WAYS'((17'(1) << NUM_WAYS) - 17'(1));
 
@@ -128,9 +142,9 @@ module sbk_perf
             miss_q      <= '0;
             writeback_q <= '0;
           end else begin
-            hit_q       <= hit_q + COUNT_W'(hit_sum_q);
-            miss_q      <= miss_q + COUNT_W'(miss_sum_q);
-            writeback_q <= writeback_q + COUNT_W'(writeback_sum_q);
+            hit_q       <= count_add(hit_q, hit_sum_q);
+            miss_q      <= count_add(miss_q, miss_sum_q);
+            writeback_q <= count_add(writeback_q, writeback_sum_q);
           end
         end
       end
