@@ -3,12 +3,12 @@ Sabik-LLC verification
 
 Sabik-LLC is verified at two levels.
 A C++ harness drives the whole block (``sbk_llc``) at its pins and checks it against a transaction-level reference model.
-SystemVerilog testbenches of their own check the units with the most state: the port front end, the bank with its MSHRs, the eviction buffer with the downstream master, the register block and the shared leaves.
+Testbenches of their own check the units with the most state: the port front end, the bank with its MSHRs, the eviction buffer with the downstream master, the register block with the counters, the utility monitors, the allocation engine, the lock, maintenance and scrub engines, and the shared leaves.
 The reference model and the benches' own models are written from the interface specification, so no expected value is taken from the RTL.
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
 Every test is a make target (``make test-NAME``), and ``make test`` runs them all.
-Every test listed here passed in one ``make test`` run of the whole suite (122 passed, 0 failed), except the front end tests ``frontend_part_errors``, ``frontend_part_errors_one_bank``, ``frontend_unblock``, ``frontend_unblock_one_bank`` and ``frontend_rrb_successor``, which were added after that run and passed when run with ``make test-NAME``.
+The status of each test is the result of the last full ``make test`` run, as reported in the README.
 
 Testbenches
 -----------
@@ -36,15 +36,18 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR, and EXOKAY answers. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor and error log, and checks that no line sits in two ways.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways.
    * - Scoreboard
      - ``scoreboard.cpp``
-     - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat.
+     - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
    * - Traffic
      - ``traffic.cpp``
      - Random bursts over a pool of lines per port, with partition IDs, write share, burst shapes and exclusive pairs per port.
+   * - Array access
+     - ``harness.cpp``
+     - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
@@ -71,6 +74,10 @@ A cycle watchdog fails the run after 20,000 cycles without a response while tran
      - ``NUM_BANKS`` = 1, ``NUM_WAYS`` = 8, ``MSHRS_PER_BANK`` = 4, ``UMON_SAMPLED_SETS`` = 16, ``NUM_PARTITIONS`` = 8
    * - ``max``
      - ``UMON_SAMPLED_SETS`` = 64
+   * - ``umon_b1``
+     - ``NUM_BANKS`` = 1, ``UMON_SAMPLED_SETS`` = 64
+   * - ``umon_s16``
+     - ``NUM_WAYS`` = 8, ``UMON_SAMPLED_SETS`` = 16
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -89,7 +96,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - AXI4 masters with their own burst model, and a bank model with stages T to D, random ready, rejects with every reason, wake levels held low for random times, out-of-order completion and errors by address. Every R and B beat is checked, and written memory is compared and read back. ``tb_xmon`` drives ``sbk_xmon`` alone with checks and updates from every bank in one cycle.
    * - ``dv/unit/bank``
      - ``sbk_bank`` with its MSHRs
-     - A model of the bank (tags, LRU ranks, MSHRs, reject reasons) that predicts every response, eviction and counter event, models of the port queues with the reject and wake rules, of the eviction buffer and of memory, and probes that flip or stick bits in the tag and data arrays. Builds are the default bank of four and a small one (one bank, 8 ways, 4 MSHRs).
+     - A model of the bank (tags, LRU ranks, locks, MSHRs, reject reasons) that predicts every response, eviction and counter event and the outcome of every preload, release, maintenance and scrub request, models of the port queues with the reject and wake rules, of the eviction buffer and of memory, and probes that flip or stick bits in the tag and data arrays. Builds are the default bank of four and a small one (one bank, 8 ways, 4 MSHRs).
    * - ``dv/unit/bank_smoke``
      - ``sbk_bank``
      - A directed bench with its own memory model and eviction buffer model.
@@ -97,8 +104,20 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - ``sbk_evict`` and ``sbk_dnm``
      - Models of the banks' reservations, claims and MSHRs and of an AXI memory. It checks every lookup against the newest entry of its line, every release, forward and write-back (order, strobes, poison), the poison table, error events and the final memory.
    * - ``dv/unit/regs``
-     - ``sbk_regs`` and ``sbk_mask``
-     - A register model built from the register table through ``sbk_regs_pkg``, with the access rules, the error log and the interrupt outputs.
+     - ``sbk_regs``, ``sbk_mask`` and ``sbk_perf``
+     - A register model built from the register table through ``sbk_regs_pkg``, with the access rules, the error log, the interrupt outputs, the commands and settings passed to the engines, the monitors and the allocation engine, and a model of the per-partition counters fed with random bank events. A stand-in for the monitor counter block answers counter reads.
+   * - ``dv/unit/umon``
+     - ``sbk_umon_atd`` (one bank's monitor slice) and ``sbk_umon_ctr`` (counters and epoch timer)
+     - Reference directories and counters written from the rules of the monitor, checked against the outcome of every event and every counter in every cycle, with worked cases from the specification. ``umon_lint`` and ``umon_elab`` run lint and synthesis lint of both blocks at every build.
+   * - ``dv/unit/alloc``
+     - ``sbk_alloc``
+     - A C++ bench that drives epoch ends with directed and random snapshots and checks the commit, the masks, ALLOC_ERR, the busy level and the interrupt against the reference model's allocation.
+   * - ``dv/unit/alloc_smoke``
+     - ``sbk_alloc``
+     - Directed cases worked by hand from the specification, and random cases against a behavioural model in the bench.
+   * - ``dv/unit/engine``
+     - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the engine queues
+     - Bank models with random acceptance, rejects with wake levels, preload misses with fill passes, and cleans with slow write responses. Every accepted request is checked against the set of requests the command must make, each exactly once, with the status, completion and LOCK_FAIL_CNT outputs.
    * - ``dv/unit/common``
      - SECDED codecs, RAM wrappers, FIFO
      - Code checks against the construction rule, array models, a queue model and one proof.
@@ -240,6 +259,344 @@ Top level
      - 29
      - ``top_smoke``
 
+Monitors and allocation at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests to one sampled set are issued one at a time, so that the model sees them in the order of the monitor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_umon_counters``
+     - default
+     - 41
+     - every slot's 17 counters against the model after mixed traffic on five ports with repeated, disabled and out-of-range bindings, after an epoch end, after a rebind, and after an EPOCH_LEN write below the running count, which must end the epoch within 8 cycles
+   * - ``top_umon_counters_max``
+     - max
+     - 42
+     - ``top_umon_counters``
+   * - ``top_umon_counters_min``
+     - min
+     - 43
+     - ``top_umon_counters``
+   * - ``top_umon_counters_p8``
+     - p8
+     - 44
+     - ``top_umon_counters``
+   * - ``top_umon_counters_b1``
+     - umon_b1
+     - 45
+     - ``top_umon_counters``
+   * - ``top_umon_counters_s16``
+     - umon_s16
+     - 46
+     - ``top_umon_counters``
+   * - ``top_dr7_sampling_all_banks``
+     - default
+     - 47
+     - DR-7 partitions that each use one bank only, with their counters as the model predicts and C6 not 0 in every bank
+   * - ``top_dr7_sampling_all_banks_max``
+     - max
+     - 48
+     - ``top_dr7_sampling_all_banks``
+   * - ``top_alloc_epochs``
+     - default
+     - 49
+     - active and shadow masks, ALLOC_BUSY, ALLOC_ERR and the counters against the model over six epochs of automatic allocation, with a pinned way, a repeated slot, a monitored partition without AUTO, minima above the pool, a recovery and ties
+   * - ``top_alloc_epochs_min``
+     - min
+     - 50
+     - ``top_alloc_epochs``
+   * - ``top_alloc_commit_fill``
+     - default
+     - 51
+     - a software commit and an engine commit at an epoch end while a fill is in flight to a set whose ways change owner, with the read data, the victim and the downstream traffic against the model
+   * - ``top_alloc_commit_fill_min``
+     - min
+     - 52
+     - ``top_alloc_commit_fill``
+   * - ``top_perf_realloc_stall``
+     - default
+     - 53
+     - reallocation stall target (see `Measurements`_)
+   * - ``top_isolation_umon``
+     - default
+     - 54
+     - isolation target with the monitors running (see `Measurements`_)
+
+Engines at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_lock_relocate``
+     - default
+     - 43
+     - a preload of a line held in another partition's way, relocated with clean and dirty victims and kept under pressure, and a read sent 0 to 30 cycles after the command returning the same data (DR-3)
+   * - ``top_lock_all_ways``
+     - default
+     - 44
+     - every way of a two-way mask locked in every set: a third preload per set fails, read and write misses bypass, and another partition's fills evict no locked line
+   * - ``top_lock_release_race``
+     - default
+     - 45
+     - a release sent under random misses of the same partition to the locked sets, then one fill for two reads of a new line in each tested set
+   * - ``top_lock_preload_vs_miss``
+     - default
+     - 46
+     - DR-16 preloads sent 0 to 150 cycles into a port miss's fill, and port reads and writes sent into a preload's fill: one fill, the line locked in the preloading partition's way, LOCK_FAIL_CNT 0
+   * - ``top_lock_suspend``
+     - default
+     - 47
+     - SUSPEND while idle, in the middle of a preload (the lines before it locked, none after) and in the middle of a release, and a PRELOAD ignored while the engine is busy
+   * - ``top_lock_other_partition``
+     - default
+     - 48
+     - a preload of a line that another partition holds locked fails and leaves the line locked by its owner
+   * - ``top_lock_ranges``
+     - default
+     - 49
+     - unaligned, one-line, empty and inverted ranges, and a range of 17 lines per set into a one-way mask (LOCK_FAIL_CNT 16 per set, OCC one per set)
+   * - ``top_maint_ops``
+     - default
+     - 50
+     - every operation and scope against dirty, clean, locked, locked dirty and absent lines and another partition's line in the same sets, in model order
+   * - ``top_maint_traffic``
+     - default
+     - 51
+     - range and partition operations under port reads of the same lines and writes of other lines in the sets, with memory holding every cleaned line when DONE is read
+   * - ``top_maint_set_way_outside``
+     - min
+     - 52
+     - SET_WAY naming a bank or way outside the build acts on nothing
+   * - ``top_maint_partition_mask``
+     - default
+     - 53
+     - partition operations while the partition's mask is committed four times, with the downstream traffic against the model
+   * - ``top_maint_exclusive``
+     - default
+     - 54
+     - an exclusive write whose line was evicted by maintenance by range, by set and way or by partition after the exclusive read succeeds
+   * - ``top_engine_random``
+     - default
+     - 55
+     - random traffic on five ports with at least 20 preloads, releases and maintenance commands mixed in, checked by the scoreboard
+   * - ``top_engine_random_min``
+     - min
+     - 57
+     - ``top_engine_random``
+   * - ``top_reset_engines``
+     - default
+     - 56
+     - three resets while the scrubber, the lock and maintenance engines and the ports are busy, then reset values, the counters, an empty cache and an access in the first cycle after the sweep
+
+Errors, counters and interrupts at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests inject errors through the array access of the harness, whose bit placement ``top_array_map`` checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_array_map``
+     - default
+     - 40
+     - the bit placement of the data and tag arrays on lines written into known ways of every bank, and a flipped bit seen by the row checks
+   * - ``top_array_map_min``
+     - min
+     - 41
+     - ``top_array_map``
+   * - ``top_line_atomic``
+     - default
+     - 42
+     - whole-line reads and writes of three lines per bank from five ports, with every read line one state of the line and at least 500 reads meeting writes in play
+   * - ``top_ecc_data``
+     - default
+     - 60
+     - single and double data errors in model order: correction and correction pass, poison, byte and full-word writes into a poisoned word, a corrected dirty victim and the error log
+   * - ``top_ecc_tag``
+     - default
+     - 61
+     - single and double tag errors in model order: in-flight correction with one extra cycle of hit latency, invalidation met by a read, a write and a fill pass, and OCC within the capacity
+   * - ``top_dr8_poison_round_trip``
+     - default
+     - 62
+     - DR-8 a dirty line with a double error written back with the word's strobes clear and refilled poisoned from the poison table until a whole-word write
+   * - ``top_tag_stuck``
+     - default
+     - 63
+     - DR-14 a stuck tag bit that adds one cycle to each of 20 single accesses and never blocks its set under traffic
+   * - ``top_scrub_idle``
+     - default
+     - 64
+     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY
+   * - ``top_scrub_traffic``
+     - default
+     - 65
+     - patrols under port traffic, with every planted error in an untouched line corrected and no uncorrectable error
+   * - ``top_scrub_traffic_min``
+     - min
+     - 68
+     - ``top_scrub_traffic``
+   * - ``top_ecc_traffic``
+     - default
+     - 66
+     - single tag and data errors under random traffic and double errors in lines that are only read, with no data lost and no downstream, fatal or partition error
+   * - ``top_dr6_tag_flip_fills_pending``
+     - m4
+     - 67
+     - DR-6 a tag bit flipped in a set with four fills pending at 4 MSHRs per bank: the set drains, the entry is rewritten and the error is logged
+   * - ``top_counters``
+     - default
+     - 70
+     - OCC, HIT, MISS and WB against the model after misses, hits, evictions, bypasses, failed exclusive writes, preloads, a relocation, maintenance and CNT_CLEAR
+   * - ``top_irq_sources``
+     - default
+     - 71
+     - every IRQ_STATUS source set by its event, the outputs gated by IRQ_ENABLE and the bit cleared by a 1 (PART_ERR only at builds with fewer than 16 partitions)
+   * - ``top_irq_sources_p8``
+     - p8
+     - 72
+     - ``top_irq_sources``
+   * - ``top_irq_sources_min``
+     - min
+     - 73
+     - ``top_irq_sources``
+
+Counterexamples of the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test sends the trace of one counterexample of the protocol models, as described in Protocol models, section Counterexamples and directed tests, which also gives the stimulus and the expected result in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_model_cex_1``
+     - default
+     - 201
+     - two dirty evictions in one bank a few cycles apart, from a read miss and a full-line write miss
+   * - ``top_model_cex_1_min``
+     - min
+     - 224
+     - ``top_model_cex_1``
+   * - ``top_model_cex_2``
+     - default
+     - 202
+     - reads of four victims from an empty mask around their write-back B
+   * - ``top_model_cex_3``
+     - default
+     - 203
+     - a write from an empty mask merged into the MSHR of a write miss of its line
+   * - ``top_model_cex_4``
+     - default
+     - 204
+     - DR-2 a read behind a bypass write with an overtaking memory
+   * - ``top_model_cex_5``
+     - default
+     - 205
+     - DR-2 a read of a dirty victim around the pass that evicts it
+   * - ``top_model_cex_6``
+     - default
+     - 206
+     - DR-4 12 to 18 requests to one missing line from two ports
+   * - ``top_model_cex_7``
+     - default
+     - 207
+     - DR-10 ``top_model_cex_1`` in every bank at once
+   * - ``top_model_cex_8``
+     - default
+     - 208
+     - a read of a line with a full and a newer partial eviction buffer entry
+   * - ``top_model_cex_9``
+     - default
+     - 209
+     - ``top_model_cex_2`` with dirty evictions needing entries while the Bs return
+   * - ``top_model_cex_10``
+     - default
+     - 210
+     - a preload of a line that another partition's miss is fetching
+   * - ``top_model_cex_11``
+     - default
+     - 211
+     - a write behind a read target waiting for the fill pass
+   * - ``top_model_cex_12``
+     - default
+     - 212
+     - a read miss waiting for the B of a bypass write of its line
+   * - ``top_model_cex_13``
+     - default
+     - 213
+     - two partial writes of one line from an empty mask going downstream in order
+   * - ``top_model_cex_14``
+     - default
+     - 214
+     - writes of one queue around a reject for quota or for a full MSHR table keeping their order
+   * - ``top_model_cex_14_m4``
+     - m4
+     - 223
+     - ``top_model_cex_14``
+   * - ``top_model_cex_15``
+     - default
+     - 215
+     - DR-1 two misses of one line 0 to 6 cycles apart, one fill and one way
+   * - ``top_model_cex_15_min``
+     - min
+     - 225
+     - ``top_model_cex_15``
+   * - ``top_model_cex_16``
+     - default
+     - 216
+     - DR-3 stores and a read of a line around its eviction
+   * - ``top_model_cex_17``
+     - default
+     - 217
+     - DR-5 a second miss at quota 1 around the first one's last response
+   * - ``top_model_cex_18``
+     - default
+     - 218
+     - a read right behind the fill pass that installs its line, one fill and one way
+   * - ``top_model_cex_18_min``
+     - min
+     - 226
+     - ``top_model_cex_18``
+   * - ``top_model_cex_19``
+     - default
+     - 219
+     - a write and a read right behind the fill pass that installs their line
+   * - ``top_model_cex_20``
+     - default
+     - 220
+     - a read hit around the fill pass that chooses between two dirty ways
+   * - ``top_model_cex_21``
+     - default
+     - 221
+     - the writes of ``top_model_cex_14`` 0 to 8 cycles apart while the first is blocked
+   * - ``top_model_cex_22``
+     - default
+     - 222
+     - hits behind a fill pass with a dirty victim and behind byte and full-word stores
+
 Bank
 ~~~~
 
@@ -325,6 +682,24 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_rand_ecc``, ``bank_rand_ecc_small``
      - 7, 9
      - random traffic with tag and data bit flips between rounds
+   * - ``bank_preload``, ``bank_preload_small``
+     - 1, 2
+     - lock in place, owner change, a preload that fails on another partition's lock, relocation with clean and dirty victims and a port read one cycle after it, every way locked, port misses merged into a preload miss, a failed fill, DR-16 preload against a port miss in flight, the quota
+   * - ``bank_release``
+     - 1
+     - released lines moved to the oldest ranks and evicted oldest first, with the release pass required both before and between the fill passes of its set
+   * - ``bank_maint``, ``bank_maint_small``
+     - 1, 2
+     - clean, invalidate and clean-and-invalidate by line, set and way, and partition against dirty, clean, locked, invalid and absent lines, maintenance between an exclusive read and its write, a request meeting a miss entry in flight, a clean without an eviction buffer entry
+   * - ``bank_scrub``
+     - 1
+     - single and double data and tag errors found by scrub requests, a correction pass queued, invalid ways not checked, and no change of the LRU ranks
+   * - ``bank_rand_engine``, ``bank_rand_engine_small``
+     - 10, 11
+     - preload, release, maintenance and scrub requests among random port traffic on three sets
+   * - ``bank_rand_engine_ecc``, ``bank_rand_engine_ecc_small``
+     - 12, 13
+     - ``bank_rand_engine`` under random knobs, with data and tag bits flipped between rounds
    * - ``bank_verilator``
      - 1
      - the bench built by Verilator, running ``smoke``, ``dr1`` and ``dr4``
@@ -426,6 +801,15 @@ The front-end tests run at four banks with 12 partitions, so that IDs 12 to 15 a
    * - ``frontend_mixed_two_banks``
      - 15
      - two banks, 8 partitions
+   * - ``frontend_part_errors``, ``frontend_part_errors_one_bank``
+     - 21, 18
+     - most bursts with a partition error, so that every port holds an AR and an AW event at once while the error log serves other ports (``_one_bank`` at 8 partitions)
+   * - ``frontend_unblock``, ``frontend_unblock_one_bank``
+     - 22, 23
+     - after a reject of every reason and its accepted replay, a later read of the port returns with hit latency 8 while another port holds the wake level low (``_one_bank`` at 16 partitions)
+   * - ``frontend_rrb_successor``
+     - 24
+     - a one-beat burst sent from the bank response while the next burst of its ID waits in the read return buffer
    * - ``frontend_all_seed_17``
      - 17
      - every front-end test in one run
@@ -458,6 +842,18 @@ Registers and shared leaves
    * - ``regs_reset_mid_traffic``
      - 35
      - reset in mid-traffic and an access in the first cycle after it
+   * - ``regs_commands``
+     - 37
+     - 3,000 random writes and reads of the lock and maintenance command and address registers, UMON_BIND, CTRL, EPOCH_LEN, SCRUB_INTERVAL, ALLOC_POOL, ALLOC_PIN and PART_CFG, with the commands and settings at the outputs
+   * - ``regs_status``
+     - 38
+     - the levels of the engines and the allocation engine in STATUS, LOCK_STATUS, LOCK_FAIL_CNT and MAINT_STATUS as they stand in the access phase, and the EPOCH, LOCK_DONE and MAINT_DONE events against clears in the same cycle
+   * - ``regs_umon_read``
+     - 39
+     - every monitor counter offset read in random order through the counter block's read port, with the counts changed between reads
+   * - ``regs_counters``
+     - 40
+     - OCC, HIT, MISS and WB against the counter model under random bank events, every way of every bank leaving in one cycle, CNT_CLEAR under traffic and the wrap at 2\ :sup:`32`
    * - ``regs_minima``
      - 36
      - every register test at the smallest build
@@ -473,6 +869,158 @@ Registers and shared leaves
    * - ``fifo``
      - 1
      - the FIFO against a queue model with a reset in mid-traffic (random start seed 13)
+
+Utility monitors
+~~~~~~~~~~~~~~~~
+
+The slice tests (``umon_atd_``) run at four banks and 32 sampled sets unless the name gives the banks (``b``) and sampled sets (``s``).
+The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's arithmetic functions on edge and random values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``umon_atd_random``
+     - 1
+     - 40,000 cycles of random events and binding changes against the reference directories, with events one to four cycles apart on one row required
+   * - ``umon_atd_directed``
+     - 2
+     - worked cases: the partial tags of the specification, bindings, a full directory, replacement of the oldest tag, events one to three cycles apart on one row, equal partial tags of different tags, unsampled sets and a rebinding
+   * - ``umon_atd_reset``
+     - 3
+     - four resets in random traffic from random register contents, with the directories empty after each
+   * - ``umon_atd_random_b4_s16``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b2_s16``, ``umon_atd_random_b2_s32``, ``umon_atd_random_b2_s64``, ``umon_atd_random_b1_s16``, ``umon_atd_random_b1_s32``, ``umon_atd_random_b1_s64``
+     - 11 to 18
+     - ``umon_atd_random`` at every other build
+   * - ``umon_atd_directed_b1_s64``, ``umon_atd_directed_b2_s16``
+     - 19, 20
+     - ``umon_atd_directed``
+   * - ``umon_atd_reset_b1_s64``
+     - 21
+     - ``umon_atd_reset``
+   * - ``umon_ctr_random``
+     - 31
+     - random events from every bank on a few counters, bind writes and EPOCH_LEN writes, some below the running count, with at least three epochs, events in an epoch end cycle and in a bind write cycle, and every bank on one counter required
+   * - ``umon_ctr_epoch``
+     - 32
+     - worked epoch cases with events in the epoch end cycle, and lengths written above and below the running count
+   * - ``umon_ctr_saturation``
+     - 33
+     - banks adding to one counter until it saturates, and the halving of a saturated counter
+   * - ``umon_ctr_reset``
+     - 34
+     - reset in mid-epoch from random register contents, then exactly one epoch from INIT_DONE
+   * - ``umon_ctr_random_b2``, ``umon_ctr_random_b1``
+     - 35, 36
+     - ``umon_ctr_random``
+   * - ``umon_ctr_epoch_b1``
+     - 37
+     - ``umon_ctr_epoch``
+   * - ``umon_ctr_saturation_b2``
+     - 38
+     - ``umon_ctr_saturation``
+   * - ``umon_lint``
+     - none
+     - Verilator and slang lint of ``sbk_umon_atd`` at 1, 2 and 4 banks with 16, 32 and 64 sampled sets, and of ``sbk_umon_ctr`` at 1, 2 and 4 banks
+   * - ``umon_elab``
+     - none
+     - synthesis lint of the same builds
+
+Allocation engine
+~~~~~~~~~~~~~~~~~
+
+The allocation tests run at 16 ways and 16 partitions unless the name gives 8 ways (``w8``), 8 partitions (``p8``) or both (``small``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``alloc_engine``
+     - 1
+     - directed snapshots (the specification's example, DR-15, ties, all-zero utility, minima above the pool, repeated slots, pool and pin limits) and 3,000 random snapshots against the reference model's allocation, with the inputs changed after each epoch end and a commit within 2,000 cycles
+   * - ``alloc_engine_w8``, ``alloc_engine_p8``, ``alloc_engine_w8_p8``
+     - 2, 3, 4
+     - ``alloc_engine``
+   * - ``alloc_smoke``
+     - 41
+     - ten cases worked by hand from the specification: the example, extents, pins, minima above the pool, the engine off, no participant, all-zero utility, a slot tie and the longest run
+   * - ``alloc_smoke_small``
+     - 42
+     - pool and pin bits above the build, a slot on a partition outside the build, and no participant
+   * - ``alloc_smoke_random``, ``alloc_smoke_random_small``
+     - 43, 44
+     - 300 random epochs against the behavioural model of the bench, with at least one commit and one error required
+
+Lock, maintenance and scrub engines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine tests run at four banks, 16 ways, 16 partitions and an engine queue depth of 4 unless the name says otherwise.
+Every request an engine sends must be one that its command makes, and only once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``engine_preload``
+     - 1
+     - preloads of a long range, one line, an empty range, the first and the last lines of the address space and 12 random ranges, every line requested
+   * - ``engine_release``
+     - 2
+     - a release after a preload whose failed lines are counted in LOCK_FAIL_CNT, and a release of another partition, every set requested
+   * - ``engine_lock_suspend``
+     - 3
+     - SUSPEND 10 to 150 cycles into a preload or a release, with no request after it and the command left part done
+   * - ``engine_lock_ignore``
+     - 13
+     - at 12 partitions, SUSPEND while idle, CMD 0, commands for another partition while a preload runs, and commands for partitions 12 to 15, which complete at once without effect
+   * - ``engine_maint_range``
+     - 4
+     - range operations over a long range, one line, an empty range, two lines and 12 random ranges, every line requested
+   * - ``engine_maint_set_way``
+     - 5
+     - 24 set and way operations, some naming a bank or way outside the build
+   * - ``engine_maint_partition``
+     - 6
+     - a partition operation over every set and way, and one for a partition outside the build where there is one
+   * - ``engine_maint_ignore``
+     - 7
+     - OP 0 and SCOPE 3 ignored, and commands written while a range runs ignored
+   * - ``engine_maint_clean_wait``
+     - 8
+     - DONE held until every clean of the command has its B, with short and long write responses
+   * - ``engine_scrub``
+     - 9
+     - the walk of every bank over sets and ways with the way fastest, one request per interval in quiet banks, owed requests sent after a stall, and the wrap of a full patrol
+   * - ``engine_throughput``
+     - 10
+     - one request per cycle through each bank's queue, and an equal share of bank 0 for the three engines over 300 cycles
+   * - ``engine_init_hold``
+     - 11
+     - commands and scrubbing set up during the reset sweep start when it ends, and no request before
+   * - ``engine_concurrent``
+     - 12
+     - a preload, a release, a range operation and scrubbing at once on every bank
+   * - ``engine_concurrent_depth_2``, ``engine_concurrent_depth_8``
+     - 17, 18
+     - ``engine_concurrent`` at queue depths 2 and 8
+   * - ``engine_reset``
+     - 16
+     - four resets in the middle of every engine's work, then the status cleared and new commands completed
+   * - ``engine_all_minima``
+     - 14
+     - every engine test at one bank, 8 ways and 8 partitions
+   * - ``engine_all_two_banks``
+     - 15
+     - every engine test at two banks, 12 ways and 12 partitions
 
 Cover points
 ------------
