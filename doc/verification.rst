@@ -347,7 +347,7 @@ Engines at the top level
    * - ``top_lock_all_ways``
      - default
      - 44
-     - every way of a two-way mask locked in every set: a third preload per set fails, read and write misses bypass, and another partition's fills evict no locked line
+     - every way of a two-way mask locked in every set, with a third preload per set failing, read and write misses bypassing, and another partition's fills evicting no locked line
    * - ``top_lock_release_race``
      - default
      - 45
@@ -355,7 +355,7 @@ Engines at the top level
    * - ``top_lock_preload_vs_miss``
      - default
      - 46
-     - DR-16 preloads sent 0 to 150 cycles into a port miss's fill, and port reads and writes sent into a preload's fill: one fill, the line locked in the preloading partition's way, LOCK_FAIL_CNT 0
+     - DR-16 preloads sent 0 to 150 cycles into a port miss's fill, and port reads and writes sent into a preload's fill, with one fill, the line locked in the preloading partition's way and LOCK_FAIL_CNT 0
    * - ``top_lock_suspend``
      - default
      - 47
@@ -461,7 +461,7 @@ These tests inject errors through the array access of the harness, whose bit pla
    * - ``top_dr6_tag_flip_fills_pending``
      - m4
      - 67
-     - DR-6 a tag bit flipped in a set with four fills pending at 4 MSHRs per bank: the set drains, the entry is rewritten and the error is logged
+     - DR-6 a tag bit flipped in a set with four fills pending at 4 MSHRs per bank, with the set drained, the entry rewritten and the error logged
    * - ``top_counters``
      - default
      - 70
@@ -949,7 +949,7 @@ The allocation tests run at 16 ways and 16 partitions unless the name gives 8 wa
      - ``alloc_engine``
    * - ``alloc_smoke``
      - 41
-     - ten cases worked by hand from the specification: the example, extents, pins, minima above the pool, the engine off, no participant, all-zero utility, a slot tie and the longest run
+     - cases worked by hand from the specification: the example, extents, pins, minima above the pool, the engine off, no participant, all-zero utility, a slot tie and the longest run
    * - ``alloc_smoke_small``
      - 42
      - pool and pin bits above the build, a slot on a partition outside the build, and no participant
@@ -1062,7 +1062,7 @@ Features
      - ``bank_dr5`` (required), ``top_dr5_quota_one_random``
    * - ``cp_mshr_full``
      - primary miss with every MSHR in use
-     - ``bank_dr6`` builds it, not counted
+     - ``bank_dr6`` (built, not counted), ``top_model_cex_14`` (every MSHR of the bank taken), ``top_dr6_tag_flip_fills_pending``
    * - ``cp_eb_forward``, ``cp_eb_partial_wait``, ``cp_eb_newest``
      - forward from a full entry, fill held by a partial entry, lookup of the newest of several entries
      - ``evict_forward``, ``evict_partial``, ``evict_newest`` (all required)
@@ -1083,16 +1083,16 @@ Features
      - ``top_mask_commit`` (at least 5 required)
    * - ``cp_tag_single``, ``cp_tag_double``, ``cp_tag_stuck``
      - tag errors corrected in flight, invalidated, and stuck
-     - ``bank_dr6``, ``bank_tag_uncorrectable`` (required), ``bank_tag_stuck``
+     - ``bank_dr6``, ``bank_tag_uncorrectable`` (required), ``bank_tag_stuck``, ``top_ecc_tag`` (one extra cycle and invalidation required), ``top_tag_stuck`` (required), ``top_dr6_tag_flip_fills_pending``
    * - ``cp_data_single``, ``cp_data_poison``
      - data word corrected with a correction pass, data word poisoned
-     - ``bank_ecc_data`` (required)
+     - ``bank_ecc_data`` (required), ``top_ecc_data`` (required), ``top_dr8_poison_round_trip``
    * - ``cp_poison_full``
      - poison table full
-     - ``evict_poison`` (required)
+     - ``evict_poison`` (required), ``top_irq_sources`` (FATAL on the ninth line required)
    * - ``cp_reset_traffic``
      - reset in mid-traffic
-     - ``top_reset_traffic``, ``frontend_reset``, ``evict_reset`` (required), ``regs_reset_mid_traffic``
+     - ``top_reset_traffic``, ``top_reset_engines``, ``frontend_reset``, ``evict_reset`` (required), ``regs_reset_mid_traffic``, ``engine_reset``
    * - ``cp_reset_first_access``
      - access in the first cycle after the sweep
      - ``top_reset_access`` (required), ``frontend_reset`` (required), ``regs_reset_mid_traffic``
@@ -1104,25 +1104,25 @@ Features
      - ``frontend_wrr`` (required)
    * - ``cp_engine_request``
      - lock, maintenance or scrub request in a bank
-     - not built
+     - ``bank_preload``, ``bank_maint``, ``bank_scrub`` (all required), ``bank_rand_engine``, ``top_engine_random`` (at least 20 commands required)
    * - ``cp_monitor_update``, ``cp_epoch``
      - directory update, epoch halving
-     - not built
+     - ``umon_atd_directed``, ``umon_ctr_epoch`` (both required), ``top_umon_counters`` (counters and an epoch end required)
    * - ``cp_reallocation``
      - automatic reallocation under traffic
-     - not built
+     - ``top_perf_realloc_stall`` (a mask change under hit traffic required), ``top_alloc_commit_fill`` (an engine commit with a fill in flight required), ``top_alloc_epochs`` (masks predicted over six epochs, with the traffic drained before each epoch end)
    * - ``cp_preload``, ``cp_release``, ``cp_suspend``
      - lock engine commands
-     - not built
+     - ``bank_preload``, ``bank_release``, ``engine_lock_suspend`` (all required), ``top_lock_suspend`` (a suspend in the middle of a preload required), ``top_lock_relocate``, ``top_lock_release_race``
    * - ``cp_maintenance``
      - clean, invalidate and clean-and-invalidate by range, set and way, partition
-     - not built
+     - ``top_maint_ops`` (every operation and scope in model order), ``bank_maint`` (required), ``engine_maint_range``, ``engine_maint_set_way``, ``engine_maint_partition``
    * - ``cp_scrub``
      - patrol scrub finding and correcting an error
-     - not built
+     - ``top_scrub_idle`` (corrections and log required), ``top_scrub_traffic``, ``bank_scrub`` (required), ``engine_scrub``
    * - ``cp_counters``
      - OCC, HIT, MISS and WB counts against the model
-     - not built
+     - ``top_counters`` (required), ``regs_counters`` (required), and every bank test through its counter events
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1136,27 +1136,30 @@ Corner cases
      - Reached by
    * - ``cc_commit_fill_in_flight``
      - mask commit while a fill is in flight to a way that changes owner
-     - ``top_mask_commit`` (commit before the fill ends required, victim checked by the model), ``bank_bypass`` (mask emptied before the fill pass)
+     - ``top_mask_commit`` (commit before the fill ends required, victim checked by the model), ``top_alloc_commit_fill`` (a software and an engine commit before the fill ends required, victim checked by the model), ``bank_bypass`` (mask emptied before the fill pass)
    * - ``cc_lock_other_way``
      - lock request for a line held in another partition's way
-     - not built
+     - ``top_lock_relocate`` (relocation with clean and dirty victims, checked by the model), ``bank_preload`` (relocation required)
    * - ``cc_all_ways_locked``
      - a partition whose ways are all locked
-     - not built (no line can be locked yet)
+     - ``top_lock_all_ways`` (failed preloads and bypassed misses required by the model), ``bank_preload`` (two failed preloads required)
    * - ``cc_release_vs_miss``
      - release sweep racing with misses to the same sets
-     - not built
+     - ``top_lock_release_race`` (the release is sent under the misses, and the overlap is not measured), ``bank_release`` (the release pass between two fill passes of its set required)
    * - ``cc_exclusive_after_eviction``
      - exclusive write after its line was evicted
-     - ``top_exclusive`` (clean and dirty line, EXOKAY required)
+     - ``top_exclusive`` (clean and dirty line, EXOKAY required), ``top_maint_exclusive`` (eviction by maintenance, EXOKAY required), ``bank_maint``
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
 Each case of the design review is a cover point named after its row (``dr1`` to ``dr16``).
 The design review lists the tests that reach each one.
-``dr1`` to ``dr6`` and ``dr8`` to ``dr14`` are reached, ``dr6`` and ``dr8`` only in unit tests, and the relocation case of ``dr3`` is not built.
-``dr7``, ``dr15`` and ``dr16`` are not built.
+Every case from ``dr1`` to ``dr16`` is reached.
+Every case except ``dr13`` is also reached at the top level, and ``dr13`` is reached in the eviction buffer tests only.
+``dr6``, ``dr7`` and ``dr8`` are reached at the top level by ``top_dr6_tag_flip_fills_pending``, ``top_dr7_sampling_all_banks`` and ``top_dr8_poison_round_trip``.
+The relocation case of ``dr3`` is reached by ``bank_preload`` and ``top_lock_relocate``.
+The fourth case of the second review (``dr15``) is reached by ``alloc_engine`` and ``top_alloc_epochs``, and the fifth (``dr16``) by ``bank_preload``, ``top_lock_preload_vs_miss`` and ``top_model_cex_10``.
 
 Invariants
 ~~~~~~~~~~
@@ -1172,7 +1175,7 @@ The four correctness invariants of the block are checked in simulation by assert
    * - a line address is present in at most one way
      - bank checker (one copy per line in the set row at D, one MSHR per line), bound at the top level and in the bank benches
    * - a fill never evicts a locked line or a way outside the requester's mask
-     - bank checker (victim inside the mask and unlocked). Locked lines do not occur yet.
+     - bank checker (victim inside the mask and unlocked), and the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``)
    * - every accepted transaction gets one response, in order within its ID
      - harness AXI masters and watchdog, front-end checkers
    * - data read equals the last data written
@@ -1181,7 +1184,7 @@ The four correctness invariants of the block are checked in simulation by assert
 Measurements
 ------------
 
-Each target is measured by one top-level test at the default build.
+Each target is measured by a top-level test at the default build.
 The figures below were taken from runs of ``make test-NAME``, which runs the test with the same seed and build as ``make test``.
 
 .. list-table::
@@ -1218,10 +1221,15 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
      - Partition 0 owns 4 ways and partitions 1 to 4 own 3 each. Partition 0 reads its 512 lines (4 per set in 32 sets of each bank) twice, then reads and writes them while the others stream 40 lines per set, half of them writes. Downstream reads of partition 0's lines are counted after the warm-up.
      - 0 extra misses, 7,521 fills for the other partitions
      - 0
+   * - isolation with the monitors running
+     - ``top_isolation_umon``
+     - As ``top_isolation``, with the utility monitors bound to partitions 0 to 4, epochs of 65,536 cycles and automatic allocation off. The traffic runs until two epoch ends have passed.
+     - 0 extra misses in 145,885 cycles over 2 epoch ends, 36,387 fills for the other partitions
+     - 0
    * - reallocation stall
-     - none
-     - needs the allocation engine
-     - not measured
+     - ``top_perf_realloc_stall``
+     - Two runs from reset with the same seeded 64-byte hit reads on all five ports, one with automatic allocation and one without. An 8,000-cycle window around the first epoch end is recorded, and the AR, R, RLAST and RID handshakes of every port are compared cycle by cycle between the runs.
+     - 0 stall cycles, with the masks of partitions 1 to 4 moved from 0xFFFF to 0x000F, 0x00F0, 0x0F00 and 0xF000 in the run with the engine
      - 0 stall cycles
 
 Coverage
@@ -1335,14 +1343,12 @@ Not run yet
      - The figures in Coverage are those of the default build's tests. The unit testbenches run in a simulator that records no line or branch coverage.
    * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
      - No properties written yet. The only proof run is ``secded_formal``.
-   * - utility monitors, allocation engine, lock and preload engine, maintenance engine, scrubber, per-partition counters and epochs
-     - Not built. The reference model does not predict monitor counters, way counts, locking or counters yet.
-   * - top-level fault injection (DR-6 and DR-8 at the top, write during a data correction)
-     - The harness cannot flip bits in the arrays. These cases run in the bank and evict benches only.
+   * - top-level write during a data correction pass
+     - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
      - No harness build has two banks. Two banks run in the front-end and evict benches and in lint.
    * - ``make mutants`` in CI
-     - 30 faults are drawn in ``dv/mutants/mutants.csv``, but no unit's rows are in the CI list yet.
+     - The rows of every unit (38 faults in ``dv/mutants/mutants.csv``) are in the CI list, and no result of a CI run is recorded in this document.
    * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
      - Part of ``make pnr``, which does not exist yet.
    * - layout (``make pnr``: routing, DRC, slack at both corners, equivalence of the routed netlist)
@@ -1351,8 +1357,9 @@ Not run yet
 Known weaknesses
 ----------------
 
-* The scoreboard checks bytes one by one, so a read that returns a mix of two writes within one line request is not caught under concurrent traffic. Tests in model order catch it.
+* The scoreboard's line check searches the orders of the writes in play with a bounded budget, and a read line request whose search gives up is checked byte by byte only. Tests in model order catch a mixed line in any case.
 * ``top_dr1_two_reads_same_line`` and ``top_dr2_read_behind_eviction`` sweep the offset between the two requests but do not check that the pipeline saw the critical offset. The bank tests for those cases do.
 * ``bank_dr5`` sweeps the release over 40 cycles around the check but does not confirm that one of them fell in the cycle of the check.
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
-* The bank arbiter's engine source is driven only by the front-end bench, because the top level ties it idle.
+* ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
+* ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
