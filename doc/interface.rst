@@ -834,7 +834,7 @@ Tag errors
 
 A request whose set holds a tag entry with a single-bit error is corrected in flight, takes one cycle longer and continues with the corrected set.
 The tag write that the request makes when it is performed also writes the corrected entry back.
-A stuck bit therefore costs one cycle on each access to its set and never blocks the set.
+A stuck bit therefore costs one cycle on each access that reads its set from the array (an access right behind a tag write of the set takes the written row and sees no error), and it never blocks the set.
 An uncorrectable tag entry is invalidated when a request meets it, and that request is answered SLVERR without being performed.
 A fill or engine pass that meets one invalidates it and goes on with that way invalid.
 
