@@ -196,6 +196,9 @@ module sbk_evict
   entry_vec_t                      done_cand;
   logic                            done_active_q;
   logic          [       EB_W-1:0] done_idx_q;
+  logic          [MAX_TARGETS-1:0] done_valid_q;
+  sbk_target_t   [MAX_TARGETS-1:0] done_targets_q;
+  logic                            done_error_q;
   logic          [       EB_W-1:0] done_ptr_q;
   logic          [       EB_W-1:0] done_pick;
   logic          [   TARGET_W-1:0] done_target;
@@ -485,23 +488,36 @@ module sbk_evict
   end
 
   assign done_pick   = next_entry(done_cand, done_ptr_q);
-  assign done_target = first_target(target_valid_q[done_idx_q]);
+  assign done_target = first_target(done_valid_q);
   assign done_fire   = done_active_q && wdone.ready;
-  assign done_last   = (target_valid_q[done_idx_q] & ~(MAX_TARGETS'(1) << done_target)) == '0;
+  assign done_last   = (done_valid_q & ~(MAX_TARGETS'(1) << done_target)) == '0;
 
+  // The picked entry's targets and error are copied when it is picked, so the completion is formed
+  // from local registers. The entry is acknowledged by then, so neither changes in the entry
+  // except for the targets that this copy retires.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_active_q <= 1'b0;
       done_idx_q    <= '0;
       done_ptr_q    <= '0;
+      done_valid_q  <= '0;
     end else if (!done_active_q) begin
       if (|done_cand) begin
         done_active_q <= 1'b1;
         done_idx_q    <= done_pick;
         done_ptr_q    <= done_pick + 1'b1;
+        done_valid_q  <= target_valid_q[done_pick];
       end
-    end else if (done_fire && done_last) begin
-      done_active_q <= 1'b0;
+    end else if (done_fire) begin
+      done_valid_q[done_target] <= 1'b0;
+      if (done_last) done_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!done_active_q && |done_cand) begin
+      done_targets_q <= targets_q[done_pick];
+      done_error_q   <= error_q[done_pick];
     end
   end
 
@@ -509,11 +525,11 @@ module sbk_evict
     wdone.valid        = done_active_q;
     wdone.rsp          = '0;
     wdone.rsp.is_write = 1'b1;
-    wdone.rsp.port     = targets_q[done_idx_q][done_target].port;
-    wdone.rsp.rtag     = targets_q[done_idx_q][done_target].rtag;
-    if (error_q[done_idx_q]) begin
+    wdone.rsp.port     = done_targets_q[done_target].port;
+    wdone.rsp.rtag     = done_targets_q[done_target].rtag;
+    if (done_error_q) begin
       wdone.rsp.resp = RESP_SLVERR;
-    end else if (targets_q[done_idx_q][done_target].exokay) begin
+    end else if (done_targets_q[done_target].exokay) begin
       wdone.rsp.resp = RESP_EXOKAY;
     end else begin
       wdone.rsp.resp = RESP_OKAY;
