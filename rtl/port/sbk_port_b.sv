@@ -166,14 +166,9 @@ module sbk_port_b
         if (beat_done && beat_tag == WTAG_W'(tag)) begin
           all_sent[tag] <= all_sent[tag] || beat_last;
         end
-        // both steps are formed from the register, so the late beat only picks one
-        unique case ({
-          beat_line && beat_tag == WTAG_W'(tag), done_valid_q && done_tag_q == WTAG_W'(tag)
-        })
-          2'b10:   count[tag] <= count[tag] + LINE_COUNT_W'(1);
-          2'b01:   count[tag] <= count[tag] - LINE_COUNT_W'(1);
-          default: count[tag] <= count[tag];
-        endcase
+        count[tag] <= count[tag]
+            + LINE_COUNT_W'(beat_line && beat_tag == WTAG_W'(tag))
+            - LINE_COUNT_W'(done_valid_q && done_tag_q == WTAG_W'(tag));
         if (done_valid_q && done_tag_q == WTAG_W'(tag)) begin
           err[tag]        <= err[tag] || done_err;
           all_exokay[tag] <= all_exokay[tag] && done_resp_q == RESP_EXOKAY;

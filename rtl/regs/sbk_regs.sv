@@ -501,9 +501,12 @@ module sbk_regs
       end else if (err_clear) begin
         log_q <= '0;
       end
-      corr_count_q <= saturate(COUNT_W'(err_clear ? '0 : corr_count_q) + COUNT_W'(corr_events));
-      uncorr_count_q <= saturate(
-          COUNT_W'(err_clear ? '0 : uncorr_count_q) + COUNT_W'(uncorr_events)
+      // the clear only picks the result, so the APB inputs stay off the adders
+      corr_count_q <= err_clear ? REG_W'(corr_events) : saturate(
+          COUNT_W'(corr_count_q) + COUNT_W'(corr_events)
+      );
+      uncorr_count_q <= err_clear ? REG_W'(uncorr_events) : saturate(
+          COUNT_W'(uncorr_count_q) + COUNT_W'(uncorr_events)
       );
     end
   end
