@@ -17,7 +17,7 @@ module sbk_bank_corr
     output logic      valid,
     output sbk_req_t  req,
     input  logic      issue,
-    // only the outcome of correction passes is read
+    // only the validity and source of the outcome are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  sbk_dres_t dres,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -54,7 +54,8 @@ module sbk_bank_corr
   // A request that finds both slots taken is dropped; the next read of the line asks again.
   always_comb begin
     slot_next = slot_q;
-    if (done && dres.accept) begin
+    // A correction pass is never rejected, so its outcome is not waited for.
+    if (done) begin
       slot_next[0]       = slot_q[1];
       slot_next[1].valid = 1'b0;
     end

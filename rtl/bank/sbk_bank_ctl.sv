@@ -126,7 +126,6 @@ module sbk_bank_ctl
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK_INDEX);
   localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
-  localparam int unsigned MSHR_IDX_W = $clog2(MSHRS_PER_BANK);
 
   function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
     logic [WAY_W-1:0] way;
@@ -137,11 +136,21 @@ module sbk_bank_ctl
     return way;
   endfunction
 
-  function automatic logic [MSHR_W-1:0] lowest_entry(input logic [MSHRS_PER_BANK-1:0] entries);
+  // one-hot of the lowest entry, and its index, with no chain over the entries
+  function automatic logic [MSHRS_PER_BANK-1:0] lowest_one(
+      input logic [MSHRS_PER_BANK-1:0] entries);
+    logic [MSHRS_PER_BANK-1:0] below;
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      below[i] = |(entries & ((MSHRS_PER_BANK'(1) << i) - MSHRS_PER_BANK'(1)));
+    end
+    return entries & ~below;
+  endfunction
+
+  function automatic logic [MSHR_W-1:0] index_of(input logic [MSHRS_PER_BANK-1:0] one);
     logic [MSHR_W-1:0] entry;
     entry = '0;
-    for (int i = MSHRS_PER_BANK - 1; i >= 0; i--) begin
-      if (entries[i]) entry = MSHR_W'(i);
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      if (one[i]) entry = entry | MSHR_W'(i);
     end
     return entry;
   endfunction
@@ -167,7 +176,9 @@ module sbk_bank_ctl
   logic     [MSHRS_PER_BANK-1:0] match;
   logic                          match_any;
   logic     [        MSHR_W-1:0] match_idx;
-  logic     [    MSHR_IDX_W-1:0] match_index;
+  logic     [MSHRS_PER_BANK-1:0] match_first;
+  logic                          match_full;
+  logic                          match_has_read;
   logic                          partial_write;
   logic                          eb_ready;
   logic                          pass_has_write;
@@ -191,8 +202,10 @@ module sbk_bank_ctl
   // Entries that installed their line or failed stop matching from the next cycle on.
   assign match          = d_match & mshr_visible;
   assign match_any      = |match;
-  assign match_idx      = lowest_entry(match);
-  assign match_index    = match_idx[MSHR_IDX_W-1:0];
+  assign match_first    = lowest_one(match);
+  assign match_idx      = index_of(match_first);
+  assign match_full     = |(match_first & mshr_full);
+  assign match_has_read = |(match_first & mshr_has_read);
 
   assign partial_write  = |(touched_words(d_wstrb) & ~full_words(d_wstrb));
   assign eb_ready       = eb_grant_valid && !victim_busy;
@@ -419,7 +432,7 @@ module sbk_bank_ctl
             data_op        = DOP_READ;
             data_rsp.valid = 1'b1;
           end else if (match_any) begin
-            if (mshr_full[match_index]) begin
+            if (match_full) begin
               reason      = RSN_TARGETS_FULL;
               reason_mshr = match_idx;
             end else begin
@@ -456,10 +469,10 @@ module sbk_bank_ctl
             data_op        = partial_write ? DOP_RMW : DOP_WRITE;
             data_rsp.valid = 1'b1;
           end else if (match_any) begin
-            if (mshr_has_read[match_index]) begin
+            if (match_has_read) begin
               reason      = RSN_LINE_BUSY;
               reason_mshr = match_idx;
-            end else if (mshr_full[match_index]) begin
+            end else if (match_full) begin
               reason      = RSN_TARGETS_FULL;
               reason_mshr = match_idx;
             end else begin

@@ -397,7 +397,10 @@ module sbk_bank_pipe
   // from the D row. A request behind a preload of its own line does the same, because a
   // relocation moves the line to another way.
   logic                      respec_q;
+  logic                      respec_sel_q;
   logic       [NUM_WAYS-1:0] d_mask_q;
+  logic       [NUM_WAYS-1:0] c_mask_now;
+  logic       [NUM_WAYS-1:0] d_mask_now;
   logic                      respec_from_d;
   logic                      way_load;
   logic                      d_mask_changed;
@@ -405,7 +408,6 @@ module sbk_bank_pipe
   logic                      c_reway;
   req_class_e                way_cls;
   scope_e                    way_scope;
-  logic       [  PART_W-1:0] way_part;
   logic       [   WAY_W-1:0] way_given;
   logic       [NUM_WAYS-1:0] way_hit;
   logic       [NUM_WAYS-1:0] way_valid;
@@ -423,9 +425,11 @@ module sbk_bank_pipe
   ranks_t                    way_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign respec_from_d = respec_q && d_valid_q;
+  assign respec_from_d = respec_sel_q;
   assign way_load = !hold_c || respec_from_d;
-  assign d_mask_changed = cfg_mask[d_req_q.req.part][NUM_WAYS-1:0] != d_mask_q;
+  assign c_mask_now = cfg_mask[c_req_q.req.part][NUM_WAYS-1:0];
+  assign d_mask_now = cfg_mask[d_req_q.req.part][NUM_WAYS-1:0];
+  assign d_mask_changed = d_mask_now != d_mask_q;
   assign d_respec = d_valid_q && (respec_q || (d_req_q.cls == CLS_FILL && d_mask_changed));
 
   assign c_behind_fill  = d_valid_q && d_req_q.cls == CLS_FILL
@@ -438,10 +442,10 @@ module sbk_bank_pipe
     if (respec_from_d) begin
       way_cls   = d_req_q.cls;
       way_scope = d_req_q.req.scope;
-      way_part  = d_req_q.req.part;
       way_given = d_req_q.req.way;
       way_hit   = d_hit;
       way_ranks = d_ranks;
+      way_mask  = d_mask_now;
       for (int way = 0; way < NUM_WAYS; way++) begin
         way_valid[way] = d_row[way].valid && !d_bad[way];
         way_lock[way]  = d_row[way].lock && !d_bad[way];
@@ -449,16 +453,15 @@ module sbk_bank_pipe
     end else begin
       way_cls   = c_req_q.cls;
       way_scope = c_req_q.req.scope;
-      way_part  = c_req_q.req.part;
       way_given = c_req_q.req.way;
       way_hit   = c_hit;
       way_ranks = c_ranks_q;
+      way_mask  = c_mask_now;
       for (int way = 0; way < NUM_WAYS; way++) begin
         way_valid[way] = c_row_q[way].valid && !c_bad_q[way];
         way_lock[way]  = c_row_q[way].lock && !c_bad_q[way];
       end
     end
-    way_mask = cfg_mask[way_part][NUM_WAYS-1:0];
   end
 
   sbk_repl #(
@@ -503,6 +506,20 @@ module sbk_bank_pipe
       respec_q <= c_reway;
     end else begin
       respec_q <= d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
+    end
+  end
+
+  // Copy of respec_q and d_valid_q together, which selects the D row for the victim search
+  // without waiting for the wide fan-out of d_valid_q.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      respec_sel_q <= 1'b0;
+    end else if (respec_from_d) begin
+      respec_sel_q <= 1'b0;
+    end else if (!hold_c) begin
+      respec_sel_q <= c_reway && c_valid_q && !kill[c_req_q.src];
+    end else begin
+      respec_sel_q <= hold_d && d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
     end
   end
 

@@ -93,29 +93,36 @@ module sbk_mshr
 
   typedef logic [MSHRS_PER_BANK-1:0] entry_vec_t;
 
-  function automatic logic [MSHR_W-1:0] lowest(input entry_vec_t entries);
+  // one-hot of the lowest entry, then its index, so neither is a chain over the entries
+  function automatic entry_vec_t lowest_one(input entry_vec_t entries);
+    entry_vec_t below;
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      below[i] = |(entries & ((entry_vec_t'(1) << i) - entry_vec_t'(1)));
+    end
+    return entries & ~below;
+  endfunction
+
+  function automatic logic [MSHR_W-1:0] index_of(input entry_vec_t one);
     logic [MSHR_W-1:0] entry;
     entry = '0;
-    for (int i = MSHRS_PER_BANK - 1; i >= 0; i--) begin
-      if (entries[i]) entry = MSHR_W'(i);
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      if (one[i]) entry = entry | MSHR_W'(i);
     end
     return entry;
+  endfunction
+
+  function automatic logic [MSHR_W-1:0] lowest(input entry_vec_t entries);
+    return index_of(lowest_one(entries));
   endfunction
 
   // lowest entry at or after a start index, wrapping
   function automatic logic [MSHR_W-1:0] round_robin(input entry_vec_t entries,
                                                     input logic [MSHR_W-1:0] start);
-    logic [MSHR_W-1:0] entry;
-    logic              found;
-    entry = lowest(entries);
-    found = 1'b0;
+    entry_vec_t upper;
     for (int i = 0; i < MSHRS_PER_BANK; i++) begin
-      if (!found && entries[i] && MSHR_W'(i) >= start) begin
-        entry = MSHR_W'(i);
-        found = 1'b1;
-      end
+      upper[i] = entries[i] && MSHR_W'(i) >= start;
     end
-    return entry;
+    return (upper != '0) ? lowest(upper) : lowest(entries);
   endfunction
 
   // entries
@@ -131,6 +138,7 @@ module sbk_mshr
   entry_vec_t                                            failed;
   entry_vec_t                                            preload;
   entry_vec_t                                            emit_last;
+  entry_vec_t                                            leaving;
   entry_vec_t                                            fill_failed;
   logic         [     MAX_PARTS-1:0][MSHRS_PER_BANK-1:0] owned;
   entry_vec_t                                            emit;
@@ -180,6 +188,7 @@ module sbk_mshr
         .target_valid  (target_valid[i]),
         .emit_target   (emit_target[i]),
         .emit_last     (emit_last[i]),
+        .leaving       (leaving[i]),
         .fill_failed   (fill_failed[i])
     );
   end
@@ -212,15 +221,36 @@ module sbk_mshr
     pass_failed       = failed[pass_idx[IDX_W-1:0]];
   end
 
-  // An entry answering its last target this cycle can be allocated again at once.
-  entry_vec_t free_next;
+  // free set for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_vec_t              free_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_vec_t              idle_below;
+  logic                    emit_frees;
+  logic                    emit_hold_q;
+  logic       [MSHR_W-1:0] emit_idx_q;
+  logic       [MSHR_W-1:0] rr_q;
+  logic       [MSHR_W-1:0] emit_pick;
+  logic       [ IDX_W-1:0] emit_index;
+  logic                    emit_valid;
 
-  assign free_next = idle | (emit & emit_last);
-  assign free_any  = |free_next;
-  assign free_idx  = lowest(free_next);
+  always_comb begin
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      idle_below[i] = |(idle & ((entry_vec_t'(1) << i) - entry_vec_t'(1)));
+    end
+  end
+
+  // An entry answering its last target this cycle can be allocated again at once. It joins the
+  // idle entries only at the last multiplexer, because the response choice settles late.
+  assign emit_frees = emit_valid && emit_last[emit_index];
+  assign free_next  = idle | (emit & emit_last);
+  assign free_any   = |idle || emit_frees;
+  assign free_idx   = (emit_frees && !idle_below[emit_index]) ? emit_pick : lowest(idle);
 
   // quota per partition, counted over allocated entries
-  logic [MAX_PARTS-1:0][COUNT_W-1:0] held;
+  logic [MAX_PARTS-1:0][COUNT_W-1:0] held_q;
+  logic [MAX_PARTS-1:0][COUNT_W-1:0] held_kept;
+  logic [MAX_PARTS-1:0][COUNT_W-1:0] held_next;
   logic [MAX_PARTS-1:0][COUNT_W-1:0] quota;
   logic [MAX_PARTS-1:0]              freeing;
   logic [MAX_PARTS-1:0]              leaving_soon;
@@ -230,7 +260,6 @@ module sbk_mshr
       for (int i = 0; i < MSHRS_PER_BANK; i++) begin
         owned[p][i] = allocated[i] && part[i] == PART_W'(p);
       end
-      held[p]         = COUNT_W'($countones(owned[p]));
       freeing[p]      = |(owned[p] & emit & emit_last);
       leaving_soon[p] = |(owned[p] & (responding | in_flight_q));
       if (cfg_quota[p] == '0) begin
@@ -240,8 +269,27 @@ module sbk_mshr
       end else begin
         quota[p] = cfg_quota[p];
       end
-      part_full[p]       = held[p] - COUNT_W'(freeing[p]) >= quota[p];
-      wake_quota_free[p] = held[p] < quota[p] || leaving_soon[p];
+      // an entry that frees this cycle is owned, so held is at least 1 when freeing is set
+      part_full[p]       = freeing[p] ? held_q[p] > quota[p] : held_q[p] >= quota[p];
+      wake_quota_free[p] = held_q[p] < quota[p] || leaving_soon[p];
+    end
+  end
+
+  // Allocated entries per partition are counted as they come and go, so that the quota check
+  // starts from registers. An allocation only takes an idle or leaving entry, and it selects
+  // between two sums at the end, because it is decided late.
+  always_comb begin
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      held_kept[p] = held_q[p] - COUNT_W'($countones(owned[p] & leaving));
+      held_next[p] = (alloc && alloc_part == PART_W'(p)) ? held_kept[p] + 1'b1 : held_kept[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_next;
     end
   end
 
@@ -318,12 +366,6 @@ module sbk_mshr
   end
 
   // responses, one target per cycle, one entry at a time
-  logic              emit_hold_q;
-  logic [MSHR_W-1:0] emit_idx_q;
-  logic [MSHR_W-1:0] rr_q;
-  logic [MSHR_W-1:0] emit_pick;
-  logic [ IDX_W-1:0] emit_index;
-  logic              emit_valid;
 
   assign emit_pick  = emit_hold_q ? emit_idx_q : round_robin(responding, rr_q);
   assign emit_index = emit_pick[IDX_W-1:0];

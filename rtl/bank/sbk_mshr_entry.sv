@@ -53,6 +53,7 @@ module sbk_mshr_entry
     output logic         [   MAX_TARGETS-1:0] target_valid,
     output mshr_target_t                      emit_target,
     output logic                              emit_last,
+    output logic                              leaving,
     output logic                              fill_failed
 );
 
@@ -215,6 +216,17 @@ module sbk_mshr_entry
 
   assign emit_target = targets_q[next_q];
   assign emit_last   = COUNT_W'(next_q) + 1'b1 == count_q;
+
+  // the entry goes idle at the next edge unless it is allocated again
+  always_comb begin
+    case (state_q)
+      MS_IDLE, MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT: leaving = 1'b0;
+      MS_PASS: leaving = pass_done && first_emit == count_q;
+      MS_RESPOND: leaving = emit && emit_last;
+      default: leaving = 1'b1;
+    endcase
+  end
+
   assign fill_failed = beat && beat_last && failed_now;
 
 endmodule

@@ -23,37 +23,44 @@ module sbk_repl
     output logic [NUM_WAYS-1:0][RANK_W-1:0] released_ranks
 );
 
-  logic [NUM_WAYS-1:0]               invalid_in_mask;
-  logic [NUM_WAYS-1:0]               unlocked_in_mask;
-  logic [NUM_WAYS-1:0]               lowest_invalid;
-  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] way_at_rank;
-  logic [NUM_WAYS-1:0]               candidate_at_rank;
-  logic [NUM_WAYS-1:0]               oldest_unlocked;
-  logic [  RANK_W-1:0]               touch_rank;
-  logic [NUM_WAYS-1:0]               victim;
+  logic [NUM_WAYS-1:0] invalid_in_mask;
+  logic [NUM_WAYS-1:0] unlocked_in_mask;
+  logic [NUM_WAYS-1:0] lowest_invalid;
+  logic [NUM_WAYS-1:0] ranked;
+  logic [NUM_WAYS-1:0] oldest_unlocked;
+  logic [  RANK_W-1:0] touch_rank;
+  logic [NUM_WAYS-1:0] victim;
 
   assign invalid_in_mask  = mask & ~valid;
   assign unlocked_in_mask = mask & valid & ~lock;
 
   // lowest invalid way in the mask
-  assign lowest_invalid   = invalid_in_mask & (~invalid_in_mask + NUM_WAYS'(1));
-
-  // The ranks form a permutation, so one way sits at each rank and the oldest candidate is the
-  // one at the highest rank that holds a candidate.
   always_comb begin
-    for (int rank = 0; rank < NUM_WAYS; rank++) begin
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        way_at_rank[rank][way] = ranks[way] == RANK_W'(rank);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      lowest_invalid[way] = invalid_in_mask[way];
+      for (int lower = 0; lower < way; lower++) begin
+        if (invalid_in_mask[lower]) lowest_invalid[way] = 1'b0;
       end
-      candidate_at_rank[rank] = |(way_at_rank[rank] & unlocked_in_mask);
     end
   end
 
+  // The oldest candidate is the one whose rank no other candidate exceeds, ties going to the
+  // lower way. Every pair is compared at once, so the choice is not a chain over the ranks, and
+  // it stays one-hot when a flipped rank bit leaves two ways at one rank. A way whose rank lies
+  // outside the build takes no part, so no way is chosen when every candidate has such a rank.
   always_comb begin
-    oldest_unlocked = '0;
-    for (int rank = 0; rank < NUM_WAYS; rank++) begin
-      if (candidate_at_rank[rank]) begin
-        oldest_unlocked = way_at_rank[rank] & unlocked_in_mask;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      ranked[way] = unlocked_in_mask[way] && 32'(ranks[way]) < NUM_WAYS;
+    end
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      oldest_unlocked[way] = ranked[way];
+      for (int other = 0; other < NUM_WAYS; other++) begin
+        if (other < way && ranked[other] && ranks[other] >= ranks[way]) begin
+          oldest_unlocked[way] = 1'b0;
+        end
+        if (other > way && ranked[other] && ranks[other] > ranks[way]) begin
+          oldest_unlocked[way] = 1'b0;
+        end
       end
     end
   end
@@ -61,10 +68,11 @@ module sbk_repl
   assign bypass = invalid_in_mask == '0 && unlocked_in_mask == '0;
   assign victim = (invalid_in_mask != '0) ? lowest_invalid : oldest_unlocked;
 
+  // the victim is one-hot or empty
   always_comb begin
     victim_way = '0;
-    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-      if (victim[way]) victim_way = WAY_W'(way);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (victim[way]) victim_way = victim_way | WAY_W'(way);
     end
   end
 

@@ -37,6 +37,8 @@ module sbk_bank_sva
     input tag_entry_t [NUM_WAYS-1:0]             tag_write_row,
     input logic       [   WAY_W-1:0]             d_way,
     input logic       [NUM_WAYS-1:0]             d_way_mask,
+    input logic                                  respec,
+    input logic                                  respec_sel,
     input logic       [NUM_WAYS-1:0]             release_ways,
     input logic                                  pass_failed,
     input logic                                  mshr_merge,
@@ -181,6 +183,10 @@ module sbk_bank_sva
   else $error("sbk_bank: request taken while the pipeline holds");
 
   // stage D
+  respec_select_copy :
+  assert property (respec_sel == (respec && d_valid))
+  else $error("sbk_bank: victim search select differs from the D respecification");
+
   held_request_stays :
   assert property (d_valid && hold_d |=> d_valid && $stable(d_req))
   else $error("sbk_bank: request changed while D held");
@@ -188,6 +194,10 @@ module sbk_bank_sva
   outcome_when_leaving :
   assert property (dres_valid == d_leave)
   else $error("sbk_bank: outcome without a request leaving D");
+
+  correction_accepted :
+  assert property (dres_valid && d_req.src == SRC_CORRECT |-> dres_accept)
+  else $error("sbk_bank: correction pass rejected");
 
   reject_has_reason :
   assert property (dres_valid && !dres_accept |-> dres_reason != RSN_NONE)

@@ -14,6 +14,10 @@ module sbk_mshr_sva
     input logic        [MSHRS_PER_BANK-1:0]                  full,
     input logic        [MSHRS_PER_BANK-1:0]                  in_flight_q,
     input logic        [MSHRS_PER_BANK-1:0]                  free_next,
+    input logic                                              free_any,
+    input logic        [        MSHR_W-1:0]                  free_idx,
+    input logic        [MSHRS_PER_BANK-1:0][     PART_W-1:0] part,
+    input logic        [     MAX_PARTS-1:0][       MSHR_W:0] held,
     input logic        [     MAX_PARTS-1:0]                  part_full,
     input logic        [MSHRS_PER_BANK-1:0]                  preload,
     input logic        [MSHRS_PER_BANK-1:0]                  failed,
@@ -61,12 +65,43 @@ module sbk_mshr_sva
     return ok;
   endfunction
 
+  function automatic logic [MAX_PARTS-1:0][MSHR_W:0] count_owned(
+      input mshr_state_e [MSHRS_PER_BANK-1:0] entry_state,
+      input logic [MSHRS_PER_BANK-1:0][PART_W-1:0] entry_part);
+    logic [MAX_PARTS-1:0][MSHR_W:0] counts;
+    counts = '0;
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      if (entry_state[i] != MS_IDLE) begin
+        counts[entry_part[i]] = counts[entry_part[i]] + 1'b1;
+      end
+    end
+    return counts;
+  endfunction
+
+  function automatic logic lowest_free(input logic [MSHRS_PER_BANK-1:0] entries,
+                                       input logic [MSHR_W-1:0] index);
+    logic ok;
+    ok = entries[index];
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      if (MSHR_W'(i) < index && entries[i]) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   // one entry per line
   one_entry_per_line :
   assert property (lines_distinct(lines, visible))
   else $error("sbk_mshr: two entries wait for one line");
 
   // allocation and merge
+  held_counts_entries :
+  assert property (held == count_owned(state, part))
+  else $error("sbk_mshr: partition counts differ from the allocated entries");
+
+  free_choice :
+  assert property (free_any == |free_next && (!free_any || lowest_free(free_next, free_idx)))
+  else $error("sbk_mshr: free entry %0d is not the lowest of %b", free_idx, free_next);
+
   alloc_into_free :
   assert property (alloc |-> free_next[alloc_idx])
   else $error("sbk_mshr: allocation into busy entry %0d", alloc_idx);
