@@ -81,19 +81,20 @@ package sbk_port_pkg;
   function automatic logic [ADDR_W-1:0] next_beat_addr(
       input logic [ADDR_W-1:0] addr, input logic [SIZE_W-1:0] size, input logic [3:0] wrap_len,
       input logic [1:0] burst);
-    logic [ADDR_W-1:0] below;
+    logic [ADDR_W-1:0] step;
     logic [ADDR_W-1:0] ones;
     logic [ADDR_W-1:0] incr;
     logic [ADDR_W-1:0] window;
-    // The increment is written as a prefix AND of the bits from the step upwards, so the carry
-    // into the top of the 40-bit address takes log2 of the width in gates and never ripples.
-    below = ADDR_W'(size_bytes(size) - 1'b1);
-    ones  = addr | below;
+    step = ADDR_W'(size_bytes(size));
+    incr[PAGE_W-1:0] = (addr[PAGE_W-1:0] & ~(step[PAGE_W-1:0] - 1'b1)) + step[PAGE_W-1:0];
+
+    // Only a burst that breaks the 4 KiB rule carries into the page bits. That carry is a prefix
+    // AND of the address bits, so it takes log2 of the width in gates and never ripples.
+    ones = addr | (step - 1'b1);
     for (int distance = 1; distance < ADDR_W; distance *= 2) begin
       for (int i = ADDR_W - 1; i >= distance; i--) ones[i] = ones[i] & ones[i-distance];
     end
-    incr[0] = !below[0] && !addr[0];
-    for (int i = 1; i < ADDR_W; i++) incr[i] = !below[i] && (addr[i] ^ ones[i-1]);
+    for (int i = PAGE_W; i < ADDR_W; i++) incr[i] = addr[i] ^ ones[i-1];
     window = ADDR_W'(wrap_mask(wrap_len, size));
     case (burst)
       BURST_FIXED: return addr;
