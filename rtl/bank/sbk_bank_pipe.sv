@@ -397,7 +397,7 @@ module sbk_bank_pipe
   // from the D row. A request behind a preload of its own line does the same, because a
   // relocation moves the line to another way.
   logic                      respec_q;
-  logic                      respec_sel_q;
+  logic                      d_reselect_q;
   logic       [NUM_WAYS-1:0] d_mask_q;
   logic       [NUM_WAYS-1:0] c_mask_now;
   logic       [NUM_WAYS-1:0] d_mask_now;
@@ -425,7 +425,7 @@ module sbk_bank_pipe
   ranks_t                    way_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign respec_from_d = respec_sel_q;
+  assign respec_from_d = d_reselect_q;
   assign way_load = !hold_c || respec_from_d;
   assign c_mask_now = cfg_mask[c_req_q.req.part][NUM_WAYS-1:0];
   assign d_mask_now = cfg_mask[d_req_q.req.part][NUM_WAYS-1:0];
@@ -513,13 +513,13 @@ module sbk_bank_pipe
   // without waiting for the wide fan-out of d_valid_q.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      respec_sel_q <= 1'b0;
+      d_reselect_q <= 1'b0;
     end else if (respec_from_d) begin
-      respec_sel_q <= 1'b0;
+      d_reselect_q <= 1'b0;
     end else if (!hold_c) begin
-      respec_sel_q <= c_reway && c_valid_q && !kill[c_req_q.src];
+      d_reselect_q <= c_reway && c_valid_q && !kill[c_req_q.src];
     end else begin
-      respec_sel_q <= hold_d && d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
+      d_reselect_q <= hold_d && d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
     end
   end
 

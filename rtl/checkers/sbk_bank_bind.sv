@@ -29,7 +29,7 @@ bind sbk_bank sbk_bank_sva #(
     .d_way           (d_way),
     .d_way_mask      (d_mask),
     .respec          (u_pipe.respec_q),
-    .respec_sel      (u_pipe.respec_sel_q),
+    .respec_sel      (u_pipe.d_reselect_q),
     .release_ways    (u_ctl.eng_release_ways),
     .pass_failed     (pass_failed),
     .mshr_merge      (mshr_merge),
