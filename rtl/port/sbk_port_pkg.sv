@@ -103,6 +103,23 @@ package sbk_port_pkg;
     endcase
   endfunction
 
+  // whether the next beat is in another line, from the low address bits alone
+  function automatic logic leaves_line(input logic [PAGE_W-1:0] addr, input logic [SIZE_W-1:0] size,
+                                       input logic [3:0] wrap_len, input logic [1:0] burst);
+    logic [       PAGE_W-1:0] below;
+    logic [       PAGE_W-1:0] ones;
+    logic [PAGE_W-1:OFFSET_W] changes;
+    logic [PAGE_W-1:OFFSET_W] window;
+    below = size_bytes(size) - 1'b1;
+    ones  = addr | below;
+    for (int i = OFFSET_W; i < PAGE_W; i++) begin
+      changes[i] = below[i] ? addr[i] : &(ones | ~((PAGE_W'(1) << i) - 1'b1));
+    end
+    window = (burst == BURST_WRAP) ? (PAGE_W - OFFSET_W)'(wrap_mask(wrap_len, size) >> OFFSET_W) :
+        '1;
+    return burst != BURST_FIXED && |(window & changes);
+  endfunction
+
   // byte lanes that carry data for a beat at this address
   function automatic logic [AXI_STRB_W-1:0] lane_mask(input logic [3:0] offset,
                                                       input logic [SIZE_W-1:0] size);

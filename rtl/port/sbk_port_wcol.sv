@@ -96,8 +96,9 @@ module sbk_port_wcol
   assign revisit = wraps_to_first_line(aw.addr[OFFSET_W-1:0], aw.len, aw.size, aw.burst);
   assign next_addr = next_beat_addr(addr, aw.size, aw.len[3:0], aw.burst);
   assign last = left == '0;
-  assign line_end = last || aw.burst == BURST_FIXED
-      || next_addr[PAGE_W-1:OFFSET_W] != addr[PAGE_W-1:OFFSET_W];
+  assign line_end = last || aw.burst == BURST_FIXED || leaves_line(
+      addr[PAGE_W-1:0], aw.size, aw.len[3:0], aw.burst
+  );
 
   // A wrapping burst that returns to its first line keeps that slot open and sends it last.
   assign in_held = held_q && addr[PAGE_W-1:OFFSET_W] == held_line_q;
