@@ -139,6 +139,8 @@ module sbk_mshr
   entry_vec_t                                            preload;
   entry_vec_t                                            emit_last;
   entry_vec_t                                            leaving;
+  entry_vec_t                                            pass_ends_bypass;
+  entry_vec_t                                            pass_ends_install;
   entry_vec_t                                            fill_failed;
   logic         [     MAX_PARTS-1:0][MSHRS_PER_BANK-1:0] owned;
   entry_vec_t                                            emit;
@@ -147,49 +149,51 @@ module sbk_mshr
 
   for (genvar i = 0; i < MSHRS_PER_BANK; i++) begin : g_entry
     sbk_mshr_entry u_entry (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .alloc         (alloc && alloc_idx == MSHR_W'(i)),
-        .merge         (merge && merge_idx == MSHR_W'(i)),
-        .alloc_preload (alloc_preload),
-        .alloc_line    (alloc_line),
-        .alloc_part    (alloc_part),
-        .alloc_source  (alloc_source),
-        .alloc_eb_idx  (alloc_eb_idx),
-        .target        (target),
-        .wdata         (wdata),
-        .wstrb         (wstrb),
-        .pass_done     (pass && pass_idx == MSHR_W'(i)),
-        .pass_bypass   (pass_bypass),
-        .ar_done       (ar_done[i]),
-        .beat          (r_valid && r_mshr == MSHR_W'(i)),
-        .beat_data     (r_data),
-        .beat_last     (r_last),
-        .beat_err      (r_err),
-        .beat_poison   (r_poison),
-        .forward       (fwd_valid && fwd_mshr == MSHR_W'(i)),
-        .forward_data  (fwd_data),
-        .forward_poison(fwd_poison),
-        .eb_busy       (eb_busy[eb_idx[i]]),
-        .emit          (emit[i]),
-        .state         (state[i]),
-        .line          (lines[i]),
-        .part          (part[i]),
-        .eb_idx        (eb_idx[i]),
-        .preload       (preload[i]),
-        .visible       (visible[i]),
-        .has_read      (has_read[i]),
-        .full          (full[i]),
-        .data          (data[i]),
-        .wr_bytes      (wr_bytes[i]),
-        .poison        (poison[i]),
-        .failed        (failed[i]),
-        .targets       (targets[i]),
-        .target_valid  (target_valid[i]),
-        .emit_target   (emit_target[i]),
-        .emit_last     (emit_last[i]),
-        .leaving       (leaving[i]),
-        .fill_failed   (fill_failed[i])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .alloc            (alloc && alloc_idx == MSHR_W'(i)),
+        .merge            (merge && merge_idx == MSHR_W'(i)),
+        .alloc_preload    (alloc_preload),
+        .alloc_line       (alloc_line),
+        .alloc_part       (alloc_part),
+        .alloc_source     (alloc_source),
+        .alloc_eb_idx     (alloc_eb_idx),
+        .target           (target),
+        .wdata            (wdata),
+        .wstrb            (wstrb),
+        .pass_done        (pass && pass_idx == MSHR_W'(i)),
+        .pass_bypass      (pass_bypass),
+        .ar_done          (ar_done[i]),
+        .beat             (r_valid && r_mshr == MSHR_W'(i)),
+        .beat_data        (r_data),
+        .beat_last        (r_last),
+        .beat_err         (r_err),
+        .beat_poison      (r_poison),
+        .forward          (fwd_valid && fwd_mshr == MSHR_W'(i)),
+        .forward_data     (fwd_data),
+        .forward_poison   (fwd_poison),
+        .eb_busy          (eb_busy[eb_idx[i]]),
+        .emit             (emit[i]),
+        .state            (state[i]),
+        .line             (lines[i]),
+        .part             (part[i]),
+        .eb_idx           (eb_idx[i]),
+        .preload          (preload[i]),
+        .visible          (visible[i]),
+        .has_read         (has_read[i]),
+        .full             (full[i]),
+        .data             (data[i]),
+        .wr_bytes         (wr_bytes[i]),
+        .poison           (poison[i]),
+        .failed           (failed[i]),
+        .targets          (targets[i]),
+        .target_valid     (target_valid[i]),
+        .emit_target      (emit_target[i]),
+        .emit_last        (emit_last[i]),
+        .leaving          (leaving[i]),
+        .pass_ends_bypass (pass_ends_bypass[i]),
+        .pass_ends_install(pass_ends_install[i]),
+        .fill_failed      (fill_failed[i])
     );
   end
 
@@ -276,12 +280,28 @@ module sbk_mshr
   end
 
   // Allocated entries per partition are counted as they come and go, so that the quota check
-  // starts from registers. An allocation only takes an idle or leaving entry, and it selects
-  // between two sums at the end, because it is decided late.
+  // starts from registers. An allocation only takes an idle or leaving entry. The allocation and
+  // a pass that frees its entry are decided late, so they select between sums at the end.
+  entry_vec_t                 pass_entry;
+  logic       [MAX_PARTS-1:0] held_add;
+  logic       [MAX_PARTS-1:0] held_drop;
+
   always_comb begin
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      pass_entry[i] = pass_idx == MSHR_W'(i);
+    end
     for (int p = 0; p < MAX_PARTS; p++) begin
       held_kept[p] = held_q[p] - COUNT_W'($countones(owned[p] & leaving));
-      held_next[p] = (alloc && alloc_part == PART_W'(p)) ? held_kept[p] + 1'b1 : held_kept[p];
+      held_add[p] = alloc && alloc_part == PART_W'(p);
+      held_drop[p] = pass && (pass_bypass ? |(pass_entry & owned[p] & pass_ends_bypass)
+                                          : |(pass_entry & owned[p] & pass_ends_install));
+      if (held_add[p] == held_drop[p]) begin
+        held_next[p] = held_kept[p];
+      end else if (held_add[p]) begin
+        held_next[p] = held_kept[p] + 1'b1;
+      end else begin
+        held_next[p] = held_kept[p] - 1'b1;
+      end
     end
   end
 

@@ -54,6 +54,8 @@ module sbk_mshr_entry
     output mshr_target_t                      emit_target,
     output logic                              emit_last,
     output logic                              leaving,
+    output logic                              pass_ends_bypass,
+    output logic                              pass_ends_install,
     output logic                              fill_failed
 );
 
@@ -217,15 +219,18 @@ module sbk_mshr_entry
   assign emit_target = targets_q[next_q];
   assign emit_last   = COUNT_W'(next_q) + 1'b1 == count_q;
 
-  // the entry goes idle at the next edge unless it is allocated again
+  // The entry goes idle at the next edge unless it is allocated again. A pass that leaves no
+  // target to answer is given for either kind of pass, because the pass itself is decided late.
   always_comb begin
     case (state_q)
-      MS_IDLE, MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT: leaving = 1'b0;
-      MS_PASS: leaving = pass_done && first_emit == count_q;
+      MS_IDLE, MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS: leaving = 1'b0;
       MS_RESPOND: leaving = emit && emit_last;
       default: leaving = 1'b1;
     endcase
   end
+
+  assign pass_ends_bypass = state_q == MS_PASS && writes_q == count_q;
+  assign pass_ends_install = state_q == MS_PASS && count_q == '0;
 
   assign fill_failed = beat && beat_last && failed_now;
 
