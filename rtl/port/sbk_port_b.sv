@@ -38,7 +38,7 @@ module sbk_port_b
   logic [WRITE_TAGS-1:0][LINE_COUNT_W-1:0] count;
   logic [WRITE_TAGS-1:0]                   all_sent;
   logic [WRITE_TAGS-1:0]                   dep_valid;
-  logic [WRITE_TAGS-1:0][  WRITE_TAGS-1:0] dep_hot;
+  logic [WRITE_TAGS-1:0][      WTAG_W-1:0] dep_tag;
   logic [WRITE_TAGS-1:0]                   is_tail;
   logic [   NUM_IDS-1:0]                   tail_valid;
   logic [   NUM_IDS-1:0][      WTAG_W-1:0] tail_tag;
@@ -88,9 +88,8 @@ module sbk_port_b
     assign tag_hot[tag]  = tag_index == WTAG_W'(tag);
   end
 
-  // The tail flags and the dependence vectors are kept per tag, so that a sent burst retires its
-  // ID's tail and its successors' dependences through one-hot selects instead of a lookup of its
-  // ID and then of that ID's tail.
+  // A tail flag is kept per tag, so that a sent burst retires its ID's tail through a one-hot
+  // select instead of a lookup of its ID and then of that ID's tail.
   assign send_tail = {WRITE_TAGS{send}} & pick_hot & is_tail;
 
   always_comb begin
@@ -139,7 +138,7 @@ module sbk_port_b
         valid[pick_index] <= 1'b0;
         start_ptr <= pick_index + 1'b1;
         for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-          if (|(dep_hot[tag] & pick_hot)) dep_valid[tag] <= 1'b0;
+          if (dep_tag[tag] == pick_index) dep_valid[tag] <= 1'b0;
         end
       end
       tail_valid <= tail_valid & ~tail_clear;
@@ -161,7 +160,7 @@ module sbk_port_b
         all_exokay[tag] <= 1'b1;
         count[tag]      <= LINE_COUNT_W'(beat_line);
         all_sent[tag]   <= beat_last;
-        dep_hot[tag]    <= WRITE_TAGS'(1) << tail_tag[burst_id];
+        dep_tag[tag]    <= tail_tag[burst_id];
       end else begin
         if (beat_done && beat_tag == WTAG_W'(tag)) begin
           all_sent[tag] <= all_sent[tag] || beat_last;
