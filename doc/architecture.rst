@@ -272,7 +272,8 @@ Other sources keep going, so one partition at quota never blocks another partiti
      - a write-back, clean or bypass write with no eviction buffer grant, or a fill pass whose victim register is still full
      - ``eb_free``
 
-Fill passes and correction passes that are rejected keep their request and follow the same rule.
+Fill passes that are rejected keep their request and follow the same rule.
+A correction pass needs no MSHR, victim or eviction buffer entry, so it is never rejected, and the correction slot is freed when the pass leaves D (a bound assertion checks that no correction pass is rejected).
 ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight.
 
 Array hazards
