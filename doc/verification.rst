@@ -1318,6 +1318,11 @@ The points missed at the default build are these:
    * - ``sbk_alloc.sv``, ``sbk_xmon.sv``, ``sbk_regs.sv``
      - the check step's direct move to KEEP when the total equals the ways left, the spread step that is not its last, an entry of the reservation order that is kept when a spare is looked up, and an error count register saturating
 
+A second run, ``make coverage COV_BUILDS="default m4 p8 min"``, covered the 95 harness tests of those four builds at commit 53d688b with uncommitted changes to ``sbk_port_b.sv``, ``sbk_port_pkg.sv`` and ``sbk_regs.sv``, and all of them passed.
+It measured 1,763 of 1,784 lines (98.8%) and 992 of 1,002 branches (99.0%), with every line of ``rtl/port`` reached, because the p8 and min builds make partition errors and padding entries reachable.
+The run failed all the same, because the eviction buffer's waiver still named the line that the state case had occupied before that commit moved it. The waiver has been moved to the new line since, and the whole run has not been repeated.
+The max, umon_b1 and umon_s16 builds (five tests) were not run with coverage.
+
 The checkers hold 23 cover properties, of which 21 were reached.
 ``c_pin_removed`` (allocation engine) and ``c_every_bank_removes`` (counters) were not.
 None of the cover points of the test plan is written as a cover property, so none of them is counted, and ``make coverage`` does not check that part of the requirement.
@@ -1340,7 +1345,7 @@ Not run yet
    * - cover points of the test plan in ``make coverage``
      - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
-     - The figures in Coverage are those of the default build's tests. The unit testbenches run in a simulator that records no line or branch coverage.
+     - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
    * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
      - No properties written yet. The only proof run is ``secded_formal``.
    * - top-level write during a data correction pass
