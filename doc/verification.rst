@@ -1319,7 +1319,7 @@ The points missed at the default build are these:
      - the check step's direct move to KEEP when the total equals the ways left, the spread step that is not its last, an entry of the reservation order that is kept when a spare is looked up, and an error count register saturating
 
 A second run, ``make coverage COV_BUILDS="default m4 p8 min"``, covered the 95 harness tests of those four builds at commit 53d688b with uncommitted changes to ``sbk_port_b.sv``, ``sbk_port_pkg.sv`` and ``sbk_regs.sv``, and all of them passed.
-It measured 1,763 of 1,784 lines (98.8%) and 992 of 1,002 branches (99.0%), with every line of ``rtl/port`` reached, because the p8 and min builds make partition errors and padding entries reachable.
+It measured 1,763 of 1,784 lines (98.8%) and 992 of 1,002 branches (99.0%), with every line of ``rtl/port`` reached. The p8 and min builds reach the partition error paths of the ports and the padding entries of the arrays read by a bank index, which the default build cannot.
 The run failed all the same, because the eviction buffer's waiver still named the line that the state case had occupied before that commit moved it. The waiver has been moved to the new line since, and the whole run has not been repeated.
 The max, umon_b1 and umon_s16 builds (five tests) were not run with coverage.
 
