@@ -7,25 +7,27 @@ ports (four cores and one I/O port) feed four banks, one AXI4 master goes to the
 and an APB4 port holds the configuration. Ways are divided among 16 partitions by way masks.
 
 ```
- s0..s3 (cores)   s4 (I/O)            APB4
-      | AXI4 128     | AXI4 128         |
- +----v--------------v---------+   +----v------+   irq_err
- |  sbk_frontend               |   | sbk_regs  |-- irq_epoch
- |  5 x sbk_port (split, WCOL, |   | sbk_mask  |   irq_done
- |  RRB, R/B order), sbk_xmon, |   +----+------+
- |  4 x sbk_bank_arb (WRR)     |        | cfg (masks, quotas, weights)
- +--+-------+-------+-------+--+        |
-    |       |       |       |  line requests / line responses
- +--v--+ +--v--+ +--v--+ +--v--+        |
- |bank0| |bank1| |bank2| |bank3| <------+
- |A T C| | ... | | ... | | ... |  tags, LRU, data (SECDED), 16 MSHRs, sbk_repl
- |D M E| |     | |     | |     |
- +--+--+ +--+--+ +--+--+ +--+--+
-    | fills |  victims / bypass writes
+ s0..s3 (cores)   s4 (I/O)                 APB4
+      | AXI4 128     | AXI4 128              |
+ +----v--------------v---------+   +---------v---------+   irq_err
+ |  sbk_frontend               |   | sbk_regs sbk_perf |-- irq_epoch
+ |  5 x sbk_port (split, WCOL, |   | sbk_mask          |   irq_done
+ |  RRB, R/B order), sbk_xmon, |   +--+-----------+----+
+ |  4 x sbk_bank_arb (WRR)     |      | commands  | masks, quotas, weights
+ +--+-------+-------+-------+--+   +--v--------+  |   +-------------------+
+    |       |       |       |      | sbk_lock  |  |   | sbk_umon_ctr      |
+    |   engine queues (sbk_eng_    | sbk_maint |  |   | sbk_alloc         |
+    |   queue) <-------------------| sbk_scrub |  |   +---------^---------+
+ +--v--+ +--v--+ +--v--+ +--v--+   +-----------+  |             | events
+ |bank0| |bank1| |bank2| |bank3| <----------------+   +---------+---------+
+ |A T C| | ... | | ... | | ... |--------------------->| 4 x sbk_umon_atd  |
+ |D M E| |     | |     | |     |  counter events      +-------------------+
+ +--+--+ +--+--+ +--+--+ +--+--+  tags, LRU, data (SECDED), 16 MSHRs each
+    | fills |  victims / cleans / bypass writes
  +--v-------v-------v-------v--+
  | sbk_evict (16 entries)      |
- | sbk_dnm (AXI4 master, poison|
- |          table)             |
+ | sbk_dnm (AXI4 master,       |
+ |          poison table)      |
  +-------------+---------------+
                | AXI4 128 to the memory controller
 ```
@@ -49,9 +51,12 @@ the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the desig
 | Way masks with shadow registers and COMMIT, victim inside the mask, bypass | built, tested |
 | SECDED on data words and tag entries, inline tag correction, data correction passes | built, tested |
 | APB4 registers, error log, interrupts | built, tested |
-| Utility monitors, allocation engine | not built |
-| Lock and preload engine, maintenance engine, patrol scrubber | not built |
-| Occupancy, hit, miss and write-back counters | not built (registers read 0) |
+| Utility monitors: 8 slots of sampled tag directories and stack-distance counters | built, tested |
+| Allocation engine: marginal-utility search, pins, minima, one-cycle commit | built, tested |
+| Lock and preload engine: preload with relocation, release, suspend | built, tested |
+| Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
+| Patrol scrubber | built, tested |
+| Occupancy, hit, miss and write-back counters per partition | built, tested |
 
 ## Running
 
@@ -69,10 +74,13 @@ This is the test command that `.ci/run` runs after installing what it needs.
 | `make synth` | synthesis of the default build at the slow corner, reports in `build/synth/` (outside CI) |
 | `make model` | the protocol models, outside CI (needs Debian's `rumur`) |
 | `make mutants` | planted faults against their tests (`UNIT=name` for one unit) |
+| `make coverage` | Verilator line and branch coverage of the top-level tests, against the 90% target (outside CI) |
 
 The tools and the step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
+
+All 257 tests of `make test` passed in `.ci/run` on a clean clone of the main branch, together with lint, the synthesis lint and every planted-fault share (644 s on 8 cores).
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -81,26 +89,30 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 | Miss bandwidth, one port streaming misses, memory latency 60 cycles | downstream R busy at least 90% | 100% | `make test` (`top_dr9_miss_bandwidth`) |
 | Miss bandwidth at 4 MSHRs per bank | reported | 90.2% | `make test` (`top_dr9_miss_bandwidth_m4`) |
 | Isolation, disjoint masks, four partitions streaming | zero extra misses | 0 | `make test` (`top_isolation`) |
-| Reallocation stall | zero stall cycles | not measured, allocation engine not built | |
-| Clock, slow corner | 96 MHz (10.4 ns) | not met: worst slack -5.0 ns in the synthesis timing report, -0.05 ns register to register in its layout estimate | `make synth` |
+| Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test` (`top_isolation_umon`) |
+| Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test` (`top_perf_realloc_stall`) |
+| Allocation engine run | well inside the shortest epoch (65,536 cycles) | 302 cycles for the longest case built (301 for the specification's example) | `make test` (`alloc_smoke`) |
+| Clock, slow corner | 96 MHz (10.4 ns) | not met: worst slack -4.37 ns in the synthesis timing report, +0.16 ns register to register and -0.30 ns from `rst_n` to the handshake outputs in its layout estimate | `make synth` |
+| Line and branch coverage of the design, top-level tests of the default build | at least 90% each | 98.5% of lines, 97.7% of branches (line points only in procedural blocks) | `make coverage` |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 3.6 million states per model | `make model` |
-| Size, default build | | 1.02 million cells (143,308 registers, 291 SRAM macros), 63.1 mm2 of which 47.7 mm2 macros | `make synth` |
+| Size, default build | | 1.21 million cells (167,349 registers, 335 SRAM macros), 67.9 mm2 of which 50.0 mm2 macros | `make synth` |
 
 ## Known issues
 
-Each line is a missed target, a failing check or a feature not yet built.
+Each line is a missed target, a failing check, a check not yet run or a known weakness.
+No test of `make test` is known to fail.
 
 | Item | State and reason |
 | --- | --- |
-| Clock | 96 MHz is not met in synthesis at the slow corner (worst slack -5.0 ns with wires estimated by fan-out before repair, `make synth`). One restructuring of the bank and the front end cut the worst paths by 1 to 7 ns. The paths left are the wake levels into the bank arbiters and stage A, the response router into the R output register, the exclusive monitor update, the MSHR emission into the stage D allocation, the eviction buffer grants and lookup, and the APB read mux. Hold, the fast corner and layout were not run. |
-| Utility monitors and allocation engine | not built, so the reallocation target is not measured, UMON_CNT reads 0 and the EPOCH interrupt never rises |
-| Lock and preload, maintenance, patrol scrub | not built, so LOCK_CMD and MAINT_CMD do nothing, and the rule that a fill never evicts a locked line is asserted but never exercised |
-| Occupancy, hit, miss and write-back counters | not built, the registers read 0 |
-| Coverage, formal proofs of the four invariants at 2 banks, 4 ways and 4 sets, netlist simulation, place and route, equivalence | not run yet, because they join once every unit runs at the top level |
-| ECC and poison at the top level | the top-level testbench cannot flip array bits, so error injection and the poison round trip through the downstream master are checked only in the bank and eviction buffer testbenches |
-| Scoreboard | checks each byte against the writes that were legal during the read, so a read that mixes two writes of one line under concurrent traffic is not caught |
-| Planted faults | the table of 30 deliberate test bugs is committed, and every row was killed or waived (one, proved equivalent) on the RTL it was drawn on. The common and register shares run in CI. The bank and front end shares do not yet: the timing restructuring moved 14 of their lines and removed the text of rows 8, 17 and 19, and some port rows write gigabytes of log. The eviction buffer share waits for a fix of the runner's build check on `sbk_dnm` |
-| Model counterexamples | the traces that `make model` found are listed in doc/models.rst, but their directed tests are not written yet |
+| Clock | 96 MHz is not met after two restructuring attempts, the second on the new units, the bank, the front end, the eviction buffer and the register block. In the synthesis timing report at the slow corner (wires estimated by fan-out, before repair) the worst slack is -4.37 ns, in the lock walker's range arithmetic behind the LOCK_START registers, and the front end into stage A, the response router into the read return buffer, the monitor counters, the allocation engine's way assignment and the eviction buffer's reservation logic lie between -2 and -4 ns (`make synth`, per-stage table in `build/synth/summary.txt`). The layout estimate of the same run meets the clock register to register (+0.16 ns) and misses it by 0.30 ns only from `rst_n` to the ready and valid outputs, which the specification holds at 0 in every cycle of reset, so that gate sits behind the reset buffer tree. Hold, the fast corner and layout were not run. |
+| Formal proofs | the four invariants are not yet proved with SymbiYosys at 2 banks, 4 ways and 4 sets, because the set count is fixed at 256 in the package and the proofs need a smaller build of it; only the SECDED codes are proved (`secded_formal`) |
+| Netlist simulation, place and route, equivalence of the whole block | not run. `make pnr` does not exist yet |
+| Coverage in CI | `make coverage` passes its 90% target but is not yet part of `.ci/run`. None of the test plan's cover points is written as a cover property yet, so they are not counted, and continuous assignments and package functions carry no line points |
+| Write merged into a miss entry over a poisoned word | a partial write that merges into a miss entry whose fill brings a word marked in the poison table is answered OKAY, where the specification (Responses and their causes) asks for SLVERR. The word itself stays poisoned, so no bad data is returned |
+| Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
+| Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
+| CI time | CI aims at ten minutes and took 644 s on 8 cores. On 2 cores `make test` alone would take about 23 minutes |
+| Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
 
 ## Layout
 
@@ -108,7 +120,7 @@ Each line is a missed target, a failing check or a feature not yet built.
 | --- | --- |
 | `rtl/` | design (`sbk_llc.f`), SRAM macro models (`sbk_macros_sim.f`), bound checkers (`sbk_sva.f`), lint waivers |
 | `rtl/common/` | packages, interfaces, SECDED codecs, RAM wrappers, FIFO |
-| `rtl/port/`, `rtl/bank/`, `rtl/evict/`, `rtl/regs/`, `rtl/top/` | the units and the top level `sbk_llc` |
+| `rtl/port/`, `rtl/bank/`, `rtl/evict/`, `rtl/regs/`, `rtl/umon/`, `rtl/alloc/`, `rtl/engine/`, `rtl/top/` | the units and the top level `sbk_llc` |
 | `rtl/macros/` | simulation models of the IHP SG13G2 SRAM macros that the wrappers use |
 | `rtl/checkers/` | checker modules with concurrent assertions, and their bind files |
 | `dv/` | testbenches, reference model, protocol models, test runner and mutants; see [dv/README.rst](dv/README.rst) |
