@@ -1331,6 +1331,7 @@ Known failures
 --------------
 
 No test is known to fail.
+Every test listed here passed in one run of ``.ci/run`` on a clean clone of the main branch, which also ran every unit's share of the planted faults (38 rows, every one killed or waived).
 ``top_random_min`` failed for two reasons, both now fixed: its exclusive lines folded into four at one bank (a fault of the test), and a waiting partition-error event of a port changed while it waited for the log (a fault of the front end, now shown by ``frontend_part_errors_one_bank``).
 
 Not run yet
@@ -1352,8 +1353,8 @@ Not run yet
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
      - No harness build has two banks. Two banks run in the front-end and evict benches and in lint.
-   * - ``make mutants`` in CI
-     - The rows of every unit (38 faults in ``dv/mutants/mutants.csv``) are in the CI list, and no result of a CI run is recorded in this document.
+   * - ``make coverage`` in CI
+     - The target passes its 90% figures but is not yet run by ``.ci/run``.
    * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
      - Part of ``make pnr``, which does not exist yet.
    * - layout (``make pnr``: routing, DRC, slack at both corners, equivalence of the routed netlist)
