@@ -5,9 +5,7 @@ The plan was reviewed before design work by working concrete cases through it.
 Each row below is a fault shown with a failing case, the fix now in the plan, and the tests that cover it.
 Rows DR-12 to DR-16 come from a second review of the plan.
 
-The status is the result of one ``make test`` run.
-Three bank tests at the small build (``bank_dr2_small``, ``bank_lru_small``, ``bank_bypass_small``) were added after that run and passed when run alone with ``make test-NAME``.
-A case for a unit that is not built yet is stated in the specification and waits for that unit's tests.
+The status is the result of one run of every test of ``make test`` on a clean clone of the main branch.
 
 .. list-table::
    :header-rows: 1
