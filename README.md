@@ -80,7 +80,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-All 257 tests of `make test` passed in `.ci/run` on a clean clone of the main branch, together with lint, the synthesis lint and every planted-fault share (644 s on 8 cores).
+All 257 tests of `make test` passed in `.ci/run` on a clean clone of the main branch, together with lint, the synthesis lint and every planted-fault share (557 s on 8 cores).
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -111,7 +111,7 @@ No test of `make test` is known to fail.
 | Write merged into a miss entry over a poisoned word | a partial write that merges into a miss entry whose fill brings a word marked in the poison table is answered OKAY, where the specification (Responses and their causes) asks for SLVERR. The word itself stays poisoned, so no bad data is returned |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
-| CI time | CI aims at ten minutes and took 644 s on 8 cores. On 2 cores `make test` alone would take about 23 minutes |
+| CI time | CI aims at ten minutes and took 557 s on 8 cores. On 2 cores `make test` alone would take about 23 minutes |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
 
 ## Layout
