@@ -1,6 +1,7 @@
 module tb_engine
   import sbk_pkg::*;
   import tb_engine_pkg::*;
+  import tb_random_pkg::*;
 #(
     parameter int NUM_BANKS      = 4,
     parameter int NUM_WAYS       = 16,

@@ -1,6 +1,7 @@
 module tb_engine_bank
   import sbk_pkg::*;
   import tb_engine_pkg::*;
+  import tb_random_pkg::*;
 #(
     parameter int BANK_INDEX = 0
 ) (

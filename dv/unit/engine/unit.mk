@@ -8,7 +8,7 @@ ENGINE_RTL := $(RTL)/engine/sbk_eng_walk.sv $(RTL)/engine/sbk_eng_track.sv \
 ENGINE_LISTED := $(addprefix $(RTL)/,$(shell cat $(DESIGN_F) $(SVA_F) 2>/dev/null))
 ENGINE_SIM_FILES := -F $(DESIGN_F) -F $(MACROS_F) -F $(SVA_F) \
   $(filter-out $(ENGINE_LISTED),$(ENGINE_RTL)) \
-  $(ENGINE_TB)/tb_engine_pkg.sv $(ENGINE_TB)/tb_engine_bank.sv $(ENGINE_TB)/tb_engine.sv
+  dv/unit/common/tb_random_pkg.sv $(ENGINE_TB)/tb_engine_pkg.sv $(ENGINE_TB)/tb_engine_bank.sv $(ENGINE_TB)/tb_engine.sv
 
 ENGINE_MINIMA := -G NUM_BANKS=1 -G NUM_WAYS=8 -G NUM_PARTITIONS=8
 ENGINE_MIXED := -G NUM_BANKS=2 -G NUM_WAYS=12 -G NUM_PARTITIONS=12

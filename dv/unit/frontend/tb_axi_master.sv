@@ -1,5 +1,6 @@
 module tb_axi_master
   import tb_frontend_pkg::*;
+  import tb_random_pkg::*;
 #(
     parameter int PORT = 0
 ) (

@@ -1,6 +1,7 @@
 module tb_bank_model
   import sbk_pkg::*;
   import tb_frontend_pkg::*;
+  import tb_random_pkg::*;
 #(
     parameter int BANK_INDEX = 0
 ) (

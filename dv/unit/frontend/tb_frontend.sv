@@ -1,6 +1,7 @@
 module tb_frontend
   import sbk_pkg::*;
   import tb_frontend_pkg::*;
+  import tb_random_pkg::*;
 #(
     parameter int NUM_BANKS      = 4,
     parameter int NUM_PARTITIONS = 12

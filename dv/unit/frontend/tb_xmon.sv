@@ -1,6 +1,7 @@
 module tb_xmon
   import sbk_pkg::*;
   import tb_frontend_pkg::*;
+  import tb_random_pkg::*;
 #(
     parameter int NUM_BANKS = 4
 );

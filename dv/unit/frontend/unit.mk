@@ -9,7 +9,7 @@ FRONTEND_RTL := $(RTL)/checkers/sbk_handshake_sva.sv $(RTL)/checkers/sbk_port_sv
 FRONTEND_LISTED := $(addprefix $(RTL)/,$(shell cat $(DESIGN_F) $(SVA_F) 2>/dev/null))
 FRONTEND_SIM_FILES := -F $(DESIGN_F) -F $(MACROS_F) -F $(SVA_F) \
   $(filter-out $(FRONTEND_LISTED),$(FRONTEND_RTL)) \
-  $(FRONTEND_TB)/tb_frontend_pkg.sv $(FRONTEND_TB)/tb_bank_model.sv \
+  dv/unit/common/tb_random_pkg.sv $(FRONTEND_TB)/tb_frontend_pkg.sv $(FRONTEND_TB)/tb_bank_model.sv \
   $(FRONTEND_TB)/tb_axi_master.sv $(FRONTEND_TB)/tb_frontend.sv
 
 # registers of the front end start from random values
