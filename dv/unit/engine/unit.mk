@@ -46,33 +46,3 @@ $(eval $(call engine_test,lock_ignore,lock_ignore,13,-G NUM_PARTITIONS=12))
 # smallest build and a mixed one, every test
 $(eval $(call engine_test,all_minima,all,14,$(ENGINE_MINIMA)))
 $(eval $(call engine_test,all_two_banks,all,15,$(ENGINE_MIXED)))
-
-# The engines and queues with flat ports, for lint and synthesis lint while the top does not yet
-# instantiate them. These targets are run by hand and are not part of make lint or make elab.
-ENGINE_FLAT := $(ENGINE_TB)/tb_engine_flat.sv
-ENGINE_LINT_BUILDS := default minima mixed
-ENGINE_LINT_PARAMS_default :=
-ENGINE_LINT_PARAMS_minima := NUM_BANKS=1 NUM_WAYS=8 NUM_PARTITIONS=8
-ENGINE_LINT_PARAMS_mixed := NUM_BANKS=2 NUM_WAYS=12 NUM_PARTITIONS=12
-
-.PHONY: lint-engine elab-engine
-
-lint-engine: $(addprefix lint-engine-,$(ENGINE_LINT_BUILDS))
-	@echo "lint-engine: done"
-
-lint-engine-%:
-	@echo "lint-engine: $* build $(ENGINE_LINT_PARAMS_$*)"
-	@$(VERILATOR_LINT) -F $(DESIGN_F) -F $(SVA_F) $(filter-out $(ENGINE_LISTED),$(ENGINE_RTL)) \
-	  $(addprefix -v ,$(MACRO_FILES)) $(ENGINE_FLAT) --top-module tb_engine_flat \
-	  $(addprefix -G,$(ENGINE_LINT_PARAMS_$*))
-	@$(SLANG_LINT) -F $(DESIGN_F) -F $(SVA_F) $(filter-out $(ENGINE_LISTED),$(ENGINE_RTL)) \
-	  $(addprefix -v ,$(MACRO_FILES)) $(ENGINE_FLAT) --top tb_engine_flat \
-	  $(addprefix -G,$(ENGINE_LINT_PARAMS_$*))
-
-elab-engine:
-	@mkdir -p $(BUILD)/elab
-	@echo "elab-engine: tb_engine_flat"
-	@printf '%s\n' $(shell cat $(DESIGN_F)) | sed 's|^|$(CURDIR)/$(RTL)/|' > $(BUILD)/elab/engine.f
-	@echo $(CURDIR)/$(ENGINE_FLAT) >> $(BUILD)/elab/engine.f
-	@$(call synth_lint,tb_engine_flat,,$(BUILD)/elab/engine.f,$(MACRO_FILES),$(MACRO_NAMES)) \
-	  > $(BUILD)/elab/engine.log 2>&1; status=$$?; cat $(BUILD)/elab/engine.log; exit $$status
