@@ -46,14 +46,16 @@ help:
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
 SLANG_LINT := slang --quiet -Werror
 
-# builds of sbk_llc: the default, all minima, all maxima and three mixed ones
-LINT_BUILDS := default minima maxima one_bank_large four_banks_small two_banks
+# builds of sbk_llc: the default, all minima, all maxima, three mixed ones and the proof build
+LINT_BUILDS := default minima maxima one_bank_large four_banks_small two_banks proof
 LINT_PARAMS_default :=
 LINT_PARAMS_minima := NUM_BANKS=1 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
 LINT_PARAMS_maxima := NUM_BANKS=4 NUM_WAYS=16 MSHRS_PER_BANK=16 UMON_SAMPLED_SETS=64 NUM_PARTITIONS=16
 LINT_PARAMS_one_bank_large := NUM_BANKS=1 NUM_WAYS=16 MSHRS_PER_BANK=16 UMON_SAMPLED_SETS=64 NUM_PARTITIONS=16
 LINT_PARAMS_four_banks_small := NUM_BANKS=4 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
 LINT_PARAMS_two_banks := NUM_BANKS=2 NUM_WAYS=12 MSHRS_PER_BANK=8 UMON_SAMPLED_SETS=32 NUM_PARTITIONS=12
+LINT_PARAMS_proof := NUM_BANKS=2 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 \
+  NUM_PARTITIONS=8
 
 # shared leaves, each alone at the shapes the units use
 LEAF_LINT := \
@@ -136,14 +138,17 @@ test:
 
 ELAB_LEAF_TARGETS := $(addprefix elab-leaf-,$(LEAF_INDEXES))
 
-elab: $(if $(TOP_PRESENT),elab-top,$(ELAB_LEAF_TARGETS) elab-no-top)
+# the default build and the proof build
+ELAB_BUILDS := default proof
+
+elab: $(if $(TOP_PRESENT),$(addprefix elab-top-,$(ELAB_BUILDS)),$(ELAB_LEAF_TARGETS) elab-no-top)
 	@echo "elab: done"
 
-elab-top:
+elab-top-%:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: $(TOP)"
-	@$(call synth_lint,$(TOP),,$(DESIGN_F),$(MACRO_FILES),$(MACRO_NAMES)) > $(BUILD)/elab/$(TOP).log 2>&1; \
-	  status=$$?; cat $(BUILD)/elab/$(TOP).log; exit $$status
+	@echo "elab: $(TOP) $* build $(LINT_PARAMS_$*)"
+	@$(call synth_lint,$(TOP),$(LINT_PARAMS_$*),$(DESIGN_F),$(MACRO_FILES),$(MACRO_NAMES)) \
+	  > $(BUILD)/elab/$(TOP)_$*.log 2>&1; status=$$?; cat $(BUILD)/elab/$(TOP)_$*.log; exit $$status
 
 elab-leaf-%:
 	@mkdir -p $(BUILD)/elab

@@ -5,6 +5,7 @@ module sbk_bank
     parameter int unsigned BANK_INDEX     = 0,
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned MSHRS_PER_BANK = 16,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
@@ -33,7 +34,9 @@ module sbk_bank
   logic [SET_W-1:0] sweep_set;
   logic             init_done;
 
-  sbk_bank_init u_init (
+  sbk_bank_init #(
+      .SETS_PER_BANK(SETS_PER_BANK)
+  ) u_init (
       .clk        (clk),
       .rst_n      (rst_n),
       .sweep_valid(sweep_valid),
@@ -148,6 +151,7 @@ module sbk_bank
 
   sbk_bank_pipe #(
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_WAYS      (NUM_WAYS),
       .MSHRS_PER_BANK(MSHRS_PER_BANK)
   ) u_pipe (
@@ -198,6 +202,7 @@ module sbk_bank
   sbk_bank_ctl #(
       .BANK_INDEX    (BANK_INDEX),
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_WAYS      (NUM_WAYS),
       .MSHRS_PER_BANK(MSHRS_PER_BANK)
   ) u_ctl (
@@ -303,6 +308,7 @@ module sbk_bank
   sbk_mshr #(
       .BANK_INDEX    (BANK_INDEX),
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .MSHRS_PER_BANK(MSHRS_PER_BANK)
   ) u_mshr (
       .clk              (clk),
@@ -368,7 +374,8 @@ module sbk_bank
 
   sbk_bank_data #(
       .BANK_INDEX(BANK_INDEX),
-      .NUM_WAYS  (NUM_WAYS)
+      .NUM_WAYS(NUM_WAYS),
+      .SETS_PER_BANK(SETS_PER_BANK)
   ) u_data (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -427,7 +434,8 @@ module sbk_bank
 
   sbk_bank_corr #(
       .BANK_INDEX(BANK_INDEX),
-      .NUM_BANKS (NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK)
   ) u_corr (
       .clk     (clk),
       .rst_n   (rst_n),

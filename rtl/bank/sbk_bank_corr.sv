@@ -3,7 +3,8 @@ module sbk_bank_corr
   import sbk_bank_pkg::*;
 #(
     parameter int unsigned BANK_INDEX = 0,
-    parameter int unsigned NUM_BANKS  = 4
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned SETS_PER_BANK = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +27,8 @@ module sbk_bank_corr
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam int unsigned SLOTS = 2;
 
   typedef struct packed {
@@ -87,7 +90,7 @@ module sbk_bank_corr
   always_comb begin
     req      = '0;
     req.op   = OP_CORRECT;
-    req.line = way_line('0, slot_q[0].set, BANK_W'(BANK_INDEX), BANK_BITS);
+    req.line = way_line('0, slot_q[0].set, BANK_W'(BANK_INDEX), BANK_BITS, SET_BITS);
     req.way  = slot_q[0].way;
   end
 

@@ -5,6 +5,7 @@ module sbk_bank_ctl
     parameter int unsigned BANK_INDEX     = 0,
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned MSHRS_PER_BANK = 16
 ) (
     input logic clk,
@@ -124,6 +125,8 @@ module sbk_bank_ctl
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK_INDEX);
   localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
 
@@ -184,7 +187,7 @@ module sbk_bank_ctl
   logic                          pass_has_write;
 
   assign req            = d_req.req;
-  assign d_set          = line_set(req.line, BANK_BITS);
+  assign d_set          = line_set(req.line, BANK_BITS, SET_BITS);
   assign is_read        = d_req.cls == CLS_READ;
   assign is_write       = d_req.cls == CLS_WRITE;
   assign is_port        = is_read || is_write;
@@ -299,8 +302,9 @@ module sbk_bank_ctl
 
   sbk_bank_eng #(
       .BANK_INDEX(BANK_INDEX),
-      .NUM_BANKS (NUM_BANKS),
-      .NUM_WAYS  (NUM_WAYS)
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .NUM_WAYS(NUM_WAYS)
   ) u_eng (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -509,7 +513,7 @@ module sbk_bank_ctl
         end
 
         CLS_FILL: begin
-          data_line  = way_line(victim_tag, d_set, BANK_ID, BANK_BITS);
+          data_line  = way_line(victim_tag, d_set, BANK_ID, BANK_BITS, SET_BITS);
           data_wdata = pass_data;
           data_wstrb = pass_wr_bytes;
           if (pass_failed) begin
@@ -626,7 +630,7 @@ module sbk_bank_ctl
     if (install) begin
       decided_ways[victim_index]      = 1'b1;
       tag_write_install[victim_index] = 1'b1;
-      new_row[victim_index].tag       = line_tag(req.line, BANK_BITS);
+      new_row[victim_index].tag       = line_tag(req.line, BANK_BITS, SET_BITS);
       new_row[victim_index].valid     = 1'b1;
       new_row[victim_index].dirty     = pass_has_write;
       new_row[victim_index].lock      = pass_preload;
@@ -738,7 +742,7 @@ module sbk_bank_ctl
 
   always_ff @(posedge clk) begin
     tag_err.etype <= bad_any ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-    tag_err.line  <= way_line('0, d_set, BANK_ID, BANK_BITS);
+    tag_err.line  <= way_line('0, d_set, BANK_ID, BANK_BITS, SET_BITS);
     tag_err.bank  <= BANK_ID;
     tag_err.set   <= d_set;
     tag_err.way   <= bad_any ? lowest_way(d_bad) : lowest_way(d_corr);

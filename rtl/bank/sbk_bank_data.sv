@@ -4,7 +4,8 @@ module sbk_bank_data
   import sbk_bank_pkg::*;
 #(
     parameter int unsigned BANK_INDEX = 0,
-    parameter int unsigned NUM_WAYS   = 16
+    parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned SETS_PER_BANK = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,11 +50,12 @@ module sbk_bank_data
 
   localparam int unsigned WAY_BITS = $clog2(NUM_WAYS);
   localparam int unsigned DATA_DEPTH = SETS_PER_BANK << WAY_BITS;
-  localparam int unsigned DATA_ADDR_W = SET_W + WAY_BITS;
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
+  localparam int unsigned DATA_ADDR_W = SET_BITS + WAY_BITS;
 
   typedef logic [WORDS_PER_LINE-1:0] word_vec_t;
 
-  function automatic logic [DATA_ADDR_W-1:0] row_of(input logic [SET_W-1:0] set,
+  function automatic logic [DATA_ADDR_W-1:0] row_of(input logic [SET_BITS-1:0] set,
                                                     input logic [WAY_BITS-1:0] way);
     return {set, way};
   endfunction
@@ -199,17 +201,17 @@ module sbk_bank_data
     ram_write = e_rewrite_q || m_write_q;
     ram_req   = ram_write || read_valid;
     if (e_rewrite_q) begin
-      ram_addr        = row_of(e_q.set, e_q.way[WAY_BITS-1:0]);
+      ram_addr        = row_of(e_q.set[SET_BITS-1:0], e_q.way[WAY_BITS-1:0]);
       ram_words       = e_merged;
       ram_word_mask   = e_written;
       ram_word_poison = e_poisoned;
     end else if (m_write_q) begin
-      ram_addr        = row_of(m_q.set, m_q.way[WAY_BITS-1:0]);
+      ram_addr        = row_of(m_q.set[SET_BITS-1:0], m_q.way[WAY_BITS-1:0]);
       ram_words       = m_q.wdata;
       ram_word_mask   = m_q.op == DOP_FILL ? '1 : full_words(m_q.wstrb);
       ram_word_poison = m_q.poison;
     end else begin
-      ram_addr        = row_of(read_set, read_way[WAY_BITS-1:0]);
+      ram_addr        = row_of(read_set[SET_BITS-1:0], read_way[WAY_BITS-1:0]);
       ram_words       = m_q.wdata;
       ram_word_mask   = '0;
       ram_word_poison = '0;
@@ -228,6 +230,12 @@ module sbk_bank_data
       check ^ (ram_word_poison[word] ? DATA_POISON_FLIP : '0), ram_words[word*WORD_W+:WORD_W]
     };
     assign ram_mask[word*CODEWORD_W+:CODEWORD_W] = {CODEWORD_W{ram_word_mask[word]}};
+  end
+
+  // set bits above the build's sets are zero
+  if (SET_BITS < SET_W) begin : g_short_sets
+    logic unused_set_bits;
+    assign unused_set_bits = ^read_set[SET_W-1:SET_BITS];
   end
 
   sbk_sram_1p #(

@@ -3,8 +3,9 @@ module sbk_bank_eng
   import sbk_bank_pkg::*;
 #(
     parameter int unsigned BANK_INDEX = 0,
-    parameter int unsigned NUM_BANKS  = 4,
-    parameter int unsigned NUM_WAYS   = 16
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned SETS_PER_BANK = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,6 +72,8 @@ module sbk_bank_eng
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK_INDEX);
   localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
 
@@ -90,7 +93,7 @@ module sbk_bank_eng
   tag_entry_t                 way_entry;
 
   assign req          = d_req.req;
-  assign d_set        = line_set(req.line, BANK_BITS);
+  assign d_set        = line_set(req.line, BANK_BITS, SET_BITS);
   assign is_preload   = d_req.cls == CLS_PRELOAD;
   assign is_release   = d_req.cls == CLS_RELEASE;
   assign is_maint     = d_req.cls == CLS_MAINT;
@@ -181,7 +184,7 @@ module sbk_bank_eng
     data_way       = d_way;
     eb_alloc       = 1'b0;
     eb_kind        = EB_CLEAN;
-    eb_line        = way_line(way_entry.tag, d_set, BANK_ID, BANK_BITS);
+    eb_line        = way_line(way_entry.tag, d_set, BANK_ID, BANK_BITS, SET_BITS);
     eb_part        = way_entry.owner;
     write_ways     = '0;
     install_ways   = '0;
@@ -198,7 +201,7 @@ module sbk_bank_eng
     if (decide_hold) begin
       data_way       = d_alt_way;
       eb_kind        = EB_VICTIM;
-      eb_line        = way_line(alt_entry.tag, d_set, BANK_ID, BANK_BITS);
+      eb_line        = way_line(alt_entry.tag, d_set, BANK_ID, BANK_BITS, SET_BITS);
       eb_part        = alt_entry.owner;
       writeback_part = alt_entry.owner;
       if (relocate && alt_dirty && eb_ready) begin

@@ -1,6 +1,8 @@
 module sbk_bank_init
   import sbk_pkg::*;
-(
+#(
+    parameter int unsigned SETS_PER_BANK = 256
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,6 +11,8 @@ module sbk_bank_init
     output logic [SET_W-1:0] sweep_set,
     output logic             done
 );
+
+  localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS_PER_BANK - 1);
 
   typedef enum logic [1:0] {
     SWEEP_START = 2'd0,
@@ -28,7 +32,7 @@ module sbk_bank_init
         SWEEP_START: state_q <= SWEEP_ROWS;
         SWEEP_ROWS: begin
           set_q <= set_q + 1'b1;
-          if (set_q == SET_W'(SETS_PER_BANK - 1)) state_q <= SWEEP_DONE;
+          if (set_q == LAST_SET) state_q <= SWEEP_DONE;
         end
         default: state_q <= SWEEP_DONE;
       endcase

@@ -5,6 +5,7 @@ module sbk_bank_pipe
 #(
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned MSHRS_PER_BANK = 16
 ) (
     input logic clk,
@@ -67,7 +68,9 @@ module sbk_bank_pipe
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
-  localparam int unsigned TAG_W = LINE_ADDR_W - BANK_BITS - SET_W;
+
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
+  localparam int unsigned TAG_W = LINE_ADDR_W - BANK_BITS - SET_BITS;
   localparam int unsigned ENTRY_W = TAG_W + ENTRY_FLAGS_W;
   localparam int unsigned CODE_W = ENTRY_W + TAG_CHECK_W;
   localparam int unsigned TAG_ROW_W = NUM_WAYS * CODE_W;
@@ -92,7 +95,7 @@ module sbk_bank_pipe
   endfunction
 
   function automatic logic [SET_W-1:0] set_of(input logic [LINE_ADDR_W-1:0] line);
-    return line_set(line, BANK_BITS);
+    return line_set(line, BANK_BITS, SET_BITS);
   endfunction
 
   // stage registers
@@ -177,6 +180,12 @@ module sbk_bank_pipe
     assign tag_ram_mask[way*CODE_W+:CODE_W]  = {CODE_W{tag_ram_write_ways[way]}};
   end
 
+  // set bits above the build's sets are zero
+  if (SET_BITS < SET_W) begin : g_short_sets
+    logic unused_set_bits;
+    assign unused_set_bits = ^tag_ram_addr[SET_W-1:SET_BITS];
+  end
+
   sbk_sram_1p #(
       .DEPTH(SETS_PER_BANK),
       .WIDTH(TAG_ROW_W)
@@ -185,7 +194,7 @@ module sbk_bank_pipe
       .rst_n     (rst_n),
       .req       (tag_ram_req),
       .write     (tag_ram_write),
-      .addr      (tag_ram_addr),
+      .addr      (tag_ram_addr[SET_BITS-1:0]),
       .write_data(tag_ram_wdata),
       .write_mask(tag_ram_mask),
       .read_data (tag_ram_rdata)
@@ -217,10 +226,10 @@ module sbk_bank_pipe
       .clk       (clk),
       .rst_n     (rst_n),
       .write_en  (sweep_valid || lru_write_q),
-      .write_addr(sweep_valid ? sweep_set : lru_write_set_q),
+      .write_addr(sweep_valid ? sweep_set[SET_BITS-1:0] : lru_write_set_q[SET_BITS-1:0]),
       .write_data(lru_ram_wdata),
       .read_en   (lru_ram_read),
-      .read_addr (a_set),
+      .read_addr (a_set[SET_BITS-1:0]),
       .read_data (lru_ram_rdata)
   );
 
@@ -275,7 +284,7 @@ module sbk_bank_pipe
   logic [ NUM_WAYS-1:0] c_hit;
   logic [TAG_MAX_W-1:0] c_tag;
 
-  assign c_tag = line_tag(c_req_q.req.line, BANK_BITS);
+  assign c_tag = line_tag(c_req_q.req.line, BANK_BITS, SET_BITS);
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_tag_check
     logic [    ENTRY_W-1:0] corrected;
@@ -535,7 +544,7 @@ module sbk_bank_pipe
   // stage C to D
   logic same_tag_cd;
 
-  assign same_tag_cd = line_tag(d_req_q.req.line, BANK_BITS) == c_tag;
+  assign same_tag_cd = line_tag(d_req_q.req.line, BANK_BITS, SET_BITS) == c_tag;
 
   // The hit of a patched row is taken on the D row, which can differ from the C row in a way
   // that C found uncorrectable.

@@ -1,8 +1,8 @@
 package sbk_bank_pkg;
   import sbk_pkg::*;
 
-  // widest tag, at one bank
-  localparam int unsigned TAG_MAX_W = LINE_ADDR_W - SET_W;
+  // widest tag, at one bank and the fewest sets
+  localparam int unsigned TAG_MAX_W = LINE_ADDR_W - MIN_SET_BITS;
   localparam int unsigned RANK_W = WAY_W;
   localparam int unsigned ENTRY_FLAGS_W = PART_W + 3;
 
@@ -114,16 +114,17 @@ package sbk_bank_pkg;
   endfunction
 
   function automatic logic [TAG_MAX_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line,
-                                                    input int unsigned bank_bits);
-    return TAG_MAX_W'(line >> (bank_bits + SET_W));
+                                                    input int unsigned bank_bits,
+                                                    input int unsigned set_bits);
+    return TAG_MAX_W'(line >> (bank_bits + set_bits));
   endfunction
 
   // line address of a way from its tag, set and bank
   function automatic logic [LINE_ADDR_W-1:0] way_line(
       input logic [TAG_MAX_W-1:0] tag, input logic [SET_W-1:0] set, input logic [BANK_W-1:0] bank,
-      input int unsigned bank_bits);
+      input int unsigned bank_bits, input int unsigned set_bits);
     logic [LINE_ADDR_W-1:0] line;
-    line = (LINE_ADDR_W'(tag) << (bank_bits + SET_W)) | (LINE_ADDR_W'(set) << bank_bits);
+    line = (LINE_ADDR_W'(tag) << (bank_bits + set_bits)) | (LINE_ADDR_W'(set) << bank_bits);
     for (int i = 0; i < BANK_W; i++) begin
       if (i < bank_bits) line[i] = bank[i];
     end

@@ -4,6 +4,7 @@ module sbk_mshr
 #(
     parameter int unsigned BANK_INDEX     = 0,
     parameter int unsigned NUM_BANKS      = 4,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned MSHRS_PER_BANK = 16
 ) (
     input logic clk,
@@ -88,6 +89,8 @@ module sbk_mshr
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam int unsigned COUNT_W = MSHR_W + 1;
   localparam int unsigned IDX_W = $clog2(MSHRS_PER_BANK);
 
@@ -446,7 +449,7 @@ module sbk_mshr
     fill_err.etype <= ERR_DN_FILL;
     fill_err.line  <= lines[failed_idx];
     fill_err.bank  <= BANK_W'(BANK_INDEX);
-    fill_err.set   <= line_set(lines[failed_idx], BANK_BITS);
+    fill_err.set   <= line_set(lines[failed_idx], BANK_BITS, SET_BITS);
     fill_err.way   <= '0;
   end
 

@@ -3,6 +3,7 @@ module sbk_perf_sva
 #(
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic                                clk,
@@ -78,6 +79,7 @@ endmodule
 
 bind sbk_perf sbk_perf_sva #(
     .NUM_BANKS     (NUM_BANKS),
+    .SETS_PER_BANK (SETS_PER_BANK),
     .NUM_WAYS      (NUM_WAYS),
     .NUM_PARTITIONS(NUM_PARTITIONS)
 ) u_perf_sva (

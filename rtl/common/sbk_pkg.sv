@@ -12,8 +12,6 @@ package sbk_pkg;
   localparam int unsigned CODEWORD_W = WORD_W + DATA_ECC_W;
   localparam int unsigned LINE_CODE_W = WORDS_PER_LINE * CODEWORD_W;
   localparam int unsigned TAG_ECC_W = 7;
-  localparam int unsigned SETS_PER_BANK = 256;
-  localparam int unsigned SET_W = 8;
 
   // axi
   localparam int unsigned NUM_PORTS = 5;
@@ -34,6 +32,10 @@ package sbk_pkg;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned MAX_WAYS = 16;
   localparam int unsigned WAY_W = 4;
+  localparam int unsigned MAX_SETS = 256;
+  localparam int unsigned MIN_SETS = 4;
+  localparam int unsigned SET_W = 8;
+  localparam int unsigned MIN_SET_BITS = 2;
   localparam int unsigned MAX_MSHRS = 16;
   localparam int unsigned MSHR_W = 4;
   localparam int unsigned MAX_PARTS = 16;
@@ -262,8 +264,14 @@ package sbk_pkg;
   endfunction
 
   function automatic logic [SET_W-1:0] line_set(input logic [LINE_ADDR_W-1:0] line,
-                                                input int unsigned bank_bits);
-    return SET_W'(line >> bank_bits);
+                                                input int unsigned bank_bits,
+                                                input int unsigned set_bits);
+    logic [SET_W-1:0] set;
+    set = SET_W'(line >> bank_bits);
+    for (int i = 0; i < SET_W; i++) begin
+      if (i >= set_bits) set[i] = 1'b0;
+    end
+    return set;
   endfunction
 
 endpackage

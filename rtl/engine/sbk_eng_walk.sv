@@ -1,7 +1,8 @@
 module sbk_eng_walk
   import sbk_pkg::*;
 #(
-    parameter int unsigned NUM_BANKS  = 4,
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned SETS_PER_BANK = 256,
     parameter int unsigned BANK_INDEX = 0
 ) (
     input logic clk,

@@ -2,6 +2,7 @@ module sbk_lock
   import sbk_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned SETS_PER_BANK = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,
@@ -141,7 +142,8 @@ module sbk_lock
   // per-bank walkers
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     sbk_eng_walk #(
-        .NUM_BANKS (NUM_BANKS),
+        .NUM_BANKS(NUM_BANKS),
+        .SETS_PER_BANK(SETS_PER_BANK),
         .BANK_INDEX(b)
     ) u_walk (
         .clk       (clk),

@@ -3,6 +3,7 @@ module sbk_maint
 #(
     parameter int unsigned NUM_BANKS = 4,
     parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned SETS_PER_BANK = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,
@@ -107,7 +108,9 @@ module sbk_maint
                                                                       CMD_PARTITION};
   always_comb begin
     case (command.scope)
-      CMD_SET_WAY: in_build = 32'(command.bank) < NUM_BANKS && 32'(command.way) < NUM_WAYS;
+      CMD_SET_WAY:
+      in_build = 32'(command.bank) < NUM_BANKS && 32'(command.set) < SETS_PER_BANK &&
+          32'(command.way) < NUM_WAYS;
       CMD_PARTITION: in_build = 32'(command.part) < NUM_PARTITIONS;
       default: in_build = 1'b1;
     endcase
@@ -170,7 +173,8 @@ module sbk_maint
     logic way_last;
 
     sbk_eng_walk #(
-        .NUM_BANKS (NUM_BANKS),
+        .NUM_BANKS(NUM_BANKS),
+        .SETS_PER_BANK(SETS_PER_BANK),
         .BANK_INDEX(b)
     ) u_walk (
         .clk       (clk),

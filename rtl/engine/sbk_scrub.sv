@@ -2,7 +2,8 @@ module sbk_scrub
   import sbk_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 4,
-    parameter int unsigned NUM_WAYS  = 16
+    parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned SETS_PER_BANK = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,7 @@ module sbk_scrub
   localparam int unsigned OWED_W = 2;
   localparam logic [OWED_W-1:0] OWED_MAX = '1;
   localparam logic [WAY_W-1:0] LAST_WAY = WAY_W'(NUM_WAYS - 1);
+  localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS_PER_BANK - 1);
 
   logic                                  running;
   logic     [INTERVAL_W-1:0]             count;
@@ -75,7 +77,7 @@ module sbk_scrub
         way[b] <= '0;
       end else if (push[b]) begin
         if (way[b] == LAST_WAY) begin
-          set[b] <= set[b] + 1'b1;
+          set[b] <= (set[b] == LAST_SET) ? '0 : set[b] + 1'b1;
           way[b] <= '0;
         end else begin
           way[b] <= way[b] + 1'b1;

@@ -1,7 +1,8 @@
 module sbk_dnm
   import sbk_pkg::*;
 #(
-    parameter int unsigned NUM_BANKS = 4
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned SETS_PER_BANK = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,7 @@ module sbk_dnm
   localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
   localparam int unsigned BANK_SPAN = 2 ** SEL_W;
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam int unsigned FILL_INDEX_W = BANK_BITS + MSHR_W;
   localparam int unsigned FILL_IDS = NUM_BANKS * MAX_MSHRS;
   localparam int unsigned SLOTS = 2;
@@ -390,13 +392,13 @@ module sbk_dnm
         err_q.etype <= ERR_DN_WRITEBACK;
         err_q.line  <= wb.b_line;
         err_q.bank  <= line_bank(wb.b_line, BANK_BITS);
-        err_q.set   <= line_set(wb.b_line, BANK_BITS);
+        err_q.set   <= line_set(wb.b_line, BANK_BITS, SET_BITS);
       end else if (poison_alarm_q) begin
         err_q.valid <= 1'b1;
         err_q.etype <= ERR_POISON_FULL;
         err_q.line  <= poison_alarm_line_q;
         err_q.bank  <= line_bank(poison_alarm_line_q, BANK_BITS);
-        err_q.set   <= line_set(poison_alarm_line_q, BANK_BITS);
+        err_q.set   <= line_set(poison_alarm_line_q, BANK_BITS, SET_BITS);
       end
     end
   end

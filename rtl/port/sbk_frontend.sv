@@ -2,6 +2,7 @@ module sbk_frontend
   import sbk_pkg::*;
 #(
     parameter int unsigned NUM_BANKS      = 4,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,
@@ -23,6 +24,8 @@ module sbk_frontend
 );
 
   localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
+
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam int unsigned PORT_SEL_W = $clog2(NUM_PORTS);
 
   sbk_dres_t [NUM_BANKS-1:0]                                  dres;
@@ -159,7 +162,7 @@ module sbk_frontend
     evt.err.etype = ERR_PARTITION;
     evt.err.line  = err_port_line;
     evt.err.bank  = line_bank(err_port_line, BANK_BITS);
-    evt.err.set   = line_set(err_port_line, BANK_BITS);
+    evt.err.set   = line_set(err_port_line, BANK_BITS, SET_BITS);
   end
 
 endmodule

@@ -3,6 +3,7 @@ module sbk_perf
 #(
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,

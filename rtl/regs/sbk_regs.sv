@@ -4,6 +4,7 @@ module sbk_regs
 #(
     parameter int unsigned NUM_BANKS         = 4,
     parameter int unsigned NUM_WAYS          = 16,
+    parameter int unsigned SETS_PER_BANK     = 256,
     parameter int unsigned MSHRS_PER_BANK    = 16,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16,
@@ -418,6 +419,7 @@ module sbk_regs
 
   sbk_perf #(
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_WAYS      (NUM_WAYS),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_perf (

@@ -3,6 +3,7 @@ module sbk_llc
 #(
     parameter int unsigned NUM_BANKS         = 4,
     parameter int unsigned NUM_WAYS          = 16,
+    parameter int unsigned SETS_PER_BANK     = 256,
     parameter int unsigned MSHRS_PER_BANK    = 16,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16
@@ -133,8 +134,12 @@ module sbk_llc
   if (!(NUM_BANKS inside {1, 2, 4})) begin : g_bad_banks
     $error("NUM_BANKS must be 1, 2 or 4");
   end
-  if (NUM_WAYS < 8 || NUM_WAYS > MAX_WAYS) begin : g_bad_ways
-    $error("NUM_WAYS must be 8 to 16");
+  if (NUM_WAYS < 4 || NUM_WAYS > MAX_WAYS) begin : g_bad_ways
+    $error("NUM_WAYS must be 4 to 16");
+  end
+  if (SETS_PER_BANK < MIN_SETS || SETS_PER_BANK > MAX_SETS ||
+      (SETS_PER_BANK & (SETS_PER_BANK - 1)) != 0) begin : g_bad_sets
+    $error("SETS_PER_BANK must be a power of two from 4 to 256");
   end
   if (MSHRS_PER_BANK < 4 || MSHRS_PER_BANK > MAX_MSHRS) begin : g_bad_mshrs
     $error("MSHRS_PER_BANK must be 4 to 16");
@@ -291,6 +296,7 @@ module sbk_llc
 
   sbk_frontend #(
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_frontend (
       .clk      (clk),
@@ -314,6 +320,7 @@ module sbk_llc
     sbk_bank #(
         .BANK_INDEX    (b),
         .NUM_BANKS     (NUM_BANKS),
+        .SETS_PER_BANK (SETS_PER_BANK),
         .NUM_WAYS      (NUM_WAYS),
         .MSHRS_PER_BANK(MSHRS_PER_BANK),
         .NUM_PARTITIONS(NUM_PARTITIONS)
@@ -346,7 +353,8 @@ module sbk_llc
   );
 
   sbk_dnm #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK)
   ) u_dnm (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -362,6 +370,7 @@ module sbk_llc
     sbk_umon_atd #(
         .BANK_INDEX       (b),
         .NUM_BANKS        (NUM_BANKS),
+        .SETS_PER_BANK    (SETS_PER_BANK),
         .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
         .NUM_PARTITIONS   (NUM_PARTITIONS)
     ) u_umon_atd (
@@ -420,6 +429,7 @@ module sbk_llc
 
   sbk_lock #(
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_lock (
       .clk      (clk),
@@ -432,6 +442,7 @@ module sbk_llc
 
   sbk_maint #(
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_WAYS      (NUM_WAYS),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_maint (
@@ -446,7 +457,8 @@ module sbk_llc
 
   sbk_scrub #(
       .NUM_BANKS(NUM_BANKS),
-      .NUM_WAYS (NUM_WAYS)
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .NUM_WAYS(NUM_WAYS)
   ) u_scrub (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -458,6 +470,7 @@ module sbk_llc
 
   sbk_regs #(
       .NUM_BANKS        (NUM_BANKS),
+      .SETS_PER_BANK    (SETS_PER_BANK),
       .NUM_WAYS         (NUM_WAYS),
       .MSHRS_PER_BANK   (MSHRS_PER_BANK),
       .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),

@@ -4,6 +4,7 @@ module sbk_umon_atd
 #(
     parameter int unsigned BANK_INDEX        = 0,
     parameter int unsigned NUM_BANKS         = 4,
+    parameter int unsigned SETS_PER_BANK     = 256,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16
 ) (
@@ -18,12 +19,18 @@ module sbk_umon_atd
 
   // address split
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
-  localparam int unsigned SET_STEP = NUM_BANKS * SETS_PER_BANK / UMON_SAMPLED_SETS;
-  localparam int unsigned STEP_W = $clog2(SET_STEP);
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
+  localparam int unsigned GLOBAL_SETS = NUM_BANKS * SETS_PER_BANK;
   localparam int unsigned SAMPLED_PER_BANK = UMON_SAMPLED_SETS / NUM_BANKS;
-  localparam int unsigned INDEX_W = SET_W - STEP_W;
-  localparam int unsigned TAG_LSB = BANK_BITS + SET_W;
+  localparam int unsigned INDEX_W = $clog2(SAMPLED_PER_BANK);
+  localparam int unsigned TAG_LSB = BANK_BITS + SET_BITS;
   localparam int unsigned TAG_W = LINE_ADDR_W - TAG_LSB;
+
+  // A block with fewer sets than the monitors sample has every set sampled, and the rows of set
+  // indices at or above SETS_PER_BANK stay unused.
+  localparam int unsigned SET_STEP =
+      (GLOBAL_SETS > UMON_SAMPLED_SETS) ? GLOBAL_SETS / UMON_SAMPLED_SETS : 1;
+  localparam int unsigned STEP_W = $clog2(SET_STEP);
 
   // directory rows, {slot, sampled set}
   localparam int unsigned ROWS = UMON_SLOTS * SAMPLED_PER_BANK;
@@ -101,7 +108,7 @@ module sbk_umon_atd
 
   // take
   logic                            counted;
-  logic         [       SET_W-1:0] set_index;
+  logic         [    SET_BITS-1:0] set_index;
   logic         [       TAG_W-1:0] tag;
   logic         [      PTAG_W-1:0] ptag;
   logic         [  UMON_SLOTS-1:0] bound;
@@ -159,10 +166,15 @@ module sbk_umon_atd
 
   // take
   assign counted   = perf.hit || perf.miss;
-  assign set_index = perf.req_line[BANK_BITS+:SET_W];
-  assign sampled   = set_index[STEP_W-1:0] == '0;
+  assign set_index = perf.req_line[BANK_BITS+:SET_BITS];
   assign tag       = perf.req_line[LINE_ADDR_W-1:TAG_LSB];
   assign ptag      = tag[PTAG_W-1:0] ^ PTAG_W'(tag[TAG_W-1:PTAG_W]);
+
+  if (STEP_W > 0) begin : g_step
+    assign sampled = set_index[STEP_W-1:0] == '0;
+  end else begin : g_every_set
+    assign sampled = 1'b1;
+  end
 
   // Only the lowest enabled slot bound to the partition is updated.
   always_comb begin
@@ -181,7 +193,7 @@ module sbk_umon_atd
 
   always_comb begin
     taken.valid = done_q && counted && sampled && bound != '0;
-    taken.row   = {slot, set_index[SET_W-1:STEP_W]};
+    taken.row   = {slot, INDEX_W'(set_index >> STEP_W)};
     taken.ptag  = ptag;
   end
 

@@ -7,6 +7,9 @@ package sbk_bank_tb_pkg;
   typedef logic [WORDS_PER_LINE-1:0] poison_t;
   typedef logic [BEATS_PER_LINE-1:0] beats_t;
 
+  // the bank is tested at the largest set count
+  localparam int unsigned SETS_PER_BANK = MAX_SETS;
+
   localparam int unsigned RTAGS = 1 << RTAG_W;
   localparam int unsigned NUM_QUEUE_SOURCES = NUM_PORTS + 1;
 

@@ -5,6 +5,7 @@ module tb_engine
 #(
     parameter int NUM_BANKS      = 4,
     parameter int NUM_WAYS       = 16,
+    parameter int SETS_PER_BANK  = 256,
     parameter int NUM_PARTITIONS = 16,
     parameter int DEPTH          = 4
 );
@@ -55,6 +56,7 @@ module tb_engine
 
   sbk_lock #(
       .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_lock (
       .clk      (clk),
@@ -68,6 +70,7 @@ module tb_engine
   sbk_maint #(
       .NUM_BANKS     (NUM_BANKS),
       .NUM_WAYS      (NUM_WAYS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_maint (
       .clk       (clk),
@@ -80,8 +83,9 @@ module tb_engine
   );
 
   sbk_scrub #(
-      .NUM_BANKS(NUM_BANKS),
-      .NUM_WAYS (NUM_WAYS)
+      .NUM_BANKS    (NUM_BANKS),
+      .NUM_WAYS     (NUM_WAYS),
+      .SETS_PER_BANK(SETS_PER_BANK)
   ) u_scrub (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -719,7 +723,8 @@ module tb_engine
     command_cycle = cycle;
     maint_command(op, scope, part, bank, set, way);
     @(posedge clk);
-    in_build = scope == SCP_RANGE || (scope == SCP_SET_WAY && bank < num_banks && way < num_ways)
+    in_build = scope == SCP_RANGE || (scope == SCP_SET_WAY && bank < num_banks && set < SETS_PER_BANK &&
+        way < num_ways)
         || (scope == SCP_PARTITION && part < num_partitions);
     if (!in_build) begin
       if (!ctl.maint_done || ctl.maint_busy)
@@ -852,8 +857,8 @@ module tb_engine
     b_min = 1;
     b_max = 3;
     for (int i = 0; i < 8; i++)
-      run_maint(MOP_CLEAN, SCP_SET_WAY, 0, rnd(0, num_banks - 1), rnd(0, 255), rnd(0, num_ways - 1),
-                0, 0, $sformatf("clean wait short %0d", i));
+      run_maint(MOP_CLEAN, SCP_SET_WAY, 0, rnd(0, num_banks - 1), rnd(0, SETS_PER_BANK - 1), rnd(
+                0, num_ways - 1), 0, 0, $sformatf("clean wait short %0d", i));
     b_min = 20;
     b_max = 300;
     for (int i = 0; i < 4; i++) begin
