@@ -1021,6 +1021,12 @@ Reset
 
 ``rst_n`` is synchronous and active low, and it resets the whole block, which has one clock and one reset domain.
 While ``rst_n`` is low every ready and valid output and ``pready`` are 0, and the interrupts are 0.
+These outputs are gated by ``rst_n`` without a register, so they fall in the cycle in which ``rst_n`` falls, and no port accepts a transfer while the logic behind it is in reset.
+
+``rst_n`` must be driven from a register clocked by ``clk``, normally the last stage of the SoC's reset synchronizer, placed near the block.
+The constraints allow it 1.0 ns after the clock edge at the maximum and 0.3 ns at the minimum, which leaves the rest of the cycle for the reset tree inside the block and for the path through the output gating to the ports.
+A reset driven from logic or from another clock does not meet these constraints.
+
 The AXI masters and the memory on the master port must be reset together with the block.
 Transactions in flight are dropped without a response, and a response to a master transaction issued before the reset must not arrive after it.
 

@@ -1,26 +1,109 @@
-# 96 MHz
+# clock, 96 MHz
 set clock_period 10.417
 set clock_port [get_ports clk]
 
 create_clock -name clk -period $clock_period $clock_port
-set_clock_uncertainty 0.3 [get_clocks clk]
 set_clock_transition 0.15 [get_clocks clk]
 
-# The SoC side of each port is taken to use 40 percent of the cycle. Minimum delays model 0.4 ns
-# of hold margin at the inputs and an external hold time of 0.2 ns at the outputs.
-set io_share 0.4
-set input_max [expr {$io_share * $clock_period}]
-set output_max [expr {$io_share * $clock_period}]
-set input_min 0.4
-set output_min -0.2
+# Setup uncertainty covers the SoC clock's jitter and, before the tree is built, its skew.
+# Hold keeps a small share of it, because layout adds its own hold margin on top.
+set_clock_uncertainty -setup 0.3 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
-# every input but the clock, every output
-# The clock port is the one exception: it carries the clock and takes no data delay.
-set input_ports [lsearch -inline -all -not -exact [all_inputs] $clock_port]
-set_input_delay -max $input_max -clock clk $input_ports
-set_input_delay -min $input_min -clock clk $input_ports
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# port groups
+# A group takes the ports that exist, so that the same file constrains the top and each unit
+# laid out alone. Unit wrappers keep the top's names for the ports that reach the top.
+proc sbk_ports {names} {
+  set ports {}
+  foreach name $names {
+    lappend ports {*}[get_ports -quiet $name]
+  }
+  return $ports
+}
+
+# a delay on a group that is absent from this design is skipped
+proc sbk_delay {kind max min ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_${kind}_delay -max $max -clock clk $ports
+  set_${kind}_delay -min $min -clock clk $ports
+}
+
+proc sbk_without {ports excluded} {
+  set kept {}
+  foreach port $ports {
+    if {[lsearch -exact $excluded $port] < 0} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+
+set axi_slave_inputs [sbk_ports {
+  s_awvalid s_awid s_awaddr s_awlen s_awsize s_awburst s_awlock s_awcache s_awprot s_awqos s_awuser
+  s_wvalid s_wdata s_wstrb s_wlast
+  s_bready
+  s_arvalid s_arid s_araddr s_arlen s_arsize s_arburst s_arlock s_arcache s_arprot s_arqos s_aruser
+  s_rready
+}]
+set axi_slave_outputs [sbk_ports {
+  s_awready s_wready s_bvalid s_bid s_bresp s_arready s_rvalid s_rid s_rdata s_rresp s_rlast
+}]
+set master_inputs [sbk_ports {
+  m_awready m_wready m_bvalid m_bid m_bresp m_arready m_rvalid m_rid m_rdata m_rresp m_rlast
+}]
+set master_outputs [sbk_ports {
+  m_awvalid m_awid m_awaddr m_awlen m_awsize m_awburst m_awlock m_awcache m_awprot m_awqos
+  m_wvalid m_wdata m_wstrb m_wlast
+  m_bready
+  m_arvalid m_arid m_araddr m_arlen m_arsize m_arburst m_arlock m_arcache m_arprot m_arqos
+  m_rready
+}]
+set apb_inputs [sbk_ports {paddr psel penable pwrite pwdata pstrb pprot}]
+set apb_outputs [sbk_ports {pready prdata pslverr}]
+set interrupt_outputs [sbk_ports {irq_err irq_epoch irq_done}]
+set reset_input [sbk_ports {rst_n}]
+
+# AXI slave inputs: the SoC interconnect decodes and routes them across the die after its register
+sbk_delay input [expr {0.4 * $clock_period}] 0.4 $axi_slave_inputs
+
+# AXI slave outputs: the interconnect arbitrates on them before its own register
+sbk_delay output [expr {0.4 * $clock_period}] -0.2 $axi_slave_outputs
+
+# master side: a register slice of the memory interconnect sits beside the block
+sbk_delay input [expr {0.3 * $clock_period}] 0.4 $master_inputs
+sbk_delay output [expr {0.3 * $clock_period}] -0.2 $master_outputs
+
+# APB: the bridge registers its outputs but reaches the block over a long route
+sbk_delay input [expr {0.4 * $clock_period}] 0.4 $apb_inputs
+sbk_delay output [expr {0.4 * $clock_period}] -0.2 $apb_outputs
+
+# interrupts: the interrupt controller registers them near the block
+sbk_delay output [expr {0.3 * $clock_period}] -0.2 $interrupt_outputs
+
+# reset: the SoC drives rst_n straight from the last register of its reset synchronizer
+sbk_delay input 1.0 0.3 $reset_input
+
+# Paths from rst_n are left untimed until layout has buffered the reset net. Before that one
+# driver feeds every register, and the report would be the unbuffered net, not the design. The
+# layout lifts this exception once the resizer has built the tree, so reset paths, the gating of
+# the ready and valid outputs included, are timed from then on.
+if {[llength $reset_input] > 0} {
+  set_false_path -from $reset_input
+}
+
+# unit boundaries
+# Ports between units are split at half the cycle. The driving unit has until the middle of the
+# cycle to present a signal, and the receiving unit has the second half, including the wire
+# between them, to capture it. A unit laid out alone is then given the half its neighbour leaves.
+set top_ports [concat $axi_slave_inputs $axi_slave_outputs $master_inputs $master_outputs \
+    $apb_inputs $apb_outputs $interrupt_outputs $reset_input $clock_port]
+set unit_inputs [sbk_without [all_inputs] $top_ports]
+set unit_outputs [sbk_without [all_outputs] $top_ports]
+set unit_share 0.5
+sbk_delay input [expr {$unit_share * $clock_period}] 0.2 $unit_inputs
+sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs
 
 # The macros' address, data and mask pins allow 0.6 ns of slew. The same limit and a fan-out
 # limit of 16 hold for every net, so that synthesis and layout buffer wide nets alike.
@@ -28,5 +111,5 @@ set_max_transition 0.6 [current_design]
 set_max_fanout 16 [current_design]
 
 # port drive and load
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $input_ports
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [sbk_without [all_inputs] [list $clock_port]]
 set_load 0.02 [all_outputs]
