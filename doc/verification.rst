@@ -332,6 +332,9 @@ Requests to one sampled set are issued one at a time, so that the model sees the
 Engines at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+In the maintenance tests with traffic, the target lines sit in ways that only the target partitions allocate, and the ports read them through a partition with an empty mask, so that no target is evicted by traffic and the model follows every target exactly.
+An INVALIDATE under traffic is given to the scoreboard as a write of the memory content of each line it drops, open from the command write until DONE is read.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 8 6 52
@@ -400,6 +403,46 @@ Engines at the top level
      - default
      - 56
      - three resets while the scrubber, the lock and maintenance engines and the ports are busy, then reset values, the counters, an empty cache and an access in the first cycle after the sweep
+   * - ``top_maint_set_way_traffic``
+     - default
+     - 303
+     - CLEAN, INVALIDATE and CLEAN_INVALIDATE by set and way while three ports read the target lines through an empty mask and two ports write other lines of the same sets, with the targets' write-backs, their data in memory when DONE is read, and their presence and data afterwards against the model
+   * - ``top_maint_set_way_traffic_min``
+     - min
+     - 304
+     - ``top_maint_set_way_traffic``
+   * - ``top_maint_set_way_traffic_m4``
+     - m4
+     - 305
+     - ``top_maint_set_way_traffic``
+   * - ``top_maint_invalidate_dirty``
+     - default
+     - 306
+     - INVALIDATE of clean and dirty lines by range, by set and way and by partition, with the ports idle and under the traffic of ``top_maint_set_way_traffic``: no write-back, and every later read of a dropped line returns what memory holds
+   * - ``top_maint_invalidate_dirty_min``
+     - min
+     - 307
+     - ``top_maint_invalidate_dirty``
+   * - ``top_lock_suspend_walk``
+     - default
+     - 308
+     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk: the lines that survive pressure are those that the model locks for one prefix of the walk, LOCK_FAIL_CNT and the fills follow that prefix, at most 1 + 4 x ``NUM_BANKS`` lines are fetched more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
+   * - ``top_lock_suspend_walk_2``
+     - default
+     - 309
+     - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_3``
+     - default
+     - 310
+     - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_min``
+     - min
+     - 311
+     - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_m4``
+     - m4
+     - 312
+     - ``top_lock_suspend_walk``
 
 Errors, counters and interrupts at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -462,6 +505,14 @@ These tests inject errors through the array access of the harness, whose bit pla
      - m4
      - 67
      - DR-6 a tag bit flipped in a set with four fills pending at 4 MSHRs per bank, with the set drained, the entry rewritten and the error logged
+   * - ``top_poison_merge``
+     - default
+     - 301
+     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write; the error log is not compared for the merge itself, which the specification leaves open
+   * - ``top_poison_merge_min``
+     - min
+     - 302
+     - ``top_poison_merge``
    * - ``top_counters``
      - default
      - 70

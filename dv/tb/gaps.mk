@@ -4,3 +4,15 @@
 TB_TESTS += \
   top_poison_merge:default:301 \
   top_poison_merge_min:min:302:top_poison_merge
+TB_TESTS += \
+  top_maint_set_way_traffic:default:303 \
+  top_maint_set_way_traffic_min:min:304:top_maint_set_way_traffic \
+  top_maint_set_way_traffic_m4:m4:305:top_maint_set_way_traffic \
+  top_maint_invalidate_dirty:default:306 \
+  top_maint_invalidate_dirty_min:min:307:top_maint_invalidate_dirty
+TB_TESTS += \
+  top_lock_suspend_walk:default:308 \
+  top_lock_suspend_walk_2:default:309:top_lock_suspend_walk \
+  top_lock_suspend_walk_3:default:310:top_lock_suspend_walk \
+  top_lock_suspend_walk_min:min:311:top_lock_suspend_walk \
+  top_lock_suspend_walk_m4:m4:312:top_lock_suspend_walk
