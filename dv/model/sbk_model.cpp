@@ -114,7 +114,11 @@ int UtilityMonitors::slot_for(int partition) const {
   return -1;
 }
 
-int UtilityMonitors::set_step() const { return config_.num_banks * config_.sets_per_bank / config_.umon_sampled_sets; }
+// every set is sampled when the block has fewer sets than the monitors sample
+int UtilityMonitors::set_step() const {
+  const int step = config_.num_banks * config_.sets_per_bank / config_.umon_sampled_sets;
+  return step > 1 ? step : 1;
+}
 
 uint16_t UtilityMonitors::partial_tag(uint64_t line) const {
   const uint64_t tag = line >> (bank_bits_ + log2_exact(config_.sets_per_bank));

@@ -38,8 +38,8 @@ namespace sbk {
 
 std::string Build::name() const {
   char buf[128];
-  snprintf(buf, sizeof buf, "banks %d, ways %d, MSHRs per bank %d, sampled sets %d, partitions %d", num_banks,
-           num_ways, mshrs_per_bank, umon_sampled_sets, num_partitions);
+  snprintf(buf, sizeof buf, "banks %d, ways %d, sets per bank %d, MSHRs per bank %d, sampled sets %d, partitions %d",
+           num_banks, num_ways, sets_per_bank, mshrs_per_bank, umon_sampled_sets, num_partitions);
   return buf;
 }
 
@@ -57,6 +57,7 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
   ModelConfig mc;
   mc.num_banks = build.num_banks;
   mc.num_ways = build.num_ways;
+  mc.sets_per_bank = build.sets_per_bank;
   mc.mshrs_per_bank = build.mshrs_per_bank;
   mc.num_partitions = build.num_partitions;
   mc.umon_sampled_sets = build.umon_sampled_sets;
@@ -732,7 +733,7 @@ static bool index_after(const std::string& name, const char* key, int& value) {
 }
 
 void Harness::find_arrays() {
-  const int rows = 256 * build.num_ways;
+  const int rows = build.sets_per_bank * build.num_ways;
   data_tiles_ = (rows + 1023) / 1024;
   data_columns_ = 9;
   tag_columns_ = (build.num_ways * tag_entry_bits() + 63) / 64;
@@ -769,7 +770,9 @@ void Harness::find_arrays() {
 
 int Harness::tag_data_bits() const {
   const int bank_bits = build.num_banks == 4 ? 2 : build.num_banks == 2 ? 1 : 0;
-  return (40 - 6 - bank_bits - 8) + 7;  // tag, valid, dirty, lock, owner
+  int set_bits = 0;
+  while ((1 << set_bits) < build.sets_per_bank) set_bits++;
+  return (40 - 6 - bank_bits - set_bits) + 7;  // tag, valid, dirty, lock, owner
 }
 
 bool Harness::tag_cell(int bank, int set, int way, int bit, CellRef& out) {
@@ -777,7 +780,7 @@ bool Harness::tag_cell(int bank, int set, int way, int bit, CellRef& out) {
     env.fail("tag array: %s", array_error_.c_str());
     return false;
   }
-  if (bank < 0 || bank >= build.num_banks || set < 0 || set > 255 || way < 0 || way >= build.num_ways || bit < 0 ||
+  if (bank < 0 || bank >= build.num_banks || set < 0 || set >= build.sets_per_bank || way < 0 || way >= build.num_ways || bit < 0 ||
       bit >= tag_entry_bits()) {
     env.fail("tag array: no bit %d of bank %d set %d way %d", bit, bank, set, way);
     return false;
@@ -792,7 +795,7 @@ bool Harness::data_cell(int bank, int set, int way, int word, int bit, CellRef& 
     env.fail("data array: %s", array_error_.c_str());
     return false;
   }
-  if (bank < 0 || bank >= build.num_banks || set < 0 || set > 255 || way < 0 || way >= build.num_ways || word < 0 ||
+  if (bank < 0 || bank >= build.num_banks || set < 0 || set >= build.sets_per_bank || way < 0 || way >= build.num_ways || word < 0 ||
       word > 7 || bit < 0 || bit > 71) {
     env.fail("data array: no bit %d of word %d of bank %d set %d way %d", bit, word, bank, set, way);
     return false;

@@ -23,6 +23,9 @@ class VerilatedContext;
 #ifndef SBK_NUM_WAYS
 #define SBK_NUM_WAYS 16
 #endif
+#ifndef SBK_SETS_PER_BANK
+#define SBK_SETS_PER_BANK 256
+#endif
 #ifndef SBK_MSHRS_PER_BANK
 #define SBK_MSHRS_PER_BANK 16
 #endif
@@ -45,6 +48,7 @@ uint8_t secded_tag_check(uint64_t data, int width);
 struct Build {
   int num_banks = SBK_NUM_BANKS;
   int num_ways = SBK_NUM_WAYS;
+  int sets_per_bank = SBK_SETS_PER_BANK;
   int mshrs_per_bank = SBK_MSHRS_PER_BANK;
   int umon_sampled_sets = SBK_UMON_SAMPLED_SETS;
   int num_partitions = SBK_NUM_PARTITIONS;
@@ -114,7 +118,12 @@ class Harness {
   bool exact_line_write(int port, int id, int user, uint64_t line, uint64_t strobe, Outcome* outcome = nullptr);
   uint64_t exact_ops = 0;
 
-  uint64_t line_in(int bank, int set, uint64_t tag) const { return model->line_at(bank, set, tag); }
+  // Set indices at or above SETS_PER_BANK carry on into the tag, so a test written for 256 sets
+  // still gets distinct lines, and lines of one set index share a set, in a smaller build.
+  uint64_t line_in(int bank, int set, uint64_t tag) const {
+    const int sets = build.sets_per_bank;
+    return model->line_at(bank, set % sets, tag * uint64_t(256 / sets) + uint64_t(set / sets));
+  }
   Vsbk_llc* dut() { return dut_; }
   void set_reset_hook(std::function<void()> fn) { after_release_ = fn; }
   bool compare_downstream(size_t log_mark, const std::string& what);

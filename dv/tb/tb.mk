@@ -20,14 +20,16 @@ TB_VFLAGS += --coverage-line --coverage-user
 tb_coverage_arg = +coverage=coverage-$(1).dat
 endif
 
-# builds: the default, 4 MSHRs per bank, 8 partitions, every parameter at its minimum, and
-# the largest sampled-set count
-TB_BUILDS := default m4 p8 min max
+# builds: the default, 4 MSHRs per bank, 8 partitions, every parameter at its minimum, the
+# largest sampled-set count, and the proof build of two banks of 4 sets and 4 ways
+TB_BUILDS := default m4 p8 min max b2s4
 TB_PARAMS_default :=
 TB_PARAMS_m4 := MSHRS_PER_BANK=4
 TB_PARAMS_p8 := NUM_PARTITIONS=8
 TB_PARAMS_min := NUM_BANKS=1 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
 TB_PARAMS_max := UMON_SAMPLED_SETS=64
+TB_PARAMS_b2s4 := NUM_BANKS=2 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 \
+  NUM_PARTITIONS=8
 
 # Tests run in parallel and share a build, so the build runs under a lock,
 # checks again inside it whether it is still out of date, and replaces the
@@ -108,7 +110,11 @@ TB_TESTS += \
   top_smoke_min:min:26:top_smoke \
   top_directed_min:min:27:top_directed \
   top_random_min:min:28:top_random \
-  top_smoke_max:max:29:top_smoke
+  top_smoke_max:max:29:top_smoke \
+  top_smoke_b2s4:b2s4:30:top_smoke \
+  top_random_b2s4:b2s4:31:top_random \
+  top_dr11_random_initial_state_b2s4:b2s4:32:top_dr11_random_initial_state \
+  top_engine_random_b2s4:b2s4:33:top_engine_random
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_define = $(foreach t,$(1),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4))))
 $(call tb_define,$(TB_TESTS))

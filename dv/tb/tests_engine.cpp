@@ -117,7 +117,7 @@ void lock_relocate(Harness& h) {
 void lock_all_ways(Harness& h) {
   const int part = 2, other = 3;
   set_masks(h, {{part, 0x0003}, {other, 0xFFFF & ((1u << h.build.num_ways) - 1)}});
-  const uint64_t sets = uint64_t(h.build.num_banks) * 256;
+  const uint64_t sets = uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank);
   uint32_t fails = 0;
   // one line per set in each command, so the order of fills within a set is fixed
   for (int pass = 0; pass < 3 && !h.hung(); pass++) {
@@ -151,14 +151,14 @@ void lock_all_ways(Harness& h) {
 void lock_release_race(Harness& h) {
   const int part = 4;
   set_masks(h, {{part, 0x0003}});
-  const uint64_t sets = uint64_t(h.build.num_banks) * 256;
+  const uint64_t sets = uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank);
   for (int pass = 0; pass < 2 && !h.hung(); pass++) {
     const uint64_t first = h.line_in(0, 0, 0x900 + uint64_t(pass));
     exact_preload(h, part, byte_addr(first), byte_addr(first + sets) - 1);
   }
   std::vector<uint64_t> pool;
   for (int bank = 0; bank < h.build.num_banks; bank++)
-    for (int set = 0; set < 256; set += 8)
+    for (int set = 0; set < h.build.sets_per_bank; set += 8)
       for (int t = 0; t < 4; t++) pool.push_back(h.line_in(bank, set, 0x9A0 + uint64_t(t)));
   std::vector<TrafficMix> mixes(kNumPorts);
   for (TrafficMix& m : mixes) {
@@ -269,7 +269,7 @@ void lock_suspend(Harness& h) {
   h.check_error_log("suspend while idle");
 
   h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 300;
-  const uint64_t sets = uint64_t(h.build.num_banks) * 256;
+  const uint64_t sets = uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank);
   const uint64_t first = h.line_in(0, 0, 0xB00);
   h.start_lock(kPreload, part, byte_addr(first), byte_addr(first + sets) - 1);
   h.run(200);
@@ -352,7 +352,7 @@ void lock_ranges(Harness& h) {
 
   // 17 lines for every set into a one-way mask that no other line uses: one locked, sixteen
   // failures per set
-  const uint64_t sets = uint64_t(h.build.num_banks) * 256;
+  const uint64_t sets = uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank);
   const uint64_t first = h.line_in(0, 0, 0xE00);
   const uint64_t count = 17 * sets;
   h.lock_command(kPreload, 5, byte_addr(first), byte_addr(first + count) - 1, 400000);
@@ -383,7 +383,7 @@ void maint_ops(Harness& h) {
       exact_preload(h, part, byte_addr(locked), line_end(locked_dirty));
       h.exact_line_write(1, 3, part, locked_dirty, ~0ull);
       // a line of another partition in the same sets, which only SET_WAY may touch
-      const uint64_t bystander = base + 4 * uint64_t(h.build.num_banks) * 256;
+      const uint64_t bystander = base + 4 * uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank);
       h.exact_line_write(2, 4, 1, bystander, ~0ull);
 
       if (scope == kRange) {
@@ -516,7 +516,7 @@ void maint_partition_mask(Harness& h) {
         for (int t = 0; t < 3; t++) {
           const uint64_t line = h.line_in(bank, set, 0x1300 + uint64_t(t) + 8 * uint64_t(round));
           txns.push_back(t == 2 ? h.make_read(t, 1, part, line_burst(line)) : h.make_write(t, 1, part, line_burst(line)));
-          txns.push_back(h.make_write(3, 2, other, line_burst(line + 4 * uint64_t(h.build.num_banks) * 256)));
+          txns.push_back(h.make_write(3, 2, other, line_burst(line + 4 * uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank))));
         }
     run_concurrent(h, txns);
     replay(h, txns);
@@ -572,7 +572,7 @@ void engine_random(Harness& h) {
   set_masks(h, {{0, 0x00FF & all}, {1, 0x0F00 & all}, {2, 0xF000 & all}, {3, 0x0003}});
   std::vector<uint64_t> pool, readonly;
   std::vector<int> sets;
-  for (int s = 0; s < 24; s++) sets.push_back(s * 7);
+  for (int s = 0; s < std::min(24, h.build.sets_per_bank); s++) sets.push_back(s * 7 % h.build.sets_per_bank);
   pool = lines_in_sets(h, sets, 0x2000, 6);
   readonly = lines_in_sets(h, sets, 0x2100, 2);
   std::vector<TrafficMix> mixes(kNumPorts);

@@ -304,7 +304,7 @@ void ecc_tag(Harness& h) {
 
   // double errors that change the stored bits above the tag of a valid entry: whatever owner the
   // stored bits give, no OCC may go below 0 or above the capacity
-  const uint32_t capacity = uint32_t(banks * 256 * h.build.num_ways);
+  const uint32_t capacity = uint32_t(banks * h.build.sets_per_bank * h.build.num_ways);
   const int tag_bits = h.tag_data_bits() - 7;
   for (int bit = tag_bits; bit < h.tag_data_bits() && !h.hung(); bit++) {
     const int set = 54 + bit - tag_bits;
@@ -447,7 +447,7 @@ void scrub_idle(Harness& h) {
   h.flip_data_bit(d2.bank, d2.set, d2.way, 6, 33);
   h.errors.set_ecc_line(data2);
 
-  const uint64_t patrol = 256 * uint64_t(ways);
+  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways);
   h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 0);
   h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
   const uint32_t busy = h.reg_read(SBK_STATUS_OFFSET);
@@ -518,7 +518,7 @@ void scrub_traffic(Harness& h) {
     flips++;
   };
   runner.run(2000000);
-  const uint64_t patrol = 256 * uint64_t(ways);
+  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways);
   h.run(patrol + 200);
   h.reg_write(SBK_CTRL_OFFSET, 0);
   h.quiesce();

@@ -16,17 +16,19 @@ namespace sbk {
 
 static constexpr uint32_t kShortEpoch = 0x10000;
 
+// every set is sampled when the block has fewer sets than the monitors sample
+static int sample_step(const Harness& h) {
+  const int step = h.build.num_banks * h.build.sets_per_bank / h.build.umon_sampled_sets;
+  return step > 1 ? step : 1;
+}
+
 std::vector<int> sampled_sets(const Harness& h) {
   std::vector<int> out;
-  const int step = h.build.num_banks * 256 / h.build.umon_sampled_sets;
-  for (int s = 0; s < 256; s += step) out.push_back(s);
+  for (int s = 0; s < h.build.sets_per_bank; s += sample_step(h)) out.push_back(s);
   return out;
 }
 
-bool is_sampled(const Harness& h, uint64_t line) {
-  const int step = h.build.num_banks * 256 / h.build.umon_sampled_sets;
-  return h.model->set_of(line) % step == 0;
-}
+bool is_sampled(const Harness& h, uint64_t line) { return h.model->set_of(line) % sample_step(h) == 0; }
 
 void bind_slot(Harness& h, int slot, bool enable, int partition) {
   h.reg_write(SBK_UMON_BIND_OFFSET(slot), uint32_t(partition & 15) | (enable ? SBK_UMON_BIND_ENABLE_MASK : 0u));
@@ -61,7 +63,7 @@ bool run_ordered(Harness& h, const std::vector<MonitorStep>& steps, uint64_t lim
     int in_flight = 0;
   };
   auto state = std::make_shared<State>();
-  auto set_key = [&](uint64_t line) { return uint64_t(h.model->bank_of(line)) * 256 + uint64_t(h.model->set_of(line)); };
+  auto set_key = [&](uint64_t line) { return uint64_t(h.model->bank_of(line)) * uint64_t(h.build.sets_per_bank) + uint64_t(h.model->set_of(line)); };
   const uint64_t start = h.env.cycle;
   uint64_t issued = 0, held = 0;
   std::array<int, kNumPorts> next_id{};

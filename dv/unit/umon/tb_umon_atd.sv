@@ -4,13 +4,17 @@ module tb_umon_atd
     parameter int unsigned NUM_BANKS         = 4,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16,
+    parameter int unsigned SETS_PER_BANK     = 256,
     parameter int unsigned BANK_INDEX        = NUM_BANKS - 1
 );
 
   // documented latency from the event at the slice input to its outcome at evt
   localparam int unsigned LATENCY = 5;
   localparam int unsigned ROWS = UMON_SLOTS * UMON_SAMPLED_SETS / NUM_BANKS;
-  localparam int unsigned STEP = NUM_BANKS * SETS_PER_BANK / UMON_SAMPLED_SETS;
+  // every set is sampled when the block has fewer sets than the monitors sample
+  localparam int unsigned STEP = (NUM_BANKS * SETS_PER_BANK > UMON_SAMPLED_SETS) ?
+      NUM_BANKS * SETS_PER_BANK / UMON_SAMPLED_SETS : 1;
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned MISS_INDEX = 16;
@@ -29,7 +33,8 @@ module tb_umon_atd
       .BANK_INDEX       (BANK_INDEX),
       .NUM_BANKS        (NUM_BANKS),
       .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
-      .NUM_PARTITIONS   (NUM_PARTITIONS)
+      .NUM_PARTITIONS   (NUM_PARTITIONS),
+      .SETS_PER_BANK    (SETS_PER_BANK)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -77,8 +82,8 @@ module tb_umon_atd
     bit          [LINE_ADDR_W-1:0] tag;
     bit          [           15:0] ptag;
     line = address >> OFFSET_W;
-    tag_width = LINE_ADDR_W - SET_W - BANK_BITS;
-    tag = line >> (SET_W + BANK_BITS);
+    tag_width = LINE_ADDR_W - SET_BITS - BANK_BITS;
+    tag = line >> (SET_BITS + BANK_BITS);
     ptag = '0;
     for (int chunk = 0; chunk * 16 < tag_width; chunk++) begin
       bit [15:0] piece;
@@ -180,14 +185,14 @@ module tb_umon_atd
 
   function automatic bit [LINE_ADDR_W-1:0] make_line(bit [LINE_ADDR_W-1:0] tag, int unsigned set);
     bit [LINE_ADDR_W-1:0] line;
-    line = (tag << (SET_W + BANK_BITS)) | (LINE_ADDR_W'(set) << BANK_BITS) | BANK_INDEX;
+    line = (tag << (SET_BITS + BANK_BITS)) | (LINE_ADDR_W'(set) << BANK_BITS) | BANK_INDEX;
     return line;
   endfunction
 
   function automatic void pick_tags(int unsigned count);
     hot_tags.delete();
     for (int i = 0; i < count; i++) begin
-      hot_tags.push_back(LINE_ADDR_W'({$urandom, $urandom}) >> (SET_W + BANK_BITS));
+      hot_tags.push_back(LINE_ADDR_W'({$urandom, $urandom}) >> (SET_BITS + BANK_BITS));
     end
     // a pair that differs in T and agrees in the partial tag
     begin
@@ -354,9 +359,9 @@ module tb_umon_atd
     int unsigned set;
     set = STEP;
     // worked partial tags of the specification
-    if (NUM_BANKS == 4 && reference_ptag(40'h12_3456_7890) != 16'h3444)
+    if (SETS_PER_BANK == 256 && NUM_BANKS == 4 && reference_ptag(40'h12_3456_7890) != 16'h3444)
       fail("ptag example, 4 banks");
-    if (NUM_BANKS == 2 && reference_ptag(40'h12_3456_7890) != 16'h6888)
+    if (SETS_PER_BANK == 256 && NUM_BANKS == 2 && reference_ptag(40'h12_3456_7890) != 16'h6888)
       fail("ptag example, 2 banks");
     if (NUM_BANKS == 1 && reference_ptag(40'h12_3456_7890) != 16'hD111)
       fail("ptag example, 1 bank");
