@@ -385,6 +385,8 @@ Utility monitors
 ----------------
 
 Each bank has one directory slice (``sbk_umon_atd``) holding the rows of its own sampled sets for all 8 slots, ``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS`` rows.
+A row is addressed by {slot, set index / step}.
+In a build with fewer sets than ``UMON_SAMPLED_SETS`` the step is 1 and every set is sampled, and the rows of set indices at or above ``SETS_PER_BANK`` are swept at reset and never used.
 A row holds 16 partial tags with valid bits and 16 four-bit ranks (336 bits).
 The slice sits beside the bank and takes the bank's registered counter event, which leaves D in serialization order one cycle later.
 It picks the lowest enabled slot bound to the request's partition and checks that the set is sampled, reads the row from a two-port RAM, registers the macro output, compares the 16 partial tags, updates the ranks and writes the row back, so the counter event leaves 6 cycles after D.
@@ -486,7 +488,10 @@ Macro outputs are registered at once, because their clock-to-output time at the 
      - flops
 
 The table gives the default build.
-Builds with fewer ways or banks use fewer rows or narrower tag rows of the same macros.
+Builds with fewer ways, sets or banks use fewer rows or narrower tag rows of the same macros.
+Every set and tag width is derived from ``SETS_PER_BANK`` and ``NUM_BANKS``.
+Set fields in the pipeline stay 8 bits wide with the unused high bits at zero, and ``tag_entry_t`` holds the widest tag, 32 bits at one bank and 4 sets, while each RAM stores only the build's own tag width.
+In the 2-bank, 4-set, 4-way build the tag array (4 x 180) and the LRU array (4 x 16) fall below the 4,096-bit threshold, so the wrappers build them from flops through the same code path as any other small array, while the data array (16 x 576) and the directory slice (64 x 336) still use macros.
 
 Row layouts are fixed, because error injection in the testbench relies on them:
 

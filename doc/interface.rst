@@ -29,8 +29,12 @@ Build parameters
      - banks, interleaved by line address
    * - ``NUM_WAYS``
      - 16
-     - 8 to 16
+     - 4 to 16
      - ways per set
+   * - ``SETS_PER_BANK``
+     - 256
+     - 4, 8, 16, 32, 64, 128, 256
+     - sets in each bank
    * - ``MSHRS_PER_BANK``
      - 16
      - 4 to 16
@@ -44,8 +48,9 @@ Build parameters
      - 8 to 16
      - valid partition IDs are 0 to ``NUM_PARTITIONS``-1
 
-The following sizes are fixed: 5 slave ports (port 4 is the I/O port), 256 sets per bank, 16 eviction buffer entries, 8 monitor slots, a 40-bit byte address, 128-bit AXI data and 64-byte lines.
-Capacity is ``NUM_BANKS`` x 256 x ``NUM_WAYS`` x 64 bytes.
+The following sizes are fixed: 5 slave ports (port 4 is the I/O port), 16 eviction buffer entries, 8 monitor slots, a 40-bit byte address, 128-bit AXI data and 64-byte lines.
+Capacity is ``NUM_BANKS`` x ``SETS_PER_BANK`` x ``NUM_WAYS`` x 64 bytes, 1 MiB at the default build.
+The smallest build of 2 banks, 4 sets and 4 ways (2 KiB) exists for formal proofs and is simulated as well.
 The BUILD0 and BUILD1 registers report the parameters of the build.
 
 Ports
@@ -208,6 +213,8 @@ Address map
 
 A byte address splits into a line offset, a bank, a set within the bank and a tag.
 Consecutive lines rotate over the banks.
+With B = log2(``NUM_BANKS``) and S = log2(``SETS_PER_BANK``), the bank is address bits [5+B:6] (none at one bank), the set within the bank is bits [5+B+S:6+B] and the tag is bits [39:6+B+S], so the tag is 34-B-S bits wide.
+The table gives the split at 256 sets per bank.
 
 .. list-table::
    :header-rows: 1
@@ -586,7 +593,9 @@ Utility monitors
 Sampled sets
 ~~~~~~~~~~~~
 
-A set is sampled when its set-within-bank index is a multiple of ``NUM_BANKS`` x 256 / ``UMON_SAMPLED_SETS``, in every bank.
+A set is sampled when its set-within-bank index is a multiple of ``NUM_BANKS`` x ``SETS_PER_BANK`` / ``UMON_SAMPLED_SETS``, in every bank.
+When ``NUM_BANKS`` x ``SETS_PER_BANK`` is below ``UMON_SAMPLED_SETS``, every set of the block is sampled.
+The table gives the step at 256 sets per bank.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +621,7 @@ Partial tag
 ~~~~~~~~~~~
 
 The monitors hold a 16-bit partial tag.
-Let T be the tag of the line, that is the line address bits above the global set index, of width TW (24, 25 or 26).
+Let T be the tag of the line, that is the line address bits above the global set index, of width TW = 34-B-S (24, 25 or 26 at 256 sets per bank, 31 at the 2-bank, 4-set build).
 T is cut into 16-bit chunks from bit 0 upward, the last chunk is zero-extended to 16 bits, and the chunks are XORed:
 
 .. code-block:: text
@@ -804,12 +813,12 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
    * - RANGE
      - every line from MAINT_START/64 to MAINT_END/64 inclusive that is present (none when the end is below the start)
    * - SET_WAY
-     - the line in way WAY of set SET of bank BANK; nothing when BANK or WAY is outside the build
+     - the line in way WAY of set SET of bank BANK; nothing when BANK, SET or WAY is outside the build
    * - PARTITION
      - every valid line owned by PARTITION; nothing for a partition at or above ``NUM_PARTITIONS``
 
 Range and partition operations run in all banks at once.
-A partition operation visits every way of every set, so it takes 256 x ``NUM_WAYS`` engine requests in each bank.
+A partition operation visits every way of every set, so it takes ``SETS_PER_BANK`` x ``NUM_WAYS`` engine requests in each bank.
 A range request whose line has a miss entry in flight waits until the line is installed and then acts on it.
 MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE are set when every line has been acted on and every write-back that the command made has its B, so cleaned data is in memory when DONE is seen.
 DONE is cleared when the next command starts.
@@ -821,7 +830,7 @@ Codes
 ~~~~~
 
 Every 64-bit data word has 8 check bits, and every tag entry has 7.
-A tag entry holds the tag, valid, dirty and lock bits and the 4-bit owner, 31 bits at four banks (32 at two, 33 at one).
+A tag entry holds the tag, valid, dirty and lock bits and the 4-bit owner, 41-B-S bits (31 at the default build, 38 at the 2-bank, 4-set build).
 Both codes are Hsiao SECDED codes: a single flipped bit is corrected, and two flipped bits are detected.
 
 * Data column i (0 to 63) is the i-th 3-of-8 vector in lexicographic order of its bit positions (56 vectors), followed by the eight 5-of-8 vectors with bits k to k+4 modulo 8, k = 0 to 7.
@@ -850,7 +859,7 @@ Scrubbing
 ~~~~~~~~~
 
 While CTRL.SCRUB_EN is 1, the scrubber sends one request into every bank every SCRUB_INTERVAL cycles (0 acts as 1).
-Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes 256 x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
+Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes ``SETS_PER_BANK`` x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
 It corrects what it can, logs what it finds, and invalidates uncorrectable tag entries.
 STATUS.SCRUB_BUSY is 1 while SCRUB_EN and INIT_DONE are both 1, and it falls after SCRUB_EN is cleared and the last request in flight completes.
 The first request comes one interval after scrubbing is enabled, and the patrol keeps its position while scrubbing is off.
@@ -1030,7 +1039,7 @@ Memory keeps whatever it held.
 
 After ``rst_n`` rises, each bank sweeps its arrays.
 The sweep writes every tag entry invalid with correct check bits and every LRU and directory row as the identity order, one row of each per cycle.
-It lasts as many cycles as the larger of 256 and the directory rows per bank (``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS``, 64 at the default build), plus a few cycles, and all banks sweep at once.
+It lasts as many cycles as the larger of ``SETS_PER_BANK`` and the directory rows per bank (``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS``, 64 at the default build), plus a few cycles, and all banks sweep at once.
 Until every bank has finished, every ``s_awready``, ``s_wready`` and ``s_arready`` is 0, the master issues nothing, and STATUS.INIT_DONE is 0.
 A testbench waits for INIT_DONE or for a ready and may treat more than 600 cycles without it as a hang.
 

@@ -78,6 +78,11 @@ A cycle watchdog fails the run after 20,000 cycles without a response while tran
      - ``NUM_BANKS`` = 1, ``UMON_SAMPLED_SETS`` = 64
    * - ``umon_s16``
      - ``NUM_WAYS`` = 8, ``UMON_SAMPLED_SETS`` = 16
+   * - ``b2s4``
+     - ``NUM_BANKS`` = 2, ``NUM_WAYS`` = 4, ``SETS_PER_BANK`` = 4, ``MSHRS_PER_BANK`` = 4, ``UMON_SAMPLED_SETS`` = 16, ``NUM_PARTITIONS`` = 8 (the proof build)
+
+Tests written for 256 sets name sets by index, and in a build with fewer sets the harness carries the index bits above ``SETS_PER_BANK`` into the tag.
+Lines with one set index then still share a set, and lines with distinct (set, tag) pairs stay distinct.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -258,6 +263,22 @@ Top level
      - max
      - 29
      - ``top_smoke``
+   * - ``top_smoke_b2s4``
+     - b2s4
+     - 30
+     - ``top_smoke``
+   * - ``top_random_b2s4``
+     - b2s4
+     - 31
+     - ``top_random``
+   * - ``top_dr11_random_initial_state_b2s4``
+     - b2s4
+     - 32
+     - ``top_dr11_random_initial_state``
+   * - ``top_engine_random_b2s4``
+     - b2s4
+     - 33
+     - ``top_engine_random``
 
 Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -901,6 +922,9 @@ The counter tests (``umon_ctr_``) run at four banks unless the name gives the ba
    * - ``umon_atd_reset_b1_s64``
      - 21
      - ``umon_atd_reset``
+   * - ``umon_atd_random_proof``, ``umon_atd_directed_proof``
+     - 22, 23
+     - ``umon_atd_random`` and ``umon_atd_directed`` at two banks of 4 sets, 16 sampled sets and 8 partitions, where every set is sampled and the partial tags are 31 bits wide (the worked partial tags of the specification apply to 256 sets only and are skipped)
    * - ``umon_ctr_random``
      - 31
      - random events from every bank on a few counters, bind writes and EPOCH_LEN writes, some below the running count, with at least three epochs, events in an epoch end cycle and in a bind write cycle, and every bank on one counter required
@@ -1352,7 +1376,9 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - No harness build has two banks. Two banks run in the front-end and evict benches and in lint.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state`` and ``top_engine_random`` run at two banks, in the b2s4 build. The directed, error, monitor and allocation tests run at one and four banks only.
+   * - error injection in the b2s4 build
+     - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
      - The target passes its 90% figures but is not yet run by ``.ci/run``.
    * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)

@@ -12,6 +12,7 @@ ENGINE_SIM_FILES := -F $(DESIGN_F) -F $(MACROS_F) -F $(SVA_F) \
 
 ENGINE_MINIMA := -G NUM_BANKS=1 -G NUM_WAYS=8 -G NUM_PARTITIONS=8
 ENGINE_MIXED := -G NUM_BANKS=2 -G NUM_WAYS=12 -G NUM_PARTITIONS=12
+ENGINE_PROOF := -G NUM_BANKS=2 -G NUM_WAYS=4 -G SETS_PER_BANK=4 -G NUM_PARTITIONS=8
 
 # $(call engine_test,NAME,BENCH_TEST,SEED[,OPTIONS])
 define engine_test
@@ -46,3 +47,6 @@ $(eval $(call engine_test,lock_ignore,lock_ignore,13,-G NUM_PARTITIONS=12))
 # smallest build and a mixed one, every test
 $(eval $(call engine_test,all_minima,all,14,$(ENGINE_MINIMA)))
 $(eval $(call engine_test,all_two_banks,all,15,$(ENGINE_MIXED)))
+
+# the proof build of two banks of 4 sets and 4 ways, every test
+$(eval $(call engine_test,all_proof,all,19,$(ENGINE_PROOF)))

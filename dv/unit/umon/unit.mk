@@ -35,8 +35,8 @@ $(eval $(call umon_atd_test,directed_b2_s16,directed,20,2,16))
 $(eval $(call umon_atd_test,reset_b1_s64,reset,21,1,64,$(call sim_random_start,sbk_umon_atd,21)))
 
 # the proof build, with fewer sets than the monitors sample
-$(eval $(call umon_atd_test,random_b2_sets4,random,22,2,16,-G SETS_PER_BANK=4 -G NUM_PARTITIONS=8))
-$(eval $(call umon_atd_test,directed_b2_sets4,directed,23,2,16,-G SETS_PER_BANK=4 -G NUM_PARTITIONS=8))
+$(eval $(call umon_atd_test,random_proof,random,22,2,16,-G SETS_PER_BANK=4 -G NUM_PARTITIONS=8))
+$(eval $(call umon_atd_test,directed_proof,directed,23,2,16,-G SETS_PER_BANK=4 -G NUM_PARTITIONS=8))
 
 # lint and synthesis lint of both blocks at every build, from their own sources, with the checkers
 UMON_BUILDS := 1:16 1:32 1:64 2:16 2:32 2:64 4:16 4:32 4:64
