@@ -538,6 +538,7 @@ module sbk_bank_ctl
                 victim_reserve = 1'b1;
                 data_op        = DOP_BYPASS;
                 data_line      = req.line;
+                data_poison    = pass_poison;
               end
             end
           end else if (victim_dirty && !eb_ready) begin

@@ -78,10 +78,7 @@ module sbk_bank_data
   logic                          e_rewrite_q;
   data_stage_t                   m_q;
   logic                          e_valid_q;
-  // the install poison mask is used at M only
-  /* verilator lint_off UNUSEDSIGNAL */
   data_stage_t                   e_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        [LINE_CODE_W-1:0] e_code_q;
   logic        [LINE_CODE_W-1:0] ram_rdata;
 
@@ -287,7 +284,7 @@ module sbk_bank_data
     if (e_q.op == DOP_BYPASS) begin
       victim_line.data   = e_q.wdata;
       victim_line.strb   = e_q.wstrb;
-      victim_line.poison = '0;
+      victim_line.poison = e_q.poison & touched_words(e_q.wstrb);
     end
   end
 

@@ -92,6 +92,16 @@ module sbk_mshr_entry
   assign failed_now = failed_q || beat_err;
   assign first_emit = pass_bypass ? writes_q : '0;
 
+  // Writes act on the line in merge order. A word written whole by one target is good for every
+  // later write, so each target keeps only the words it leaves open to the fill's poison.
+  logic [WORDS_PER_LINE-1:0]                     whole_q;
+  logic [WORDS_PER_LINE-1:0]                     add_whole;
+  logic [WORDS_PER_LINE-1:0]                     add_partial;
+  logic [   MAX_TARGETS-1:0][WORDS_PER_LINE-1:0] partial_q;
+
+  assign add_whole   = full_words(add_bytes);
+  assign add_partial = touched_words(add_bytes) & ~add_whole & (alloc ? '1 : ~whole_q);
+
   // control
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,16 +176,21 @@ module sbk_mshr_entry
       part_q   <= alloc_part;
       eb_idx_q <= alloc_eb_idx;
     end
-    if (add_target) targets_q[alloc?'0 : count_q[TARGET_W-1:0]] <= target;
+    if (add_target) begin
+      targets_q[alloc?'0 : count_q[TARGET_W-1:0]] <= target;
+      partial_q[alloc?'0 : count_q[TARGET_W-1:0]] <= add_partial;
+    end
   end
 
   // Written bytes always win over fetched or forwarded bytes.
   always_ff @(posedge clk) begin
     if (alloc) begin
       wr_bytes_q <= add_bytes;
+      whole_q    <= add_whole;
       poison_q   <= '0;
     end else begin
       wr_bytes_q <= wr_bytes_q | add_bytes;
+      whole_q    <= whole_q | add_whole;
       if (beat) poison_q[beat_q*WORDS_PER_BEAT+:WORDS_PER_BEAT] <= beat_poison;
       if (forward) poison_q <= forward_poison;
     end
@@ -206,9 +221,16 @@ module sbk_mshr_entry
   assign full     = count_q == COUNT_W'(MAX_TARGETS);
   assign data     = data_q;
   assign wr_bytes = wr_bytes_q;
-  assign poison   = poison_q & ~full_words(wr_bytes_q);
+  assign poison   = poison_q & ~whole_q;
   assign failed   = failed_q;
-  assign targets  = targets_q;
+
+  // a partial write into a word that the line brought poisoned fails
+  always_comb begin
+    for (int i = 0; i < MAX_TARGETS; i++) begin
+      targets[i] = targets_q[i];
+      if (targets_q[i].is_write && |(partial_q[i] & poison_q)) targets[i].resp = RESP_SLVERR;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < MAX_TARGETS; i++) begin
@@ -216,7 +238,7 @@ module sbk_mshr_entry
     end
   end
 
-  assign emit_target = targets_q[next_q];
+  assign emit_target = targets[next_q];
   assign emit_last   = COUNT_W'(next_q) + 1'b1 == count_q;
 
   // The entry goes idle at the next edge unless it is allocated again. A pass that leaves no

@@ -260,6 +260,7 @@ package sbk_bank_tb_pkg;
       got_poison = '0;
       wdata = '0;
       wmask = '0;
+      whole = '0;
     endfunction
 
     int          ref_id;
@@ -282,6 +283,9 @@ package sbk_bank_tb_pkg;
     bit          data_ready;
     data_t       wdata;
     strb_t       wmask;
+    // words written whole so far, and per target the words it wrote only in part before that
+    poison_t     whole;
+    poison_t     tgt_partial[$];
     int          ntargets;
     bit          has_read;
     int          tgt_key[$];
@@ -325,6 +329,7 @@ package sbk_bank_tb_pkg;
     int      stat_hits, stat_misses, stat_merges, stat_installs, stat_evictions;
     int      stat_bypass_fills, stat_bypass_writes, stat_rejects, stat_failed_excl;
     int      stat_fill_errors, stat_forwards;
+    int      stat_poisoned_merges;
     // counter events the bank owes, per partition, per the counter rules of the specification
     int      cnt_hit[MAX_PARTS], cnt_miss[MAX_PARTS], cnt_writeback[MAX_PARTS];
     int      cnt_occ_inc[MAX_PARTS], cnt_occ_dec[MAX_PARTS];
@@ -643,9 +648,12 @@ package sbk_bank_tb_pkg;
         m.tgt_excl.push_back(r.excl);
         m.rsp_left++;
         if (is_write) begin
+          m.tgt_partial.push_back(touched_words(t.wstrb) & ~full_words(t.wstrb) & ~m.whole);
+          m.whole |= full_words(t.wstrb);
           m.wdata = merge_bytes(m.wdata, t.wdata, t.wstrb);
           m.wmask |= t.wstrb;
         end else begin
+          m.tgt_partial.push_back('0);
           m.has_read = 1;
         end
         return 1;
@@ -711,9 +719,12 @@ package sbk_bank_tb_pkg;
       m.tgt_excl.push_back(r.excl);
       m.rsp_left = 1;
       if (is_write) begin
+        m.tgt_partial.push_back(touched_words(t.wstrb) & ~full_words(t.wstrb));
+        m.whole = full_words(t.wstrb);
         m.wdata = t.wdata;
         m.wmask = t.wstrb;
       end else begin
+        m.tgt_partial.push_back('0);
         m.has_read = 1;
       end
       mshrs.push_back(m);
@@ -780,7 +791,7 @@ package sbk_bank_tb_pkg;
       base = m.need_fill ? m.base : '0;
       bp = m.need_fill ? m.base_poison : '0;
       d = merge_bytes(base, m.wdata, m.wmask);
-      p = bp & ~full_words(m.wmask);
+      p = bp & ~m.whole;
     endfunction
 
     function void respond_all(mshr_c m, data_t d, poison_t p, bit failed, bit writes_via_eb);
@@ -793,7 +804,14 @@ package sbk_bank_tb_pkg;
           e.resp = RESP_SLVERR;
           e.poison = '1;
         end else if (m.tgt_write[i]) begin
-          e.resp = m.tgt_excl[i] ? RESP_EXOKAY : RESP_OKAY;
+          // a partial write into a word the fill brought poisoned fails, unless a write before it
+          // in merge order covered the whole word
+          if (|(m.tgt_partial[i] & (m.need_fill ? m.base_poison : '0))) begin
+            e.resp = RESP_SLVERR;
+            if (!writes_via_eb) stat_poisoned_merges++;
+          end else begin
+            e.resp = m.tgt_excl[i] ? RESP_EXOKAY : RESP_OKAY;
+          end
           if (writes_via_eb) begin
             e.via_eb = 1;
             e.resp = RESP_OKAY;
@@ -846,10 +864,9 @@ package sbk_bank_tb_pkg;
         stat_bypass_fills++;
         trace($sformatf("%s: bypass", where));
         if (m.wmask != '0) begin
-          reserve_eb(o, m.line, EB_BYPASS, &m.wmask, d, m.wmask, '0,
-                     m.base_poison & touched_words(m.wmask) & ~full_words(m.wmask), where);
+          reserve_eb(o, m.line, EB_BYPASS, &m.wmask, d, m.wmask, p & touched_words(m.wmask), '0, where);
           if (o.alloc) check_targets(m, o.rec, where);
-          backing.write(m.line, d, m.wmask, '0);
+          backing.write(m.line, d, m.wmask, p & touched_words(m.wmask));
         end else begin
           expect_no_eb(o, where);
         end

@@ -880,6 +880,53 @@ package sbk_bank_tb_test_pkg;
     endtask
 
     // empty masks: writes go downstream, fills are not installed, and the buffer keeps lines in order
+    // A line whose word is marked poisoned downstream is fetched while writes merge into its miss.
+    // Each case is a list of writes to the marked word in merge order, then a read of the line.
+    task poison_merge_case(line_t l, int word, int part, strb_t first, strb_t second);
+      poison_t mark;
+      mark = poison_t'(1) << word;
+      env.phys.set_poison(l, mark);
+      model.backing.set_poison(l, mark);
+      wr(0, l, rng_data(), first << (word * 8), part, 1);
+      if (second != '0) wr(1, l, rng_data(), second << (word * 8), part, 2);
+      // a write to another word is never touched by the poison
+      wr(2, l, rng_data(), strb_t'(8'h0F) << (((word + 1) % WORDS_PER_LINE) * 8), part, 3);
+      rd(3, l, part, 4);
+      wait_idle();
+      rd(4, l, part, 5);
+      wait_idle();
+    endtask
+
+    task test_poison_merge();
+      int merges_before;
+      env.fill_lat_min = 150;
+      env.fill_lat_max = 160;
+      merges_before = model.stat_merges;
+      // partial, then a full-word write
+      poison_merge_case(ln(4100, 40), 2, 0, 64'h01, 64'hFF);
+      // full-word write, then partial
+      poison_merge_case(ln(4101, 41), 5, 0, 64'hFF, 64'h80);
+      // two partial writes that cover the word between them
+      poison_merge_case(ln(4102, 42), 0, 0, 64'h0F, 64'hF0);
+      // one partial write
+      poison_merge_case(ln(4103, 43), 7, 0, 64'h3C, 64'h00);
+      // the same writes under a mask emptied before the fill pass, so that they leave as a bypass
+      set_mask(6, 16'h0001);
+      fork
+        poison_merge_case(ln(4104, 44), 3, 6, 64'h0F, 64'hF0);
+        begin
+          tick(60);
+          set_mask(6, '0);
+        end
+      join
+      if (model.stat_merges - merges_before < 12) fail($sformatf("only %0d merges", model.stat_merges - merges_before));
+      // cases 1, 3 (twice) and 4 each owe one partial write into the poisoned word
+      if (model.stat_poisoned_merges != 4)
+        fail($sformatf("%0d merged writes expected SLVERR from the fill's poison, 4 planned", model.stat_poisoned_merges));
+      if (model.stat_bypass_fills == 0) fail("the last case did not bypass the cache");
+      readback();
+    endtask
+
     task test_bypass();
       line_t x, y;
       set_mask(5, '0);
@@ -1646,6 +1693,7 @@ package sbk_bank_tb_test_pkg;
         "bypass": test_bypass();
         "tag_uncorrectable": test_tag_uncorrectable();
         "ecc_data": test_ecc_data();
+        "poison_merge": test_poison_merge();
         "rand_ecc": test_rand_ecc();
         "excl": test_excl();
         "rand_mix": test_rand(0);
