@@ -369,7 +369,7 @@ The slave ports never return DECERR.
    * - partial-word write into a poisoned word
      - SLVERR on B
      - the bytes are merged and the word stays poisoned
-     - ECC_UNCORR_DATA (2)
+     - ECC_UNCORR_DATA (2), or nothing for a write merged into a miss (see `Poison table`_)
    * - downstream SLVERR or DECERR on B of a bypass write
      - SLVERR on B of the port's write
      - the cache is unchanged, and memory holds whatever its error left
@@ -572,6 +572,9 @@ Memory carries no poison, so the master keeps a table of 8 entries, each a line 
 * A fill of a line with an entry installs each marked word as poisoned.
   Every later read of such a word returns SLVERR.
   A read answered from the fill itself also returns SLVERR for the marked word, and logs nothing, because the word is not read out of the cache.
+  In the same way, a write merged into the miss that sets only some bytes of a marked word is answered SLVERR and logs nothing.
+  Merged writes act in the order they were merged, so a write of all 8 bytes of the word makes it good for the writes merged after it, and a word that no single write covers stays poisoned.
+  When the fill pass bypasses the cache, such a write is answered SLVERR when the bypass write's B returns, and the word leaves with its strobes clear.
 * A downstream write that sets all eight strobes of a marked word clears the mark, and an entry with no marks left is freed.
   A write that sets only some of the strobes leaves the mark.
 * When a new entry is needed and the table is full, the write-back still goes out with the poisoned strobes clear, POISON_FULL is logged and IRQ_STATUS.FATAL is set.

@@ -534,6 +534,7 @@ module sbk_bank_ctl
                   eb_alloc_rec.targets[target].port = pass_targets[target].port;
                   eb_alloc_rec.targets[target].rtag = pass_targets[target].rtag;
                   eb_alloc_rec.targets[target].exokay = pass_targets[target].resp == RESP_EXOKAY;
+                  eb_alloc_rec.targets[target].poisoned = pass_targets[target].resp == RESP_SLVERR;
                 end
                 victim_reserve = 1'b1;
                 data_op        = DOP_BYPASS;

@@ -166,6 +166,7 @@ package sbk_pkg;
     logic [PORT_W-1:0] port;
     logic [RTAG_W-1:0] rtag;
     logic              exokay;
+    logic              poisoned;
   } sbk_target_t;
 
   typedef enum logic [1:0] {

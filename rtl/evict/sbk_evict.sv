@@ -527,7 +527,7 @@ module sbk_evict
     wdone.rsp.is_write = 1'b1;
     wdone.rsp.port     = done_targets_q[done_target].port;
     wdone.rsp.rtag     = done_targets_q[done_target].rtag;
-    if (done_error_q) begin
+    if (done_error_q || done_targets_q[done_target].poisoned) begin
       wdone.rsp.resp = RESP_SLVERR;
     end else if (done_targets_q[done_target].exokay) begin
       wdone.rsp.resp = RESP_EXOKAY;

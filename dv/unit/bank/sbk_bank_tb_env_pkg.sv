@@ -678,7 +678,8 @@ package sbk_bank_tb_env_pkg;
           last_progress = cycle;
           for (int i = 0; i < MAX_TARGETS; i++) begin
             if (ebs_rec[k].target_valid[i]) begin
-              model.eb_complete(int'(ebs_rec[k].targets[i].port), int'(ebs_rec[k].targets[i].rtag), RESP_OKAY);
+              model.eb_complete(int'(ebs_rec[k].targets[i].port), int'(ebs_rec[k].targets[i].rtag),
+                                ebs_rec[k].targets[i].poisoned ? RESP_SLVERR : RESP_OKAY);
               if (int'(ebs_rec[k].targets[i].port) < NUM_PORTS)
                 rtag_used[ebs_rec[k].targets[i].port][ebs_rec[k].targets[i].rtag] = 0;
             end

@@ -808,13 +808,14 @@ package sbk_bank_tb_pkg;
           // in merge order covered the whole word
           if (|(m.tgt_partial[i] & (m.need_fill ? m.base_poison : '0))) begin
             e.resp = RESP_SLVERR;
-            if (!writes_via_eb) stat_poisoned_merges++;
+            stat_poisoned_merges++;
           end else begin
             e.resp = m.tgt_excl[i] ? RESP_EXOKAY : RESP_OKAY;
           end
+          // the bench's buffer answers OKAY, or SLVERR for a target marked poisoned
           if (writes_via_eb) begin
             e.via_eb = 1;
-            e.resp = RESP_OKAY;
+            if (e.resp != RESP_SLVERR) e.resp = RESP_OKAY;
             m.rsp_left--;
           end
         end else begin
@@ -1055,6 +1056,7 @@ package sbk_bank_tb_pkg;
       end
       e = pending[key];
       if (!e.via_eb || !e.due) fail($sformatf("port %0d rtag %0d completed by the eviction buffer, not expected there", port, rtag));
+      if (resp != e.resp) fail($sformatf("bypass completion for port %0d rtag %0d resp %0d, expected %0d", port, rtag, resp, e.resp));
       pending.delete(key);
     endfunction
 

@@ -920,9 +920,9 @@ package sbk_bank_tb_test_pkg;
         end
       join
       if (model.stat_merges - merges_before < 12) fail($sformatf("only %0d merges", model.stat_merges - merges_before));
-      // cases 1, 3 (twice) and 4 each owe one partial write into the poisoned word
-      if (model.stat_poisoned_merges != 4)
-        fail($sformatf("%0d merged writes expected SLVERR from the fill's poison, 4 planned", model.stat_poisoned_merges));
+      // cases 1, 3 (twice), 4 and 5 (twice) each owe one partial write into the poisoned word
+      if (model.stat_poisoned_merges != 6)
+        fail($sformatf("%0d merged writes expected SLVERR from the fill's poison, 6 planned", model.stat_poisoned_merges));
       if (model.stat_bypass_fills == 0) fail("the last case did not bypass the cache");
       readback();
     endtask
