@@ -1,5 +1,5 @@
 # gatesyn tools/synth.tcl key=value ...
-# keys: top file_list sdc out_dir stages threads libs lefs macros dont_use
+# keys: top file_list sdc out_dir stages threads libs lefs macros dont_use parameters
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -11,7 +11,7 @@ foreach key {top file_list sdc out_dir stages threads libs lefs} {
     error "synth.tcl: missing $key="
   }
 }
-foreach key {dont_use macros} {
+foreach key {dont_use macros parameters} {
   if {![info exists option($key)]} {
     set option($key) ""
   }
@@ -61,7 +61,11 @@ set_design_rules -same_polarity
 # Signals that reach many register or macro data pins get buffer trees here, as layout will give
 # them, so that the reports time those trees instead of one gate driving every pin.
 set_layout_estimate -figures {pin_trees 16}
-read_rtl -top $option(top) {*}[list_sources $option(file_list)]
+set parameter_options {}
+foreach parameter $option(parameters) {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $option(top) {*}$parameter_options {*}[list_sources $option(file_list)]
 read_sdc $option(sdc)
 
 synthesize -stages [out_file stages]
