@@ -179,3 +179,71 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# layout, unit by unit (outside CI)
+
+include syn/layout/units.mk
+
+PNR_UNITS := $(or $(UNIT),$(LAYOUT_UNITS))
+PNR_CORES ?= 3
+LAYOUT_BUILD := $(BUILD)/layout
+LAYOUT_CONFIG := syn/layout/config.mk
+LAYOUT_STAGES := syn/layout/stages.txt
+list_entries = $(shell sed -e 's/[[:space:]]*$$//' -e '/^$$/d' -e '/^\/\//d' -e '/^\#/d' $(1))
+LAYOUT_SOURCES := $(addprefix $(RTL)/,$(filter-out top/sbk_llc.sv,$(call list_entries,$(DESIGN_F)))) \
+  $(addprefix syn/layout/,$(call list_entries,syn/layout/layout.f))
+# the flow's results and reports of one unit
+layout_results = $(LAYOUT_BUILD)/$(1)/flow/results/ihp-sg13g2/$(1)/base
+layout_netlist = $(LAYOUT_BUILD)/$(1)/synth/$(LAYOUT_TOP_$(1)).v
+
+.PHONY: pnr pnr-top-synth pnr-top-sim
+
+# Every unit is run even when one fails. The summary fails on any missing figure.
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	done; \
+	if [ -z "$(UNIT)" ]; then \
+	  $(MAKE) --no-print-directory pnr-top-synth || echo "pnr: top-level synthesis missed timing or failed"; \
+	  $(MAKE) --no-print-directory pnr-top-sim || status=1; \
+	fi; \
+	python3 syn/layout/summary.py --build $(LAYOUT_BUILD) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# synthesis, layout and equivalence of one unit
+# A synthesis that misses timing still goes on to layout, which repairs with real wires.
+pnr-unit-%:
+	@rm -rf $(LAYOUT_BUILD)/$* && mkdir -p $(LAYOUT_BUILD)/$*
+	@realpath $(LAYOUT_SOURCES) > $(LAYOUT_BUILD)/$*/files.f
+	@echo "$(or $(LAYOUT_BUILD_NAME_$*),default) $(LAYOUT_PARAMS_$*)" > $(LAYOUT_BUILD)/$*/build.txt
+	@$(MAKE) --no-print-directory pnr-synth-$* || echo "layout $*: synthesis missed timing or failed"
+	@test -s $(call layout_netlist,$*) || { echo "layout $*: no netlist"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-flow-$*
+	@$(MAKE) --no-print-directory pnr-equiv-$* || echo "layout $*: equivalence not proved"
+	@rm -rf $(LAYOUT_BUILD)/$*/flow/objects $(LAYOUT_BUILD)/$*/equivalence/in
+	@find $(call layout_results,$*) \( -name '*.odb' -o -name '*.def' -o -name '*.gds' \) -delete
+
+pnr-synth-%:
+	$(call synth_run,$(LAYOUT_TOP_$*),$(LAYOUT_BUILD)/$*/files.f,$(SYNTH_SDC),$(LAYOUT_BUILD)/$*/synth,$(LAYOUT_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES),$(LAYOUT_PARAMS_$*))
+
+pnr-flow-%:
+	$(call pnr_run,$(LAYOUT_CONFIG),$(LAYOUT_BUILD)/$*/flow,$(call layout_netlist,$*),$(LAYOUT_TOP_$*),$*,$(shell grep -ho 'RM_IHPSG13_[A-Za-z0-9_]*' $(call layout_netlist,$*) 2>/dev/null | sort -u),$(PNR_CORES))
+
+pnr-equiv-%:
+	$(call equiv_run,$(LAYOUT_TOP_$*),$(LAYOUT_BUILD)/$*/files.f,$(call layout_results,$*)/6_final.v,$(LAYOUT_BUILD)/$*/synth/stages,$(SYNTH_LIBS),$(MACRO_NAMES),$(LAYOUT_BUILD)/$*/equivalence,$(LAYOUT_PARAMS_$*))
+
+# the top level at its smallest build, synthesized and simulated from unknown values with the
+# kit's cell models
+GLS_PARAMS := $(LINT_PARAMS_minima)
+GLS_BUILD := $(LAYOUT_BUILD)/top
+
+pnr-top-synth:
+	$(call synth_run,$(TOP),$(DESIGN_F),$(SYNTH_SDC),$(GLS_BUILD)/synth,$(LAYOUT_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES),$(GLS_PARAMS))
+
+GLS_SOURCES := $(RTL)/common/sbk_pkg.sv $(RTL)/common/sbk_regs_pkg.sv $(GLS_BUILD)/synth/$(TOP).v \
+  $(addprefix -v ,$(MACRO_FILES) $(STDCELL_DIR)/verilog/sg13g2_stdcell.v $(STDCELL_DIR)/verilog/sg13g2_udp.v) \
+  dv/gls/sbk_llc_gls_tb.sv
+
+pnr-top-sim:
+	@test -s $(GLS_BUILD)/synth/$(TOP).v || { echo "pnr-top-sim: no netlist, run make pnr-top-synth"; exit 1; }
+	$(call sim_test,gls_top,sbk_llc_gls_tb,$(GLS_SOURCES),1,$(SIM_GATE_OPTIONS))

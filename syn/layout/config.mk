@@ -1,0 +1,45 @@
+# One configuration for every unit. The caller sets DESIGN_NAME to the unit's layout top,
+# DESIGN_NICKNAME to the unit, SYNTH_NETLIST_FILES to its netlist and MACROS to the SRAM macros
+# that the netlist holds.
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME ?= sbk_regs_layout
+export DESIGN_NICKNAME ?= regs
+
+LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(abspath $(LAYOUT_DIR)/../sbk_llc.sdc)
+
+# slow and fast corners, with the macros' own views
+export CORNERS = slow fast
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
+ifneq ($(strip $(MACROS)),)
+export MACRO_PLACE_HALO = 20 20
+export CORE_UTILIZATION = 30
+endif
+
+# Hold is repaired to 0.2 ns above zero, so that the fast corner keeps its margin after
+# extraction from the routed wires.
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT = 100
+
+# The reset net is timed from the resizer on, once it has a buffer tree.
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_DIR)/reset_timed.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timed.tcl
+
+# fill cells only, since the decap cells break rule M1.b
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1
+
+# figures for the unit's summary line
+export POST_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/route_figures.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_figures.tcl

@@ -1,0 +1,5 @@
+# reset paths timed once the resizer has buffered the reset net
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  unset_path_exceptions -from $reset_ports
+}
