@@ -4,6 +4,7 @@ module sbk_bank_layout
     parameter int unsigned BANK_INDEX     = 0,
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned MSHRS_PER_BANK = 16,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
@@ -186,6 +187,7 @@ module sbk_bank_layout
       .BANK_INDEX    (BANK_INDEX),
       .NUM_BANKS     (NUM_BANKS),
       .NUM_WAYS      (NUM_WAYS),
+      .SETS_PER_BANK (SETS_PER_BANK),
       .MSHRS_PER_BANK(MSHRS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_bank (

@@ -12,5 +12,5 @@ LAYOUT_TOP_evict := sbk_evict_layout
 LAYOUT_TOP_bank := sbk_bank_layout
 
 # the smallest build where the default one does not fit the time
-LAYOUT_BUILD_NAME_bank := minima
-LAYOUT_PARAMS_bank := NUM_WAYS=8 MSHRS_PER_BANK=4
+LAYOUT_BUILD_NAME_bank := small
+LAYOUT_PARAMS_bank := NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 NUM_PARTITIONS=8
