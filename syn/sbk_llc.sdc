@@ -105,6 +105,37 @@ set unit_share 0.5
 sbk_delay input [expr {$unit_share * $clock_period}] 0.2 $unit_inputs
 sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs
 
+# Unit ports whose split differs, as name patterns with the input and the output share. Each
+# pair of shares adds up to one cycle, so the two ends of a boundary still meet together.
+set unit_budgets {
+  {evt_perf* 0.25 0.75}
+  {evt_err* 0.25 0.75}
+  {perf* 0.25 0.75}
+  {umon_read_slot* 0.55 0.45}
+  {umon_read_index* 0.55 0.45}
+  {umon_read_data* 0.8 0.2}
+}
+# evt_perf, evt_err and perf: the banks and the master drive their events from registers, so the
+# counters and the error log receive them a clock-to-output and a wire after the edge.
+# umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
+# one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
+# counter by 0.8, and the register block captures it in the rest.
+foreach budget $unit_budgets {
+  lassign $budget pattern input_share output_share
+  set ports [get_ports -quiet $pattern]
+  set inputs {}
+  set outputs {}
+  foreach port $ports {
+    if {[lsearch -exact $unit_inputs $port] >= 0} {
+      lappend inputs $port
+    } elseif {[lsearch -exact $unit_outputs $port] >= 0} {
+      lappend outputs $port
+    }
+  }
+  sbk_delay input [expr {$input_share * $clock_period}] 0.2 $inputs
+  sbk_delay output [expr {$output_share * $clock_period}] 0.0 $outputs
+}
+
 # The macros' address, data and mask pins allow 0.6 ns of slew. The same limit and a fan-out
 # limit of 16 hold for every net, so that synthesis and layout buffer wide nets alike.
 set_max_transition 0.6 [current_design]
