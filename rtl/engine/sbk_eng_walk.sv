@@ -14,7 +14,8 @@ module sbk_eng_walk
     input logic [LINE_ADDR_W-1:0] last_line,
     input logic                   stop,
 
-    // this bank's lines, lowest first
+    // this bank's lines, lowest first, and busy from start until the last line is taken
+    output logic                   busy,
     output logic                   active,
     output logic [LINE_ADDR_W-1:0] line,
     input  logic                   advance
@@ -30,15 +31,25 @@ module sbk_eng_walk
   logic                   first_past;
   logic                   last_short;
   logic [     WIDE_W-1:0] first_group;
+  logic [     WIDE_W-1:0] second_group;
   logic [     WIDE_W-1:0] last_group;
-  logic [LINE_ADDR_W-1:0] bank_first;
-  logic [LINE_ADDR_W-1:0] bank_last;
-  logic                   bank_empty;
-  logic [LINE_ADDR_W-1:0] final_line;
 
-  // The step to the bank's next line is written as gates, so that synthesis does not share one
-  // carry chain between it and the range adders below, which would put the late start choice in
-  // front of that chain.
+  logic                   loading;
+  logic                   load_all_sets;
+  logic [     WIDE_W-1:0] first_group_q;
+  logic [     WIDE_W-1:0] second_group_q;
+  logic [     WIDE_W-1:0] last_group_q;
+  logic                   bank_empty;
+  logic [LINE_ADDR_W-1:0] bank_first;
+  logic [LINE_ADDR_W-1:0] bank_second;
+  logic [LINE_ADDR_W-1:0] bank_last;
+
+  logic [LINE_ADDR_W-1:0] line_next;
+  logic [LINE_ADDR_W-1:0] final_line;
+  logic                   at_final;
+
+  // The step to the bank's next line is written as gates, so that synthesis builds a short
+  // prefix tree rather than a ripple carry.
   function automatic logic [LINE_ADDR_W-1:0] next_line(input logic [LINE_ADDR_W-1:0] value);
     logic [LINE_ADDR_W-1:0] ones;
     logic [LINE_ADDR_W-1:0] level;
@@ -57,12 +68,10 @@ module sbk_eng_walk
   // Lines are grouped by NUM_BANKS, and each group holds one line of this bank. The range is
   // counted in groups, widened by one bit, so a first line past the top of the address space
   // lands above every last group, and a last line below zero shows up in the top bit.
-  assign first_past  = (first_line & LOW_MASK) > BANK;
-  assign first_group = WIDE_W'(first_line >> BANK_BITS) + WIDE_W'(first_past);
-  assign last_group  = WIDE_W'(last_line >> BANK_BITS) - WIDE_W'(last_short);
-  assign bank_empty  = last_group[WIDE_W-1] || first_group > last_group;
-  assign bank_first  = LINE_ADDR_W'(first_group << BANK_BITS) | BANK;
-  assign bank_last   = LINE_ADDR_W'(last_group << BANK_BITS) | BANK;
+  assign first_past   = (first_line & LOW_MASK) > BANK;
+  assign first_group  = WIDE_W'(first_line >> BANK_BITS) + WIDE_W'(first_past);
+  assign second_group = WIDE_W'(first_line >> BANK_BITS) + (first_past ? WIDE_W'(2) : WIDE_W'(1));
+  assign last_group   = WIDE_W'(last_line >> BANK_BITS) - WIDE_W'(last_short);
 
   if (BANK_INDEX == 0) begin : g_bank_zero
     assign last_short = 1'b0;
@@ -70,25 +79,67 @@ module sbk_eng_walk
     assign last_short = (last_line & LOW_MASK) < BANK;
   end
 
+  // range bounds, taken at start
+  // The cursor loads one cycle later from these registers, so the range arithmetic and the
+  // bounds compare fall in separate cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading <= 1'b0;
+    end else begin
+      loading <= start && !stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      load_all_sets  <= all_sets;
+      first_group_q  <= first_group;
+      second_group_q <= second_group;
+      last_group_q   <= last_group;
+    end
+  end
+
+  assign bank_empty  = last_group_q[WIDE_W-1] || first_group_q > last_group_q;
+  assign bank_first  = LINE_ADDR_W'(first_group_q << BANK_BITS) | BANK;
+  assign bank_second = LINE_ADDR_W'(second_group_q << BANK_BITS) | BANK;
+  assign bank_last   = LINE_ADDR_W'(last_group_q << BANK_BITS) | BANK;
+
   // cursor
+  // The line after the current one and its match with the final line are kept in registers, so
+  // a step only moves them along.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active     <= 1'b0;
       line       <= '0;
+      line_next  <= '0;
       final_line <= '0;
-    end else if (start) begin
-      active     <= all_sets || !bank_empty;
-      line       <= all_sets ? BANK : bank_first;
-      final_line <= all_sets ? LAST_SET_LINE : bank_last;
+      at_final   <= 1'b0;
     end else if (stop) begin
       active <= 1'b0;
+    end else if (loading) begin
+      active <= load_all_sets || !bank_empty;
+      if (load_all_sets) begin
+        line       <= BANK;
+        line_next  <= next_line(BANK);
+        final_line <= LAST_SET_LINE;
+        at_final   <= SETS_PER_BANK == 1;
+      end else begin
+        line       <= bank_first;
+        line_next  <= bank_second;
+        final_line <= bank_last;
+        at_final   <= first_group_q == last_group_q;
+      end
     end else if (advance) begin
-      if (line == final_line) begin
+      if (at_final) begin
         active <= 1'b0;
       end else begin
-        line <= next_line(line);
+        line      <= line_next;
+        line_next <= next_line(line_next);
+        at_final  <= line_next == final_line;
       end
     end
   end
+
+  assign busy = loading || active;
 
 endmodule

@@ -44,6 +44,7 @@ module sbk_lock
   logic     [FAIL_SUM_W-1:0]                  fail_sum;
   logic     [      FAIL_W:0]                  fail_total;
 
+  logic     [ NUM_BANKS-1:0]                  walking;
   logic     [ NUM_BANKS-1:0]                  active;
   logic     [ NUM_BANKS-1:0][LINE_ADDR_W-1:0] line;
   logic     [ NUM_BANKS-1:0]                  push;
@@ -85,7 +86,7 @@ module sbk_lock
   assign finish_now = command_valid &&
       ((sweep && !running && !part_in_range) ||
        (command == CMD_SUSPEND && !(running && command_part == run_part)));
-  assign finish_walk = running && active == '0 && idle;
+  assign finish_walk = running && walking == '0 && idle;
   assign complete = finish_now || finish_walk;
 
   // command state
@@ -151,6 +152,7 @@ module sbk_lock
         .first_line(ctl.lock_start[ADDR_W-1:OFFSET_W]),
         .last_line (ctl.lock_end[ADDR_W-1:OFFSET_W]),
         .stop      (suspend_hit),
+        .busy      (walking[b]),
         .active    (active[b]),
         .line      (line[b]),
         .advance   (push[b])

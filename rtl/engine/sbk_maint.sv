@@ -59,6 +59,7 @@ module sbk_maint
   logic                                        done;
   logic                                        done_event;
 
+  logic       [NUM_BANKS-1:0]                  range_busy;
   logic       [NUM_BANKS-1:0]                  range_active;
   logic       [NUM_BANKS-1:0][LINE_ADDR_W-1:0] range_line;
   logic       [NUM_BANKS-1:0]                  way_active;
@@ -120,7 +121,7 @@ module sbk_maint
 
   // A clean reserves its eviction buffer entry at D, and the entry shows in clean_busy one or two
   // cycles later, so done waits for one drained cycle before it trusts a low clean_busy.
-  assign drained = running && range_active == '0 && way_active == '0 && idle;
+  assign drained = running && range_busy == '0 && way_active == '0 && idle;
   assign finish_walk = drained && quiet && !clean_busy;
   assign complete = finish_now || finish_walk;
 
@@ -180,6 +181,7 @@ module sbk_maint
         .first_line(ctl.maint_start[ADDR_W-1:OFFSET_W]),
         .last_line (ctl.maint_end[ADDR_W-1:OFFSET_W]),
         .stop      (1'b0),
+        .busy      (range_busy[b]),
         .active    (range_active[b]),
         .line      (range_line[b]),
         .advance   (push[b] && range_active[b])
