@@ -669,7 +669,8 @@ Counters and epochs
 Each slot has 17 counters of 24 bits: C1 to C16 and the miss counter, readable as UMON_CNT[s][0..16].
 They saturate at 0xFFFFFF.
 An epoch lasts max(EPOCH_LEN, 65536) cycles, counted from INIT_DONE.
-Writing EPOCH_LEN does not restart the running epoch, and if the running count already exceeds the new length, the epoch ends in the next cycle.
+Writing EPOCH_LEN does not restart the running epoch.
+The timer sees a new length one cycle after the register takes it, so if the running count already exceeds the new length, the epoch ends in the second cycle after the write.
 At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
 An event in that same cycle is applied to the halved value.
 A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is, even when all its strobes are clear.

@@ -17,7 +17,8 @@ module sbk_umon_ctr
 
   logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][UMON_CNT_W-1:0] count_q;
   logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][     ADD_W-1:0] added;
-  logic [   CYCLE_W-1:0]                                    cycle_q;
+  logic [   CYCLE_W-1:0]                                    ahead_q;
+  logic                                                     epoch_end_q;
   logic                                                     epoch_end;
 
   // The add is at most NUM_BANKS, so it goes into the low bits and the rest takes only a carry.
@@ -109,21 +110,25 @@ module sbk_umon_ctr
   end
 
   // epoch timer
-  // The epoch lasts max(EPOCH_LEN, 65536) cycles. cycle_q is the position of this cycle in the
-  // epoch, from 1, so a length written below the running count ends the epoch at once.
-  assign epoch_end = init_done && cycle_q[CYCLE_W-1:MIN_EPOCH_W] != '0 && at_least(
-      cycle_q, umon.epoch_len
-  );
-
+  // The epoch lasts max(EPOCH_LEN, 65536) cycles. ahead_q is the position of the next cycle in the
+  // epoch, counted from 1. The end is compared a cycle early and registered, because it selects
+  // the halving in every counter, so a new length is seen one cycle after the register takes it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle_q <= CYCLE_W'(1);
-    end else if (epoch_end) begin
-      cycle_q <= CYCLE_W'(1);
-    end else if (init_done) begin
-      cycle_q <= increment(cycle_q);
+      ahead_q     <= CYCLE_W'(2);
+      epoch_end_q <= 1'b0;
+    end else begin
+      epoch_end_q <= init_done && !epoch_end_q && ahead_q[CYCLE_W-1:MIN_EPOCH_W] != '0 &&
+          at_least(ahead_q, umon.epoch_len);
+      if (epoch_end_q) begin
+        ahead_q <= CYCLE_W'(2);
+      end else if (init_done) begin
+        ahead_q <= increment(ahead_q);
+      end
     end
   end
+
+  assign epoch_end = epoch_end_q;
 
   // counters
   // Both sums are formed before the late epoch_end picks one. A bind write clears the slot and

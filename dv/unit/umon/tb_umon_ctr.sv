@@ -33,6 +33,7 @@ module tb_umon_ctr
   longint      first_epoch_start;
   longint      end_cycles          [         $];
   bit          started;
+  longint      length_seen;
   int unsigned errors;
   int unsigned epochs;
   int unsigned epoch_events;
@@ -55,16 +56,17 @@ module tb_umon_ctr
   endfunction
 
   // The epoch is max(EPOCH_LEN, 65536) cycles long and its first cycle is the first with
-  // init_done. It ends in its last cycle.
+  // init_done. It ends in its last cycle. The length is the one of the cycle before.
   function automatic bit model_epoch_end();
     longint length;
+    length = length_seen;
+    length_seen = umon.epoch_len < SHORTEST_EPOCH ? SHORTEST_EPOCH : umon.epoch_len;
     if (!init_done) return 0;
     if (!started) begin
       started = 1;
       epoch_start = cycle;
       first_epoch_start = cycle;
     end
-    length = umon.epoch_len < SHORTEST_EPOCH ? SHORTEST_EPOCH : umon.epoch_len;
     return cycle - epoch_start + 1 >= length;
   endfunction
 
@@ -248,14 +250,17 @@ module tb_umon_ctr
         end_cycles[2] != end_cycles[1] + SHORTEST_EPOCH) begin
       fail("epochs of 65536 cycles from init_done expected");
     end
-    // a longer length holds the running epoch, and one below the running count ends it at once
+    // a longer length holds the running epoch, and one below the running count ends it a cycle
+    // after the write
     umon.epoch_len = 32'd200000;
     repeat (SHORTEST_EPOCH + 1000) @(negedge clk);
     if (epochs != 3) fail($sformatf("%0d epochs before the rewrite, expected 3", epochs));
     umon.epoch_len = 32'd60000;
     rewrite_cycle  = cycle;
     repeat (2) @(negedge clk);
-    if (epochs != 4 || end_cycles[3] != rewrite_cycle) fail("shortened epoch did not end at once");
+    if (epochs != 4 || end_cycles[3] != rewrite_cycle + 1) begin
+      fail("shortened epoch did not end a cycle after the write");
+    end
     // a length above the running count sets the end
     umon.epoch_len = 32'd70000;
     repeat (70000) @(negedge clk);
