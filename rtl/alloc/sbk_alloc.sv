@@ -79,6 +79,7 @@ module sbk_alloc
 
   state_e                                                              state_q;
   logic            [    STEP_W-1:0]                                    step_q;
+  logic                                                                phase_q;
   slot_t                                                               slot;
   logic                                                                busy_q;
   logic                                                                err_q;
@@ -116,7 +117,8 @@ module sbk_alloc
 
   way_vec_t                                                            avail;
   logic            [UMON_SLOTS-1:0][      COUNT_W-1:0]                 slot_need;
-  count_t                                                              need;
+  way_vec_t                                                            avail_q;
+  count_t                                                              need_q;
   way_vec_t                                                            take;
 
   logic                                                                commit_q;
@@ -174,7 +176,8 @@ module sbk_alloc
     end
   end
 
-  // keep and fill, one slot per cycle
+  // keep and fill, one slot in two cycles
+  // The first cycle picks the slot's free ways and need, and the second takes the lowest of them.
   // Every slot's need is formed before the slot is picked.
   always_comb begin
     for (int s = 0; s < UMON_SLOTS; s++) begin
@@ -188,9 +191,16 @@ module sbk_alloc
     end else begin
       avail = left_q & ~claimed_q;
     end
-    need = slot_need[slot];
-    take = lowest_ways(avail, need);
   end
+
+  always_ff @(posedge clk) begin
+    if (!phase_q) begin
+      avail_q <= avail;
+      need_q  <= slot_need[slot];
+    end
+  end
+
+  assign take = lowest_ways(avail_q, need_q);
 
   always_ff @(posedge clk) begin
     case (state_q)
@@ -222,8 +232,10 @@ module sbk_alloc
         count_q[spread_slot_q] <= count_q[spread_slot_q] + COUNT_W'(1);
       end
       ST_KEEP, ST_FILL: begin
-        assigned_q[slot] <= assigned_q[slot] | take;
-        claimed_q        <= claimed_q | take;
+        if (phase_q) begin
+          assigned_q[slot] <= assigned_q[slot] | take;
+          claimed_q        <= claimed_q | take;
+        end
       end
       default: begin
       end
@@ -263,6 +275,7 @@ module sbk_alloc
     if (!rst_n) begin
       state_q       <= ST_IDLE;
       step_q        <= '0;
+      phase_q       <= 1'b0;
       busy_q        <= 1'b0;
       err_q         <= 1'b0;
       irq_q         <= 1'b0;
@@ -333,17 +346,23 @@ module sbk_alloc
           if (remaining_q == COUNT_W'(1)) state_q <= ST_KEEP;
         end
         ST_KEEP: begin
-          step_q <= step_q + STEP_W'(1);
-          if (slot == slot_t'(UMON_SLOTS - 1)) begin
-            step_q  <= '0;
-            state_q <= ST_FILL;
+          phase_q <= !phase_q;
+          if (phase_q) begin
+            step_q <= step_q + STEP_W'(1);
+            if (slot == slot_t'(UMON_SLOTS - 1)) begin
+              step_q  <= '0;
+              state_q <= ST_FILL;
+            end
           end
         end
         ST_FILL: begin
-          step_q <= step_q + STEP_W'(1);
-          if (slot == slot_t'(UMON_SLOTS - 1)) begin
-            step_q  <= '0;
-            state_q <= ST_FINISH;
+          phase_q <= !phase_q;
+          if (phase_q) begin
+            step_q <= step_q + STEP_W'(1);
+            if (slot == slot_t'(UMON_SLOTS - 1)) begin
+              step_q  <= '0;
+              state_q <= ST_FINISH;
+            end
           end
         end
         ST_FINISH: begin

@@ -37,10 +37,10 @@ module sbk_alloc_sva
   localparam logic [MAX_WAYS-1:0] WAY_MASK = MAX_WAYS'((17'(1) << NUM_WAYS) - 17'(1));
 
   // Longest run: setup, then one round per way with R running down from NUM_WAYS, the last of
-  // them handing its way out alone, then keep, fill and commit.
+  // them handing its way out alone, then keep and fill at two cycles a slot, and commit.
   localparam int unsigned PREP_CYCLES = 3;
   localparam int unsigned ROUND_CYCLES = RANK_CYCLES + 3;
-  localparam int unsigned ASSIGN_CYCLES = 2 * UMON_SLOTS + 2;
+  localparam int unsigned ASSIGN_CYCLES = 4 * UMON_SLOTS + 2;
   localparam int unsigned BUSY_LIMIT = PREP_CYCLES + NUM_WAYS * (NUM_WAYS + 1) / 2 +
       NUM_WAYS * ROUND_CYCLES + 1 + ASSIGN_CYCLES;
   localparam int unsigned BUSY_COUNT_W = $clog2(BUSY_LIMIT + 2);
