@@ -32,13 +32,11 @@ module sbk_eng_walk
   logic                   first_past;
   logic                   last_short;
   logic [     WIDE_W-1:0] first_group;
-  logic [     WIDE_W-1:0] second_group;
   logic [     WIDE_W-1:0] last_group;
 
   logic                   loading;
   logic                   load_all_sets;
   logic [     WIDE_W-1:0] first_group_q;
-  logic [     WIDE_W-1:0] second_group_q;
   logic [     WIDE_W-1:0] last_group_q;
   logic                   bank_empty;
   logic [LINE_ADDR_W-1:0] bank_first;
@@ -49,8 +47,8 @@ module sbk_eng_walk
   logic [LINE_ADDR_W-1:0] final_line;
   logic                   at_final;
 
-  // The step to the bank's next line is written as gates, so that synthesis builds a short
-  // prefix tree rather than a ripple carry.
+  // The steps and the compare are written as prefix trees of gates, because synthesis builds a
+  // plain increment or compare as a ripple chain, too slow at these widths.
   function automatic logic [LINE_ADDR_W-1:0] next_line(input logic [LINE_ADDR_W-1:0] value);
     logic [LINE_ADDR_W-1:0] ones;
     logic [LINE_ADDR_W-1:0] level;
@@ -66,13 +64,48 @@ module sbk_eng_walk
     return value ^ (ones & ~LOW_MASK);
   endfunction
 
+  // value plus carry: a bit flips when the carry is set and every bit below it is one
+  function automatic logic [WIDE_W-1:0] step_up(input logic [WIDE_W-1:0] value, input logic carry);
+    logic [WIDE_W-1:0] ones;
+    logic [WIDE_W-1:0] level;
+    ones = {value[WIDE_W-2:0], carry};
+    for (int span = 1; span < WIDE_W; span = span * 2) begin
+      level = ones;
+      for (int bit_index = span; bit_index < WIDE_W; bit_index++) begin
+        level[bit_index] = ones[bit_index] && ones[bit_index-span];
+      end
+      ones = level;
+    end
+    return value ^ ones;
+  endfunction
+
+  // value minus borrow: a bit flips when the borrow is set and every bit below it is zero
+  function automatic logic [WIDE_W-1:0] step_down(input logic [WIDE_W-1:0] value,
+                                                  input logic borrow);
+    return ~step_up(~value, borrow);
+  endfunction
+
+  // pairs of (greater, equal) merged from the low bits up
+  function automatic logic greater(input logic [WIDE_W-1:0] left, input logic [WIDE_W-1:0] right);
+    logic [WIDE_W-1:0] above;
+    logic [WIDE_W-1:0] equal;
+    above = left & ~right;
+    equal = ~(left ^ right);
+    for (int span = 1; span < WIDE_W; span = span * 2) begin
+      for (int base = 0; base + span < WIDE_W; base += 2 * span) begin
+        above[base] = above[base+span] || (equal[base+span] && above[base]);
+        equal[base] = equal[base+span] && equal[base];
+      end
+    end
+    return above[0];
+  endfunction
+
   // Lines are grouped by NUM_BANKS, and each group holds one line of this bank. The range is
   // counted in groups, widened by one bit, so a first line past the top of the address space
   // lands above every last group, and a last line below zero shows up in the top bit.
-  assign first_past   = (first_line & LOW_MASK) > BANK;
-  assign first_group  = WIDE_W'(first_line >> BANK_BITS) + WIDE_W'(first_past);
-  assign second_group = WIDE_W'(first_line >> BANK_BITS) + (first_past ? WIDE_W'(2) : WIDE_W'(1));
-  assign last_group   = WIDE_W'(last_line >> BANK_BITS) - WIDE_W'(last_short);
+  assign first_past  = (first_line & LOW_MASK) > BANK;
+  assign first_group = step_up(WIDE_W'(first_line >> BANK_BITS), first_past);
+  assign last_group  = step_down(WIDE_W'(last_line >> BANK_BITS), last_short);
 
   if (BANK_INDEX == 0) begin : g_bank_zero
     assign last_short = 1'b0;
@@ -93,16 +126,15 @@ module sbk_eng_walk
 
   always_ff @(posedge clk) begin
     if (start) begin
-      load_all_sets  <= all_sets;
-      first_group_q  <= first_group;
-      second_group_q <= second_group;
-      last_group_q   <= last_group;
+      load_all_sets <= all_sets;
+      first_group_q <= first_group;
+      last_group_q  <= last_group;
     end
   end
 
-  assign bank_empty  = last_group_q[WIDE_W-1] || first_group_q > last_group_q;
+  assign bank_empty  = last_group_q[WIDE_W-1] || greater(first_group_q, last_group_q);
   assign bank_first  = LINE_ADDR_W'(first_group_q << BANK_BITS) | BANK;
-  assign bank_second = LINE_ADDR_W'(second_group_q << BANK_BITS) | BANK;
+  assign bank_second = next_line(bank_first);
   assign bank_last   = LINE_ADDR_W'(last_group_q << BANK_BITS) | BANK;
 
   // cursor
