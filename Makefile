@@ -30,7 +30,7 @@ TEST_PREREQS :=
 FRAGMENTS := $(sort $(shell find dv -name '*.mk' 2>/dev/null))
 include $(FRAGMENTS)
 
-.PHONY: help lint test elab synth mutants clean
+.PHONY: help lint test elab synth census mutants clean
 
 help:
 	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
@@ -38,6 +38,7 @@ help:
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make model    protocol models (outside CI)"
 	@echo "make synth    synthesis of the default build at the slow corner (outside CI)"
+	@echo "make census   register bits and macros by unit and array, from the netlist of make synth"
 	@echo "make mutants  planted faults against their tests (UNIT=name for one unit)"
 	@echo "make clean    remove build/"
 
@@ -171,6 +172,12 @@ SYNTH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdce
 
 synth:
 	$(call synth_run,$(SYNTH_TOP),$(DESIGN_F),$(SYNTH_SDC),$(BUILD)/synth,$(SYNTH_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES))
+
+# register bits and macros by unit and array, from the netlist of the last make synth
+census:
+	@test -f $(BUILD)/synth/$(SYNTH_TOP).v || { echo "census: no netlist, run make synth first"; exit 1; }
+	@python3 syn/register_census.py $(BUILD)/synth/$(SYNTH_TOP).v > $(BUILD)/synth/census.txt
+	@cat $(BUILD)/synth/census.txt
 
 # mutants
 
