@@ -47,57 +47,53 @@ module sbk_eng_walk
   logic [LINE_ADDR_W-1:0] final_line;
   logic                   at_final;
 
-  // The steps and the compare are written as prefix trees of gates, because synthesis builds a
-  // plain increment or compare as a ripple chain, too slow at these widths.
-  function automatic logic [LINE_ADDR_W-1:0] next_line(input logic [LINE_ADDR_W-1:0] value);
-    logic [LINE_ADDR_W-1:0] ones;
-    logic [LINE_ADDR_W-1:0] level;
-    ones = value | LOW_MASK;
-    ones = {ones[LINE_ADDR_W-2:0], 1'b1};
-    for (int span = 1; span < LINE_ADDR_W; span = span * 2) begin
-      level = ones;
-      for (int bit_index = span; bit_index < LINE_ADDR_W; bit_index++) begin
-        level[bit_index] = ones[bit_index] && ones[bit_index-span];
-      end
-      ones = level;
-    end
-    return value ^ (ones & ~LOW_MASK);
-  endfunction
+  // The steps and the compare work on two halves, the upper half's result formed beside the lower
+  // one and picked by it, because synthesis builds each of them as a ripple chain, too slow at the
+  // full width.
+  localparam int unsigned LOW_W = WIDE_W / 2;
+  localparam int unsigned HIGH_W = WIDE_W - LOW_W;
+  localparam int unsigned GROUP_W = LINE_ADDR_W - BANK_BITS;
+  localparam int unsigned GROUP_LOW_W = GROUP_W / 2;
+  localparam int unsigned GROUP_HIGH_W = GROUP_W - GROUP_LOW_W;
 
-  // value plus carry: a bit flips when the carry is set and every bit below it is one
+  // value plus carry
   function automatic logic [WIDE_W-1:0] step_up(input logic [WIDE_W-1:0] value, input logic carry);
-    logic [WIDE_W-1:0] ones;
-    logic [WIDE_W-1:0] level;
-    ones = {value[WIDE_W-2:0], carry};
-    for (int span = 1; span < WIDE_W; span = span * 2) begin
-      level = ones;
-      for (int bit_index = span; bit_index < WIDE_W; bit_index++) begin
-        level[bit_index] = ones[bit_index] && ones[bit_index-span];
-      end
-      ones = level;
-    end
-    return value ^ ones;
+    logic [ LOW_W:0] low_sum;
+    logic [HIGH_W-1:0] high_next;
+    low_sum   = {1'b0, value[LOW_W-1:0]} + (LOW_W + 1)'(carry);
+    high_next = value[WIDE_W-1:LOW_W] + HIGH_W'(1);
+    return {low_sum[LOW_W] ? high_next : value[WIDE_W-1:LOW_W], low_sum[LOW_W-1:0]};
   endfunction
 
-  // value minus borrow: a bit flips when the borrow is set and every bit below it is zero
+  // value minus borrow
   function automatic logic [WIDE_W-1:0] step_down(input logic [WIDE_W-1:0] value,
                                                   input logic borrow);
     return ~step_up(~value, borrow);
   endfunction
 
-  // pairs of (greater, equal) merged from the low bits up
   function automatic logic greater(input logic [WIDE_W-1:0] left, input logic [WIDE_W-1:0] right);
-    logic [WIDE_W-1:0] above;
-    logic [WIDE_W-1:0] equal;
-    above = left & ~right;
-    equal = ~(left ^ right);
-    for (int span = 1; span < WIDE_W; span = span * 2) begin
-      for (int base = 0; base + span < WIDE_W; base += 2 * span) begin
-        above[base] = above[base+span] || (equal[base+span] && above[base]);
-        equal[base] = equal[base+span] && equal[base];
-      end
-    end
-    return above[0];
+    logic high_greater;
+    logic high_equal;
+    logic low_greater;
+    high_greater = left[WIDE_W-1:LOW_W] > right[WIDE_W-1:LOW_W];
+    high_equal   = left[WIDE_W-1:LOW_W] == right[WIDE_W-1:LOW_W];
+    low_greater  = left[LOW_W-1:0] > right[LOW_W-1:0];
+    return high_greater || (high_equal && low_greater);
+  endfunction
+
+  // the bank's next line, one group up
+  function automatic logic [LINE_ADDR_W-1:0] next_line(input logic [LINE_ADDR_W-1:0] value);
+    logic [     GROUP_W-1:0] group;
+    logic [   GROUP_LOW_W:0] low_sum;
+    logic [GROUP_HIGH_W-1:0] high_next;
+    logic [     GROUP_W-1:0] group_next;
+    group      = GROUP_W'(value >> BANK_BITS);
+    low_sum    = {1'b0, group[GROUP_LOW_W-1:0]} + (GROUP_LOW_W + 1)'(1);
+    high_next  = group[GROUP_W-1:GROUP_LOW_W] + GROUP_HIGH_W'(1);
+    group_next = {
+      low_sum[GROUP_LOW_W] ? high_next : group[GROUP_W-1:GROUP_LOW_W], low_sum[GROUP_LOW_W-1:0]
+    };
+    return (LINE_ADDR_W'(group_next) << BANK_BITS) | (value & LOW_MASK);
   endfunction
 
   // Lines are grouped by NUM_BANKS, and each group holds one line of this bank. The range is

@@ -546,6 +546,10 @@ module tb_engine
     run_preload(2, 40'h0, 40'h7f, "preload lines 0 and 1");
     run_preload(2, 40'h3f, 40'h0, "preload line 0");
     run_preload(2, 40'hff_ffff_ff80, 40'hff_ffff_ffff, "preload last two lines");
+    // carries between the halves of the walkers' range and next-line arithmetic
+    run_preload(1, 40'h1ff_ffc0, 40'h200_0000, "preload across 32 MiB");
+    run_preload(1, 40'hff_f000, 40'h100_1000, "preload across 16 MiB");
+    run_preload(1, 40'h7f_f000, 40'h80_1000, "preload across 8 MiB");
     for (int i = 0; i < 12; i++) begin
       longint start_addr, end_addr;
       random_range(i, rnd(1, 200), start_addr, end_addr);
