@@ -37,17 +37,18 @@ module sbk_perf
     return WAY_SUM_W'(octets[0]) + WAY_SUM_W'(octets[1]);
   endfunction
 
-  // The upper half is incremented beside the lower sum and picked by its carry, so no carry
-  // ripples through all 32 bits in one cycle.
+  // The upper half plus one is kept in a register of its own and picked by the carry of the
+  // lower sum, because synthesis merges an incrementer formed in the same cycle back into one
+  // carry chain over all 32 bits. The register lags the count by a cycle after a carry or a clear,
+  // and no carry can follow in that cycle, since the lower half then holds at most NUM_BANKS.
   localparam int unsigned LOW_W = COUNT_W / 2;
   localparam int unsigned HIGH_W = COUNT_W - LOW_W;
 
   function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] count,
+                                                   input logic [HIGH_W-1:0] high_next,
                                                    input logic [BANK_SUM_W-1:0] events);
     logic [LOW_W:0] low_sum;
-    logic [HIGH_W-1:0] high_next;
-    low_sum   = {1'b0, count[LOW_W-1:0]} + (LOW_W + 1)'(events);
-    high_next = count[COUNT_W-1:LOW_W] + HIGH_W'(1);
+    low_sum = {1'b0, count[LOW_W-1:0]} + (LOW_W + 1)'(events);
     return {low_sum[LOW_W] ? high_next : count[COUNT_W-1:LOW_W], low_sum[LOW_W-1:0]};
   endfunction
 
@@ -79,6 +80,9 @@ module sbk_perf
       logic        [   COUNT_W-1:0]                hit_q;
       logic        [   COUNT_W-1:0]                miss_q;
       logic        [   COUNT_W-1:0]                writeback_q;
+      logic        [    HIGH_W-1:0]                hit_high_next_q;
+      logic        [    HIGH_W-1:0]                miss_high_next_q;
+      logic        [    HIGH_W-1:0]                writeback_high_next_q;
 
       for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
         logic [MAX_WAYS-1:0] dec_way;
@@ -143,11 +147,17 @@ module sbk_perf
             miss_q      <= '0;
             writeback_q <= '0;
           end else begin
-            hit_q       <= count_add(hit_q, hit_sum_q);
-            miss_q      <= count_add(miss_q, miss_sum_q);
-            writeback_q <= count_add(writeback_q, writeback_sum_q);
+            hit_q       <= count_add(hit_q, hit_high_next_q, hit_sum_q);
+            miss_q      <= count_add(miss_q, miss_high_next_q, miss_sum_q);
+            writeback_q <= count_add(writeback_q, writeback_high_next_q, writeback_sum_q);
           end
         end
+      end
+
+      always_ff @(posedge clk) begin
+        hit_high_next_q       <= hit_q[COUNT_W-1:LOW_W] + HIGH_W'(1);
+        miss_high_next_q      <= miss_q[COUNT_W-1:LOW_W] + HIGH_W'(1);
+        writeback_high_next_q <= writeback_q[COUNT_W-1:LOW_W] + HIGH_W'(1);
       end
 
       assign occupancy[part]  = COUNT_W'(occ_q);
