@@ -394,8 +394,10 @@ Its reset sweep writes one row per cycle, and its done flag joins the banks' in 
 The directory has no ECC, because a flipped bit there can change only the statistics.
 
 ``sbk_umon_ctr`` holds 8 x 17 counters of 24 bits in flops.
-It takes one event per bank per cycle, adds the events of one cycle that hit the same counter with prefix adders, and saturates.
+It takes one event per bank per cycle, counts the events of one cycle per counter into a register, and adds that count in the next cycle with a prefix adder that saturates.
 At epoch end it copies every counter to the allocation engine's snapshot and halves it in the same cycle, applying that cycle's events after the halving.
+The epoch end comes from a register, because it selects the halving in every counter.
+The timer runs two cycles ahead of the epoch position and compares it with EPOCH_LEN by 16-bit halves, registering the halves' results and combining them in the next cycle.
 
 Allocation engine
 -----------------
@@ -407,7 +409,8 @@ The search (``sbk_alloc_search``) scans the extents j one per cycle for all 8 sl
 The products of the next cycle are formed for both outcomes of the current comparison and registered as carry-save rows, which the comparison adds, and the choice is made after the register, so no multiplier follows a comparison in one cycle.
 A tree of pairwise comparisons (``sbk_alloc_rank``) picks the round's winner in 6 cycles, ties going to the lower slot.
 
-Keep and fill take one slot per cycle, and the new masks are written to ``sbk_mask`` in one cycle.
+Keep and fill take two cycles per slot: the first registers the slot's free ways and the number of ways it still needs, and the second takes the lowest of them.
+The new masks are written to ``sbk_mask`` in one cycle.
 IRQ_STATUS.EPOCH is set in that cycle, and ALLOC_ERR clears and ALLOC_BUSY falls one cycle later, when the new masks are visible.
 The longest run (15 rounds of one way each, then one round without utility) is about 300 cycles against an epoch of at least 65,536.
 

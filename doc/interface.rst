@@ -670,13 +670,13 @@ Each slot has 17 counters of 24 bits: C1 to C16 and the miss counter, readable a
 They saturate at 0xFFFFFF.
 An epoch lasts max(EPOCH_LEN, 65536) cycles, counted from INIT_DONE.
 Writing EPOCH_LEN does not restart the running epoch.
-The timer sees a new length one cycle after the register takes it, so if the running count already exceeds the new length, the epoch ends in the second cycle after the write.
+The timer sees a new length two cycles after the register takes it, so if the running count already exceeds the new length, the epoch ends in the third cycle after the write.
 At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
 An event in that same cycle is applied to the halved value.
 A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is, even when all its strobes are clear.
 An event for that slot in the cycle of the clear is lost.
 
-A request reaches its counter 7 cycles after its serialization point, so it counts in the epoch in which that update falls, and a request performed up to 7 cycles before a UMON_BIND write can still be counted after the clear.
+A request reaches its counter 8 cycles after its serialization point, so it counts in the epoch in which that update falls, and a request performed up to 8 cycles before a UMON_BIND write can still be counted after the clear.
 The first epoch starts in the first cycle in which INIT_DONE is 1.
 
 Allocation engine

@@ -17,14 +17,13 @@ module sbk_umon_ctr
 
   logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][UMON_CNT_W-1:0] count_q;
   logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][     ADD_W-1:0] added;
-  logic [   CYCLE_W-1:0]                                    ahead_q;
-  logic                                                     epoch_end_q;
+  logic [UMON_SLOTS-1:0][UMON_COUNTERS-1:0][     ADD_W-1:0] added_q;
   logic                                                     epoch_end;
 
   // The add is at most NUM_BANKS, so it goes into the low bits and the rest takes only a carry.
   // The carry flips each high bit whose lower high bits are all one. Synthesis builds a plain
-  // increment or compare as a ripple chain, too slow at these widths ahead of the counter fan-out,
-  // so the all-ones prefix and the compare are written as trees.
+  // increment as a ripple chain, too slow at this width ahead of the counter fan-out, so the
+  // all-ones prefix is written as a tree.
   localparam int unsigned LOW_W = 3;
   localparam int unsigned HIGH_W = UMON_CNT_W - LOW_W;
 
@@ -37,20 +36,6 @@ module sbk_umon_ctr
     for (int span = 1; span <= HIGH_W; span = span * 2) begin
       level = prefix;
       for (int bit_index = span; bit_index <= HIGH_W; bit_index++) begin
-        level[bit_index] = prefix[bit_index] && prefix[bit_index-span];
-      end
-      prefix = level;
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [CYCLE_W-1:0] cycle_ones_below(input logic [CYCLE_W-2:0] value);
-    logic [CYCLE_W-1:0] prefix;
-    logic [CYCLE_W-1:0] level;
-    prefix = {value, 1'b1};
-    for (int span = 1; span < CYCLE_W; span = span * 2) begin
-      level = prefix;
-      for (int bit_index = span; bit_index < CYCLE_W; bit_index++) begin
         level[bit_index] = prefix[bit_index] && prefix[bit_index-span];
       end
       prefix = level;
@@ -74,27 +59,7 @@ module sbk_umon_ctr
     return {high ^ ones_below[HIGH_W-1:0], low[LOW_W-1:0]};
   endfunction
 
-  function automatic logic [CYCLE_W-1:0] increment(input logic [CYCLE_W-1:0] value);
-    return value ^ cycle_ones_below(value[CYCLE_W-2:0]);
-  endfunction
-
-  // pairs of (greater, equal) merged from the low bits up, in a tree of CYCLE_W leaves
-  function automatic logic at_least(input logic [CYCLE_W-1:0] left,
-                                    input logic [CYCLE_W-1:0] right);
-    logic [CYCLE_W-1:0] greater;
-    logic [CYCLE_W-1:0] equal;
-    greater = left & ~right;
-    equal   = ~(left ^ right);
-    for (int span = 1; span < CYCLE_W; span = span * 2) begin
-      for (int base = 0; base + span < CYCLE_W; base += 2 * span) begin
-        greater[base] = greater[base+span] || (equal[base+span] && greater[base]);
-        equal[base]   = equal[base+span] && equal[base];
-      end
-    end
-    return greater[0] || equal[0];
-  endfunction
-
-  // events of this cycle per counter
+  // events of this cycle per counter, registered ahead of the add
   always_comb begin
     for (int slot = 0; slot < UMON_SLOTS; slot++) begin
       for (int index = 0; index < UMON_COUNTERS; index++) begin
@@ -109,22 +74,70 @@ module sbk_umon_ctr
     end
   end
 
-  // epoch timer
-  // The epoch lasts max(EPOCH_LEN, 65536) cycles. ahead_q is the position of the next cycle in the
-  // epoch, counted from 1. The end is compared a cycle early and registered, because it selects
-  // the halving in every counter, so a new length is seen one cycle after the register takes it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ahead_q     <= CYCLE_W'(2);
-      epoch_end_q <= 1'b0;
+      added_q <= '0;
     end else begin
-      epoch_end_q <= init_done && !epoch_end_q && ahead_q[CYCLE_W-1:MIN_EPOCH_W] != '0 &&
-          at_least(ahead_q, umon.epoch_len);
-      if (epoch_end_q) begin
-        ahead_q <= CYCLE_W'(2);
-      end else if (init_done) begin
-        ahead_q <= increment(ahead_q);
-      end
+      added_q <= added;
+    end
+  end
+
+  // epoch timer
+  // The epoch lasts max(EPOCH_LEN, 65536) cycles. The end selects the halving in every counter,
+  // so it comes from a register, and the compare before it is split into halves over two cycles.
+  // The timer therefore counts the position two cycles ahead, counted from 1 in the first cycle of
+  // an epoch, and sees a new length two cycles after the register takes it. The two results
+  // formed before an end assumed no restart and are dropped.
+  localparam int unsigned TIMER_LOW_W = MIN_EPOCH_W;
+  localparam int unsigned TIMER_HIGH_W = CYCLE_W - MIN_EPOCH_W;
+  localparam logic [TIMER_LOW_W-1:0] TIMER_START = TIMER_LOW_W'(3);
+
+  logic                    restart;
+  logic [ TIMER_LOW_W-1:0] ahead_low_q;
+  logic [TIMER_HIGH_W-1:0] ahead_high_q;
+  logic                    low_full_q;
+  logic                    high_nonzero_q;
+  logic                    high_greater_q;
+  logic                    high_equal_q;
+  logic                    low_at_least_q;
+  logic                    epoch_end_q;
+  logic                    epoch_end_d;
+
+  assign restart = epoch_end_q || !init_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_low_q  <= TIMER_START;
+      ahead_high_q <= '0;
+      low_full_q   <= 1'b0;
+    end else if (restart) begin
+      ahead_low_q  <= TIMER_START;
+      ahead_high_q <= '0;
+      low_full_q   <= 1'b0;
+    end else begin
+      ahead_low_q <= ahead_low_q + TIMER_LOW_W'(1);
+      low_full_q  <= ahead_low_q == ~TIMER_LOW_W'(1);
+      if (low_full_q) ahead_high_q <= ahead_high_q + TIMER_HIGH_W'(1);
+    end
+  end
+
+  // compare by halves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_nonzero_q <= 1'b0;
+      high_greater_q <= 1'b0;
+      high_equal_q   <= 1'b0;
+      low_at_least_q <= 1'b0;
+      epoch_end_q    <= 1'b0;
+      epoch_end_d    <= 1'b0;
+    end else begin
+      high_nonzero_q <= ahead_high_q != '0;
+      high_greater_q <= ahead_high_q > umon.epoch_len[CYCLE_W-1:TIMER_LOW_W];
+      high_equal_q   <= ahead_high_q == umon.epoch_len[CYCLE_W-1:TIMER_LOW_W];
+      low_at_least_q <= ahead_low_q >= umon.epoch_len[TIMER_LOW_W-1:0];
+      epoch_end_d    <= epoch_end_q;
+      epoch_end_q    <= init_done && !epoch_end_q && !epoch_end_d && high_nonzero_q &&
+          (high_greater_q || (high_equal_q && low_at_least_q));
     end
   end
 
@@ -138,8 +151,8 @@ module sbk_umon_ctr
       logic [UMON_CNT_W-1:0] kept;
       logic [UMON_CNT_W-1:0] halved;
 
-      assign kept   = saturating_add(count_q[slot][index], added[slot][index]);
-      assign halved = saturating_add(count_q[slot][index] >> 1, added[slot][index]);
+      assign kept   = saturating_add(count_q[slot][index], added_q[slot][index]);
+      assign halved = saturating_add(count_q[slot][index] >> 1, added_q[slot][index]);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin

@@ -33,7 +33,8 @@ module tb_umon_ctr
   longint      first_epoch_start;
   longint      end_cycles          [         $];
   bit          started;
-  longint      length_seen;
+  longint      length_seen         [         2];
+  sbk_umon_evt_t [NUM_BANKS-1:0] evt_seen;
   int unsigned errors;
   int unsigned epochs;
   int unsigned epoch_events;
@@ -52,15 +53,17 @@ module tb_umon_ctr
 
   function automatic void model_reset();
     foreach (model[s, k]) model[s][k] = 0;
+    evt_seen = '0;
     started = 0;
   endfunction
 
   // The epoch is max(EPOCH_LEN, 65536) cycles long and its first cycle is the first with
-  // init_done. It ends in its last cycle. The length is the one of the cycle before.
+  // init_done. It ends in its last cycle. The length is the one of two cycles before.
   function automatic bit model_epoch_end();
     longint length;
-    length = length_seen;
-    length_seen = umon.epoch_len < SHORTEST_EPOCH ? SHORTEST_EPOCH : umon.epoch_len;
+    length = length_seen[1];
+    length_seen[1] = length_seen[0];
+    length_seen[0] = umon.epoch_len < SHORTEST_EPOCH ? SHORTEST_EPOCH : umon.epoch_len;
     if (!init_done) return 0;
     if (!started) begin
       started = 1;
@@ -118,7 +121,7 @@ module tb_umon_ctr
         for (int k = 0; k < UMON_COUNTERS; k++) begin
           added = 0;
           for (int b = 0; b < NUM_BANKS; b++) begin
-            if (evt[b].valid && evt[b].slot == s && evt[b].index == k) added++;
+            if (evt_seen[b].valid && evt_seen[b].slot == s && evt_seen[b].index == k) added++;
           end
           if (added > most_in_one_counter) most_in_one_counter = added;
           if (umon.bind_write[s]) begin
@@ -134,6 +137,8 @@ module tb_umon_ctr
           end
         end
       end
+      // the block registers the events before the add
+      evt_seen = evt;
     end
     cycle++;
   end
@@ -250,16 +255,16 @@ module tb_umon_ctr
         end_cycles[2] != end_cycles[1] + SHORTEST_EPOCH) begin
       fail("epochs of 65536 cycles from init_done expected");
     end
-    // a longer length holds the running epoch, and one below the running count ends it a cycle
+    // a longer length holds the running epoch, and one below the running count ends it two cycles
     // after the write
     umon.epoch_len = 32'd200000;
     repeat (SHORTEST_EPOCH + 1000) @(negedge clk);
     if (epochs != 3) fail($sformatf("%0d epochs before the rewrite, expected 3", epochs));
     umon.epoch_len = 32'd60000;
     rewrite_cycle  = cycle;
-    repeat (2) @(negedge clk);
-    if (epochs != 4 || end_cycles[3] != rewrite_cycle + 1) begin
-      fail("shortened epoch did not end a cycle after the write");
+    repeat (3) @(negedge clk);
+    if (epochs != 4 || end_cycles[3] != rewrite_cycle + 2) begin
+      fail("shortened epoch did not end two cycles after the write");
     end
     // a length above the running count sets the end
     umon.epoch_len = 32'd70000;
@@ -268,11 +273,10 @@ module tb_umon_ctr
     evt = '0;
   endtask
 
-  // The epoch timer's upper bits and most add and carry patterns are out of reach in simulated
-  // time, so the block's arithmetic functions are checked directly on edge and random values.
+  // Most add and carry patterns of the counters are out of reach in simulated time, so the
+  // block's saturating add is checked directly on edge and random values.
   task automatic check_arithmetic();
     bit [31:0] left;
-    bit [31:0] right;
     bit [23:0] value;
     int unsigned amount;
     int unsigned sum;
@@ -283,13 +287,6 @@ module tb_umon_ctr
         2: left = ~(32'hFFFF_FFFF >> $urandom_range(31));
         default: left = 32'h1 << $urandom_range(31);
       endcase
-      right = i % 3 == 0 ? left + $urandom_range(2) - 1 : $urandom;
-      if (u_dut.increment(left) !== left + 32'd1) begin
-        fail($sformatf("increment of %h gave %h", left, u_dut.increment(left)));
-      end
-      if (u_dut.at_least(left, right) !== (left >= right)) begin
-        fail($sformatf("%h at least %h gave %b", left, right, u_dut.at_least(left, right)));
-      end
       value = i % 2 == 0 ? left[23:0] : 24'hFF_FFFF - $urandom_range(8);
       amount = $urandom_range(NUM_BANKS);
       sum = value + amount > COUNT_MAX ? COUNT_MAX : value + amount;
