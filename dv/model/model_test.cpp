@@ -151,6 +151,17 @@ static void test_address_split() {
   CHECK(m1.bank_of(line) == 0);
   CHECK(m1.set_of(line) == int((addr >> 6) & 255));
   CHECK(m1.tag_of(line) == (addr >> 14));
+  // the proof build: bank [6], set [8:7], tag [39:9]
+  ModelConfig proof;
+  proof.num_banks = 2;
+  proof.sets_per_bank = 4;
+  proof.num_ways = 4;
+  CacheModel m2(proof);
+  CHECK(m2.bank_of(line) == 0);
+  CHECK(m2.set_of(line) == 0);
+  CHECK(m2.tag_of(line) == 0x55E6F789ull);
+  CHECK(m2.set_of(0x12'3456'7890ull >> 6) == 1);
+  CHECK(m2.line_at(1, 2, 0x55E6F789ull) == ((0x55E6F789ull << 3) | 0x5));
 }
 
 // lines of one set of bank 1, tags 1, 2, ...
@@ -492,6 +503,16 @@ static void test_partial_tag() {
       CHECK(per_bank * banks[b] == sampled[k]);
     }
   }
+  // fewer sets than sampled sets: all 8 sets of the proof build are sampled
+  ModelConfig proof;
+  proof.num_banks = 2;
+  proof.sets_per_bank = 4;
+  proof.umon_sampled_sets = 16;
+  CacheModel m(proof);
+  CHECK(m.tag_of(0x12'3456'7890ull >> 6) == 0x91A2B3Cull);
+  CHECK(m.monitors().partial_tag(0x12'3456'7890ull >> 6) == 0x2226);
+  CHECK(m.monitors().set_step() == 1);
+  for (int set = 0; set < 4; set++) CHECK(m.monitors().sampled(set));
 }
 
 // directory hits by rank, misses, replacement of rank 15, slot rules
