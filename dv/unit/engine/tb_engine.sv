@@ -586,7 +586,9 @@ module tb_engine
       clear_engine(LOCK);
       events = lock_events;
       lock_command(release_command ? CMD_RELEASE : CMD_PRELOAD, part);
-      settle(rnd(10, 150));
+      // a release sends one request per set, so in a build of few sets the suspend follows at once
+      if (release_command && SETS_PER_BANK < 64) settle(rnd(1, 2));
+      else settle(rnd(10, 150));
       suspend_cycle = cycle;
       lock_command(CMD_SUSPEND, part);
       wait_lock_events(events + 1, 20_000, what);
@@ -1134,11 +1136,15 @@ module tb_engine
 
     // three engines pushing into every bank at once
     ctl.lock_end <= ADDR_W'(40'h10_0000 + 64 * 4000 * num_banks);
+    ctl.maint_start <= ADDR_W'(40'h10_0000);
+    ctl.maint_end <= ADDR_W'(40'h10_0000 + 64 * 4000 * num_banks);
     ctl.scrub_interval <= 32'd1;
     @(posedge clk);
     clear_records();
     lock_command(CMD_PRELOAD, 0);
-    maint_command(MOP_INVAL, SCP_PARTITION, 0, 0, 0, 0);
+    // a partition command outlasts the window only when the bank has enough (set, way) pairs
+    if (SETS_PER_BANK * num_ways >= 1024) maint_command(MOP_INVAL, SCP_PARTITION, 0, 0, 0, 0);
+    else maint_command(MOP_INVAL, SCP_RANGE, 0, 0, 0, 0);
     ctl.scrub_enable <= 1'b1;
     settle(50);
     for (int e = 0; e < NUM_ENGINES; e++) window[e] = pushes[e][0];
