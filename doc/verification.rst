@@ -447,7 +447,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_lock_suspend_walk``
      - default
      - 308
-     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk: the lines that survive pressure are those that the model locks for one prefix of the walk, LOCK_FAIL_CNT and the fills follow that prefix, at most 1 + 4 x ``NUM_BANKS`` lines are fetched more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
+     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk under a miss quota of 1 or 2: the lines that survive pressure are those that the model locks for one prefix of each bank's share of the walk, LOCK_FAIL_CNT and the fills follow those prefixes, each bank fetches at most 5 lines more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
    * - ``top_lock_suspend_walk_2``
      - default
      - 309

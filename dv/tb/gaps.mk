@@ -16,3 +16,13 @@ TB_TESTS += \
   top_lock_suspend_walk_3:default:310:top_lock_suspend_walk \
   top_lock_suspend_walk_min:min:311:top_lock_suspend_walk \
   top_lock_suspend_walk_m4:m4:312:top_lock_suspend_walk
+TB_TESTS += \
+  top_banks_interleave:default:313 \
+  top_banks_interleave_min:min:314:top_banks_interleave \
+  top_banks_random:default:315
+TB_TESTS += \
+  top_banks_interleave_b2s4:b2s4:316:top_banks_interleave \
+  top_banks_random_b2s4:b2s4:317:top_banks_random \
+  top_banks_random_b2s4_2:b2s4:318:top_banks_random \
+  top_bursts_b2s4:b2s4:319:top_bursts \
+  top_line_atomic_b2s4:b2s4:320:top_line_atomic

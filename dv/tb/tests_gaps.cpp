@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cinttypes>
+#include <functional>
+#include <string>
 #include <map>
 #include <set>
 
@@ -251,7 +253,7 @@ class MaintBench {
     } else {
       const auto& bs = sets_[h_.env.rng() % sets_.size()];
       c.bank = bs.first;
-      c.set = bs.second;
+      c.set = bs.second % h_.build.sets_per_bank;
       // ways of writer lines only for operations that keep the data
       const bool writer_way = op != kInvalidate && h_.env.chance(0.3);
       c.way = writer_way ? 4 + int(h_.env.rng() % uint64_t(h_.build.num_ways - 4)) : int(h_.env.rng() % 4);
@@ -553,8 +555,8 @@ bool compare_window(Harness& h, size_t from, size_t to, const std::vector<DownOp
 // by a third partition (failures). Which lines got locked is seen through pressure: four reads of
 // new lines per set through a mask over the range's ways evict every unlocked line there, and a
 // probe read of each range line then shows which stayed. The reference model must give that
-// outcome for one prefix of the walk, and LOCK_FAIL_CNT, the fills and the later RELEASE must
-// follow the same prefix.
+// outcome for one prefix of each bank's share of the walk, and LOCK_FAIL_CNT, the fills and the
+// later RELEASE must follow the same prefixes.
 void lock_suspend_walk(Harness& h) {
   const int q = 3, other = 4, holder = 5, pressure = 6, probe = h.build.num_partitions - 1;
   set_masks(h, {{q, 0x0003}, {other, 0x000C}, {holder, 0x0030}, {pressure, 0x000F}, {probe, 0}});
@@ -618,14 +620,16 @@ void lock_suspend_walk(Harness& h) {
     const uint32_t fail_count = h.reg_read(SBK_LOCK_FAIL_CNT_OFFSET);
     h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 20;
 
-    // fills of lines looked up after the suspend arrived: the line in progress and up to 4
-    // queued per bank, with 16 cycles allowed from lookup to AR, which holds while the quota
-    // keeps few fills out at once
-    int late = 0, after_done = 0;
+    // fills of lines looked up after the suspend arrived: in each bank the line in progress and
+    // up to 4 queued, with 16 cycles allowed from lookup to AR, which holds while the quota keeps
+    // few fills out at once
+    std::vector<int> late(size_t(banks), 0);
+    int after_done = 0;
     for (size_t i = mark; i < after_walk; i++) {
       const DownEvent& e = h.mem->log[i];
-      late += e.kind == DownEvent::kRead && e.cycle > suspend_at + 16;
-      after_done += e.kind == DownEvent::kRead && e.cycle > done_at;
+      if (e.kind != DownEvent::kRead) continue;
+      late[size_t(h.model->bank_of(e.line))] += e.cycle > suspend_at + 16;
+      after_done += e.cycle > done_at;
     }
     for (size_t i = mark; i < after_walk && h.env.verbose; i++) {
       const DownEvent& e = h.mem->log[i];
@@ -635,9 +639,10 @@ void lock_suspend_walk(Harness& h) {
     }
     h.env.note("preload written %lld cycles before the suspend, DONE read %lld after it",
                (long long)suspend_at - (long long)preload_at, (long long)done_at - (long long)suspend_at);
-    if (late > 1 + 4 * banks)
-      h.env.fail("round %d: %d preload fills sent more than 16 cycles after the suspend, at most %d may be", round,
-                 late, 1 + 4 * banks);
+    for (int bank = 0; bank < banks; bank++)
+      if (late[size_t(bank)] > 5)
+        h.env.fail("round %d: bank %d sent %d preload fills more than 16 cycles after the suspend, at most 5 may be",
+                   round, bank, late[size_t(bank)]);
     if (after_done) h.env.fail("round %d: %d preload fills sent after DONE was read", round, after_done);
 
     // pressure, all on one port so that each set sees its reads in a known order
@@ -652,47 +657,93 @@ void lock_suspend_walk(Harness& h) {
     const std::vector<bool> held = probe_lines(h, probe, lines);
     if (h.hung()) return;
 
-    // the prefix of the walk that the model needs for what was seen
-    // lines locked by the third partition stay whatever the walk did, so several prefixes can
-    // fit; LOCK_FAIL_CNT then picks among them
-    int prefix = -1;
-    uint32_t prefix_fails = 0;
-    {
+    // Every bank walks its own share of the range (architecture manual, Engines), so the model
+    // needs one prefix of each bank's lines. Lines locked by the third partition stay whatever
+    // the walk did, so several prefixes of a bank can fit; LOCK_FAIL_CNT picks among them.
+    struct Fit {
+      int lines;
+      uint32_t fails;
+    };
+    std::vector<std::vector<Fit>> fits(static_cast<size_t>(banks));
+    std::string closest_pattern(size_t(count), '?');
+    for (int bank = 0; bank < banks; bank++) {
+      std::vector<int> share;
+      for (int i = bank; i < count; i += banks) share.push_back(i);
       CacheModel walk = *h.model;
       uint32_t fails = 0;
-      for (int n = 0; n <= count; n++) {
+      int closest = count + 1;
+      for (size_t n = 0; n <= share.size(); n++) {
         CacheModel trial = walk;
         for (const TxnPtr& t : pressure_reads) trial.read(t->port, t->id, t->user, t->burst, false);
-        bool same = true;
-        for (int i = 0; i < count && same; i++) same = (trial.find_way(lines[size_t(i)]) >= 0) == held[size_t(i)];
-        if (same && (prefix < 0 || fails == fail_count)) {
-          prefix = n;
-          prefix_fails = fails;
+        int differ = 0;
+        std::string pattern = closest_pattern;
+        for (int i : share) {
+          const bool present = trial.find_way(lines[size_t(i)]) >= 0;
+          pattern[size_t(i)] = present ? '1' : '0';
+          differ += present != held[size_t(i)];
         }
-        if (n < count) {
-          const CacheModel::PreloadOutcome o = walk.preload_line(q, lines[size_t(n)]);
+        if (differ < closest) {
+          closest = differ;
+          for (int i : share) closest_pattern[size_t(i)] = pattern[size_t(i)];
+        }
+        if (differ == 0) fits[size_t(bank)].push_back(Fit{int(n), fails});
+        if (n < share.size()) {
+          const CacheModel::PreloadOutcome o = walk.preload_line(q, lines[size_t(share[n])]);
           fails += o == CacheModel::kLockedElsewhere || o == CacheModel::kNoWay || o == CacheModel::kPreloadFillError;
         }
       }
     }
+    // one fit per bank, preferring a choice whose failures add up to LOCK_FAIL_CNT
+    std::vector<int> choice(size_t(banks), 0);
+    bool fitted = true;
+    for (const auto& f : fits) fitted = fitted && !f.empty();
+    if (fitted) {
+      std::function<bool(int, uint32_t)> pick = [&](int bank, uint32_t sum) {
+        if (bank == banks) return sum == fail_count;
+        for (size_t c = 0; c < fits[size_t(bank)].size(); c++) {
+          choice[size_t(bank)] = int(c);
+          if (pick(bank + 1, sum + fits[size_t(bank)][c].fails)) return true;
+        }
+        choice[size_t(bank)] = 0;
+        return false;
+      };
+      pick(0, 0);
+    }
+    std::vector<bool> performed(size_t(count), false);
+    uint32_t prefix_fails = 0;
+    std::string prefixes;
+    for (int bank = 0; bank < banks && fitted; bank++) {
+      const Fit& f = fits[size_t(bank)][size_t(choice[size_t(bank)])];
+      prefix_fails += f.fails;
+      for (int n = 0; n < f.lines; n++) performed[size_t(bank + n * banks)] = true;
+      prefixes += (bank ? " " : "") + std::to_string(f.lines);
+    }
     std::string seen;
     for (bool b : held) seen += b ? '1' : '0';
-    printf("round %d: suspend after %d of %d fills and %" PRIu64 " cycles, lines held after pressure %s, prefix %d\n",
-           round, k, misses, delay, seen.c_str(), prefix);
-    if (prefix < 0) {
-      h.env.fail("round %d: no prefix of the walk leaves the lines seen after pressure (%s)", round, seen.c_str());
+    printf("round %d: suspend after %d of %d fills and %" PRIu64 " cycles, lines held after pressure %s, lines walked "
+           "per bank %s\n",
+           round, k, misses, delay, seen.c_str(), fitted ? prefixes.c_str() : "(none fits)");
+    if (!fitted) {
+      std::string kinds;
+      for (uint64_t line : lines) {
+        const int way = h.model->find_way(line);
+        const CacheModel::Way* v = way < 0 ? nullptr : &h.model->way(h.model->bank_of(line), h.model->set_of(line), way);
+        kinds += !v ? 'm' : v->locked ? 'L' : v->owner == q ? 'h' : v->dirty ? 'D' : 'o';
+      }
+      h.env.fail("round %d: no prefix of each bank's walk leaves the lines seen after pressure (%s); the closest the "
+                 "model gives is %s, and the lines were %s before the walk (m miss, h hit, o and D clean and dirty "
+                 "in another partition's way, L locked by another partition)",
+                 round, seen.c_str(), closest_pattern.c_str(), kinds.c_str());
       return;
     }
     if (fail_count != prefix_fails)
-      h.env.fail("round %d: LOCK_FAIL_CNT %u, the model counts %u for a walk of %d lines", round, fail_count,
-                 prefix_fails, prefix);
+      h.env.fail("round %d: LOCK_FAIL_CNT %u, the model counts %u for the walk seen", round, fail_count, prefix_fails);
 
-    // the real model takes the prefix, the pressure and the probes, and the traffic of each
+    // the real model takes the walked lines, the pressure and the probes, and the traffic of each
     // phase is compared with it
-    if (prefix > 0)
-      h.model->preload(q, byte_addr(first), line_end(lines[size_t(prefix - 1)]));
-    else
-      h.model->preload(q, byte_addr(first), byte_addr(first) - 1);
+    h.model->preload(q, byte_addr(first), byte_addr(first) - 1);
+    for (int i = 0; i < count; i++)
+      if (performed[size_t(i)]) h.model->preload_line(q, lines[size_t(i)]);
     compare_window(h, mark, after_walk, h.model->take_down_ops(), "suspended preload");
     for (const TxnPtr& t : pressure_reads) h.model->read(t->port, t->id, t->user, t->burst, false);
     compare_window(h, after_walk, after_pressure, h.model->take_down_ops(), "pressure after the suspend");
@@ -704,8 +755,9 @@ void lock_suspend_walk(Harness& h) {
     // after a release the locked lines give way to pressure, in model order
     exact_release(h, q);
     int checked = 0;
-    for (int i = 0; i < prefix && checked < 6 && !h.hung(); i++) {
+    for (int i = 0; i < count && checked < 6 && !h.hung(); i++) {
       const uint64_t line = lines[size_t(i)];
+      if (!performed[size_t(i)]) continue;
       const int way = h.model->find_way(line);
       if (way < 0 || h.model->way(h.model->bank_of(line), h.model->set_of(line), way).owner != q) continue;
       for (int t = 0; t < 4; t++)
@@ -724,11 +776,125 @@ void lock_suspend_walk(Harness& h) {
   }
 }
 
+// every fill since mark names the bank of its line in ARID[5:4]
+bool check_fill_banks(Harness& h, size_t mark, const char* what) {
+  int wrong = 0;
+  for (size_t i = mark; i < h.mem->log.size(); i++) {
+    const DownEvent& e = h.mem->log[i];
+    if (e.kind != DownEvent::kRead) continue;
+    const int bank = h.model->bank_of(e.line);
+    if ((e.id >> 4) != bank && wrong++ < 4)
+      h.env.fail("%s: fill of line %llx has ARID 0x%x, its bank is %d", what, (unsigned long long)e.line, e.id, bank);
+  }
+  return wrong == 0;
+}
+
+// bank interleaving in model order: runs of consecutive lines, one set index in every bank
+// filled past its ways, and bursts whose line requests alternate between banks
+void banks_interleave(Harness& h) {
+  const int banks = h.build.num_banks, ways = h.build.num_ways;
+  const int sets = h.model->config().sets_per_bank;
+  Outcome o = Outcome::kHit;
+
+  // consecutive lines rotate over the banks; each is written in part, then read back
+  const uint64_t run_first = h.line_in(0, 0, 0x40);
+  const int run = std::min(2 * banks * sets, 64);
+  for (int i = 0; i < run && !h.hung(); i++) h.exact_line_write(i % kNumPorts, 1, 0, run_first + uint64_t(i), h.env.rng() | 1);
+  for (int i = run - 1; i >= 0 && !h.hung(); i--) {
+    h.exact_line_read((i + 2) % kNumPorts, 2, 0, run_first + uint64_t(i), &o);
+    if (o != Outcome::kHit && run <= banks * sets * ways)
+      h.env.fail("line %d of the run reads as %s", i, outcome_name(o));
+  }
+
+  // the same set index in every bank, filled past its ways in alternation: each bank evicts
+  // only its own lines
+  const int set = sets - 1;
+  for (int t = 0; t < ways + 2 && !h.hung(); t++)
+    for (int bank = 0; bank < banks; bank++) {
+      const uint64_t line = h.line_in(bank, set, 0x100 + uint64_t(t));
+      if (t % 3 == 0)
+        h.exact_line_write(bank % kNumPorts, 3, 1, line, ~0ull, &o);
+      else
+        h.exact_line_read(bank % kNumPorts, 3, 1, line, &o);
+      if (o != Outcome::kMiss) h.env.fail("bank %d set %d tag %d reads as %s", bank, set, t, outcome_name(o));
+    }
+  for (int bank = 0; bank < banks && !h.hung(); bank++) {
+    h.exact_line_read(4, 4, 1, h.line_in(bank, set, 0x100), &o);
+    if (o != Outcome::kMiss) h.env.fail("bank %d: the oldest line of the set reads as %s", bank, outcome_name(o));
+    h.exact_line_read(4, 4, 1, h.line_in(bank, set, 0x100 + uint64_t(ways + 1)), &o);
+    if (o != Outcome::kHit) h.env.fail("bank %d: the newest line of the set reads as %s", bank, outcome_name(o));
+  }
+
+  // bursts over several lines and so over several banks
+  const uint64_t page = byte_addr(h.line_in(0, 0, 0x180));
+  const AxiBurst shapes[] = {
+      burst_at(page, 255, 4, kIncr),        // 64 lines
+      burst_at(page + 0x7C, 3, 2, kIncr),   // bytes 0x7C to 0x8B, two lines
+      burst_at(page + 0x3A, 9, 0, kIncr),   // narrow and unaligned over a line boundary
+      burst_at(page + 0x190, 15, 4, kWrap), // 256-byte window of four lines, started in the second
+      burst_at(page + 0x2E8, 15, 3, kWrap), // 128-byte window of two lines, started near the end
+      burst_at(page + 0x5F0, 31, 4, kIncr), // eight lines from the last beat of a line
+  };
+  for (const AxiBurst& b : shapes) {
+    if (h.hung()) break;
+    exact_write_random(h, 1, 5, 2, b, true);
+    h.exact_read(2, 5, 2, b);
+    h.exact_read(3, 6, 0, b);
+  }
+  check_fill_banks(h, 0, "bank interleaving");
+  h.check_counters("bank interleaving");
+  h.check_error_log("bank interleaving");
+}
+
+// random traffic over runs of consecutive lines, so that bursts and ports spread over every
+// bank, with the fills' bank IDs and a final read of every line
+void banks_random(Harness& h) {
+  const int banks = h.build.num_banks;
+  const int sets = h.model->config().sets_per_bank;
+  const uint32_t all = (1u << h.build.num_ways) - 1;
+  set_masks(h, {{0, all}, {1, all & 0x5555u}, {2, all & 0xAAAAu}});
+  std::vector<uint64_t> pool;
+  const int per_run = std::min(banks * sets, 32);
+  for (int r = 0; r < 6; r++) {
+    const uint64_t first = h.line_in(0, 0, 0x200 + 0x10 * uint64_t(r));
+    for (int i = 0; i < per_run; i++) pool.push_back(first + uint64_t(i));
+  }
+  std::vector<TrafficMix> mixes(kNumPorts);
+  for (int p = 0; p < kNumPorts; p++) {
+    TrafficMix& m = mixes[size_t(p)];
+    m.lines = pool;
+    m.partitions = {0, 1, 2};
+    m.write_share = 0.5;
+    m.long_incr = 0.08;
+    h.ports[size_t(p)]->knobs.r_ready = 0.8;
+    h.ports[size_t(p)]->knobs.b_ready = 0.8;
+  }
+  h.mem->knobs.read_latency_min = 5;
+  h.mem->knobs.read_latency_max = 100;
+  h.mem->knobs.write_latency_min = 2;
+  h.mem->knobs.write_latency_max = 80;
+  h.mem->knobs.interleave = true;
+  h.mem->knobs.overtake = true;
+  h.mem->knobs.ar_ready = 0.8;
+  TrafficRunner runner(h, mixes);
+  runner.start(800);
+  runner.run(4000000);
+  h.quiesce();
+  std::vector<TxnPtr> reads;
+  for (size_t i = 0; i < pool.size(); i++) reads.push_back(h.make_read(int(i % kNumPorts), 2, 0, line_burst(pool[i])));
+  run_concurrent(h, reads);
+  h.quiesce();
+  printf("banks: %" PRIu64 " transactions over %zu lines in %d banks\n", runner.issued, pool.size(), banks);
+  check_fill_banks(h, 0, "random traffic over the banks");
+}
+
 }  // namespace
 
 SBK_TEST("top_poison_merge", poison_merge);
 SBK_TEST("top_maint_set_way_traffic", maint_set_way_traffic);
 SBK_TEST("top_maint_invalidate_dirty", maint_invalidate_dirty);
 SBK_TEST("top_lock_suspend_walk", lock_suspend_walk);
+SBK_TEST("top_banks_interleave", banks_interleave);
+SBK_TEST("top_banks_random", banks_random);
 
 }  // namespace sbk
