@@ -279,6 +279,34 @@ Top level
      - b2s4
      - 33
      - ``top_engine_random``
+   * - ``top_banks_interleave``
+     - default
+     - 313
+     - bank interleaving in model order: a run of consecutive lines written in part and read back, one set index in every bank filled past its ways in alternation so that each bank evicts only its own lines, and bursts over 2 to 64 lines (INCR, narrow and unaligned, WRAP windows of two and four lines) written and read by two partitions, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_interleave_min``
+     - min
+     - 314
+     - ``top_banks_interleave``
+   * - ``top_banks_interleave_b2s4``
+     - b2s4
+     - 316
+     - ``top_banks_interleave``
+   * - ``top_banks_random``
+     - default
+     - 315
+     - random traffic of three partitions with different masks over six runs of consecutive lines, with more long INCR bursts and a reordering, interleaving memory, then every line read back, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_random_b2s4``
+     - b2s4
+     - 317
+     - ``top_banks_random``
+   * - ``top_banks_random_b2s4_2``
+     - b2s4
+     - 318
+     - ``top_banks_random``
+   * - ``top_line_atomic_b2s4``
+     - b2s4
+     - 320
+     - ``top_line_atomic``
 
 Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1446,3 +1474,6 @@ Known weaknesses
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
+* The reference model installs a missing line when its line request is performed, while the block installs it at the fill pass, so in model order a burst that touches two lines of one set can see a hit where the model predicts a miss. ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` does not run in the b2s4 build, where its long bursts touch up to five lines of one set.
+* ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
+* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.

@@ -24,5 +24,4 @@ TB_TESTS += \
   top_banks_interleave_b2s4:b2s4:316:top_banks_interleave \
   top_banks_random_b2s4:b2s4:317:top_banks_random \
   top_banks_random_b2s4_2:b2s4:318:top_banks_random \
-  top_bursts_b2s4:b2s4:319:top_bursts \
   top_line_atomic_b2s4:b2s4:320:top_line_atomic

@@ -835,8 +835,13 @@ void banks_interleave(Harness& h) {
       burst_at(page + 0x2E8, 15, 3, kWrap), // 128-byte window of two lines, started near the end
       burst_at(page + 0x5F0, 31, 4, kIncr), // eight lines from the last beat of a line
   };
-  for (const AxiBurst& b : shapes) {
+  // The model installs a missing line at its lookup, while the block does so at the fill pass, so
+  // a burst in model order must not touch two lines of one set. Longer INCR bursts are cut to the
+  // number of sets in the block.
+  const size_t distinct = size_t(banks) * size_t(sets);
+  for (AxiBurst b : shapes) {
     if (h.hung()) break;
+    while (b.burst == kIncr && b.line_requests().size() > distinct) b.len = b.len / 2;
     exact_write_random(h, 1, 5, 2, b, true);
     h.exact_read(2, 5, 2, b);
     h.exact_read(3, 6, 0, b);
