@@ -456,6 +456,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 303
      - CLEAN, INVALIDATE and CLEAN_INVALIDATE by set and way while three ports read the target lines through an empty mask and two ports write other lines of the same sets, with the targets' write-backs, their data in memory when DONE is read, and their presence and data afterwards against the model
+   * - ``top_maint_set_way_traffic_2``
+     - default
+     - 321
+     - ``top_maint_set_way_traffic``
    * - ``top_maint_set_way_traffic_min``
      - min
      - 304
@@ -468,6 +472,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 306
      - INVALIDATE of clean and dirty lines by range, by set and way and by partition, with the ports idle and under the traffic of ``top_maint_set_way_traffic``: no write-back, and every later read of a dropped line returns what memory holds
+   * - ``top_maint_invalidate_dirty_2``
+     - default
+     - 322
+     - ``top_maint_invalidate_dirty``
    * - ``top_maint_invalidate_dirty_min``
      - min
      - 307
@@ -1455,7 +1463,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state`` and ``top_engine_random`` run at two banks, in the b2s4 build. The directed, error, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_line_atomic``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI

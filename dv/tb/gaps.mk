@@ -25,3 +25,6 @@ TB_TESTS += \
   top_banks_random_b2s4:b2s4:317:top_banks_random \
   top_banks_random_b2s4_2:b2s4:318:top_banks_random \
   top_line_atomic_b2s4:b2s4:320:top_line_atomic
+TB_TESTS += \
+  top_maint_set_way_traffic_2:default:321:top_maint_set_way_traffic \
+  top_maint_invalidate_dirty_2:default:322:top_maint_invalidate_dirty
