@@ -279,6 +279,34 @@ Top level
      - b2s4
      - 33
      - ``top_engine_random``
+   * - ``top_banks_interleave``
+     - default
+     - 313
+     - bank interleaving in model order: a run of consecutive lines written in part and read back, one set index in every bank filled past its ways in alternation so that each bank evicts only its own lines, and bursts over 2 to 64 lines (INCR, narrow and unaligned, WRAP windows of two and four lines) written and read by two partitions, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_interleave_min``
+     - min
+     - 314
+     - ``top_banks_interleave``
+   * - ``top_banks_interleave_b2s4``
+     - b2s4
+     - 316
+     - ``top_banks_interleave``
+   * - ``top_banks_random``
+     - default
+     - 315
+     - random traffic of three partitions with different masks over six runs of consecutive lines, with more long INCR bursts and a reordering, interleaving memory, then every line read back, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_random_b2s4``
+     - b2s4
+     - 317
+     - ``top_banks_random``
+   * - ``top_banks_random_b2s4_2``
+     - b2s4
+     - 318
+     - ``top_banks_random``
+   * - ``top_line_atomic_b2s4``
+     - b2s4
+     - 320
+     - ``top_line_atomic``
 
 Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,6 +456,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 303
      - CLEAN, INVALIDATE and CLEAN_INVALIDATE by set and way while three ports read the target lines through an empty mask and two ports write other lines of the same sets, with the targets' write-backs, their data in memory when DONE is read, and their presence and data afterwards against the model
+   * - ``top_maint_set_way_traffic_2``
+     - default
+     - 321
+     - ``top_maint_set_way_traffic``
    * - ``top_maint_set_way_traffic_min``
      - min
      - 304
@@ -440,6 +472,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 306
      - INVALIDATE of clean and dirty lines by range, by set and way and by partition, with the ports idle and under the traffic of ``top_maint_set_way_traffic``: no write-back, and every later read of a dropped line returns what memory holds
+   * - ``top_maint_invalidate_dirty_2``
+     - default
+     - 322
+     - ``top_maint_invalidate_dirty``
    * - ``top_maint_invalidate_dirty_min``
      - min
      - 307
@@ -447,7 +483,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_lock_suspend_walk``
      - default
      - 308
-     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk: the lines that survive pressure are those that the model locks for one prefix of the walk, LOCK_FAIL_CNT and the fills follow that prefix, at most 1 + 4 x ``NUM_BANKS`` lines are fetched more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
+     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk under a miss quota of 1 or 2: the lines that survive pressure are those that the model locks for one prefix of each bank's share of the walk, LOCK_FAIL_CNT and the fills follow those prefixes, each bank fetches at most 5 lines more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
    * - ``top_lock_suspend_walk_2``
      - default
      - 309
@@ -1427,7 +1463,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state`` and ``top_engine_random`` run at two banks, in the b2s4 build. The directed, error, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_line_atomic``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
@@ -1446,3 +1482,6 @@ Known weaknesses
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
+* The reference model installs a missing line when its line request is performed, while the block installs it at the fill pass, so in model order a burst that touches two lines of one set can see a hit where the model predicts a miss. ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` does not run in the b2s4 build, where its long bursts touch up to five lines of one set.
+* ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
+* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
