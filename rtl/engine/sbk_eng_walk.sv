@@ -69,9 +69,9 @@ module sbk_eng_walk
   // the compare, as the cursor loads
   logic                   bank_empty;
   logic                   bank_single;
-  logic [     WIDE_W-1:0] first_group;
-  logic [     WIDE_W-1:0] second_group;
-  logic [     WIDE_W-1:0] last_group;
+  logic [    GROUP_W-1:0] first_group;
+  logic [    GROUP_W-1:0] second_group;
+  logic [    GROUP_W-1:0] last_group;
   logic [LINE_ADDR_W-1:0] bank_first;
   logic [LINE_ADDR_W-1:0] bank_second;
   logic [LINE_ADDR_W-1:0] bank_last;
@@ -132,15 +132,15 @@ module sbk_eng_walk
     end
   end
 
-  assign first_group = {first_group_high_q, first_group_low_q};
-  assign second_group = {second_group_high_q, second_group_low_q};
-  assign last_group = {last_group_high_q, last_group_low_q};
+  assign first_group = GROUP_W'({first_group_high_q, first_group_low_q});
+  assign second_group = GROUP_W'({second_group_high_q, second_group_low_q});
+  assign last_group = GROUP_W'({last_group_high_q, last_group_low_q});
   assign bank_empty = last_group_high_q[HIGH_W-1] || first_group_high_q > last_group_high_q ||
       (first_group_high_q == last_group_high_q && low_greater_q);
   assign bank_single = first_group_high_q == last_group_high_q && low_equal_q;
-  assign bank_first = bank_line(GROUP_W'(first_group));
-  assign bank_second = bank_line(GROUP_W'(second_group));
-  assign bank_last = bank_line(GROUP_W'(last_group));
+  assign bank_first = bank_line(first_group);
+  assign bank_second = bank_line(second_group);
+  assign bank_last = bank_line(last_group);
 
   // cursor
   // The line after the current one, split into halves with a registered carry, and its match

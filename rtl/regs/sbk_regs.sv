@@ -36,7 +36,7 @@ module sbk_regs
   localparam int unsigned MIN_WAYS_W = WAY_W + 1;
   localparam int unsigned WORD_INDEX_W = REG_ADDR_W - 2;
   localparam int unsigned UMON_SLOT_WORDS = REG_UMON_CNT_STRIDE0 / 4;
-  localparam int unsigned UMON_WORDS = REG_UMON_CNT_COUNT0 * UMON_SLOT_WORDS;
+  localparam int unsigned UMON_OFFSET_W = $clog2(UMON_SLOT_WORDS);
 
   localparam logic [REG_W-1:0] BUILD0 =
       (REG_W'(NUM_WAYS) << REG_BUILD0_NUM_WAYS_LSB) |
@@ -158,8 +158,7 @@ module sbk_regs
   logic         [      MAX_PARTS-1:0][REG_W-1:0] misses;
   logic         [      MAX_PARTS-1:0][REG_W-1:0] writebacks;
   logic                                          count_clear;
-  logic         [   WORD_INDEX_W-1:0]            umon_word;
-  logic         [   WORD_INDEX_W-1:0]            umon_offset;
+  logic         [  UMON_OFFSET_W-1:0]            umon_offset;
   logic         [    UMON_SLOT_W-1:0]            umon_slot;
   logic                                          umon_hit;
 
@@ -532,16 +531,23 @@ module sbk_regs
   assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_EPOCH_BITS) && rst_n;
   assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_DONE_BITS) && rst_n;
 
-  // UMON_CNT slot and counter; the slot stride of 18 words is split with compares
+  // UMON_CNT slot and counter
+  // Each slot's counter block is matched against its own constant bounds, and its counter index
+  // is the low word bits less the slot's base, all in parallel, because the slot stride of 18
+  // words would otherwise put a subtract and a multiply behind the slot compare.
   always_comb begin
-    umon_word = entry(address, REG_UMON_CNT_OFFSET);
-    umon_slot = '0;
-    for (int slot = 1; slot < UMON_SLOTS; slot++) begin
-      if (umon_word >= WORD_INDEX_W'(slot * UMON_SLOT_WORDS)) umon_slot = UMON_SLOT_W'(slot);
+    umon_slot   = '0;
+    umon_offset = '0;
+    umon_hit    = 1'b0;
+    for (int slot = 0; slot < UMON_SLOTS; slot++) begin
+      if (in_range(address, REG_UMON_CNT_OFFSET + REG_ADDR_W'(4 * slot * UMON_SLOT_WORDS),
+                   UMON_COUNTERS)) begin
+        umon_hit    = 1'b1;
+        umon_slot   = umon_slot | UMON_SLOT_W'(slot);
+        umon_offset = umon_offset | UMON_OFFSET_W'(address[UMON_OFFSET_W+1:2] -
+            UMON_OFFSET_W'(32'(REG_UMON_CNT_OFFSET >> 2) + slot * UMON_SLOT_WORDS));
+      end
     end
-    umon_offset = umon_word - WORD_INDEX_W'(umon_slot) * WORD_INDEX_W'(UMON_SLOT_WORDS);
-    umon_hit = in_range(address, REG_UMON_CNT_OFFSET, UMON_WORDS) &&
-        umon_offset < WORD_INDEX_W'(UMON_COUNTERS);
   end
 
   assign umon.read_slot  = umon_hit ? umon_slot : '0;
