@@ -640,6 +640,9 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_ecc_data``
      - 1
      - single and double data errors, correction passes, byte writes into corrected and poisoned words, eviction with poison
+   * - ``bank_poison_merge``, ``bank_poison_merge_small``
+     - 1, 2
+     - writes merged into a miss whose fill brings a poisoned word: a partial write before and after a full-word write, two partial writes that cover the word, and the same writes leaving as a bypass write. Expect SLVERR for each partial write into the still poisoned word, the word poisoned or good in merge order, and its strobes clear in the bypass write
    * - ``bank_dr10``
      - 1
      - DR-10 dirty evictions with a slowly draining victim register
