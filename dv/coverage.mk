@@ -5,8 +5,9 @@ COV_DIR = $(abspath $(BUILD))/coverage
 COV_TREE = $(COV_DIR)/tree
 # the folder that tb.mk gives a Verilator build with coverage
 COV_TB_BUILD = $(abspath $(BUILD))/tb/verilator-coverage
-# harness builds whose tests are run (default m4 p8 min max umon_b1 umon_s16)
-COV_BUILDS ?= default
+# harness builds whose tests are run, built side by side, since each build spends most of its time
+# in one compiler process
+COV_BUILDS ?= default m4 p8 min max umon_b1 umon_s16
 COV_JOBS ?= 3
 COV_TIMEOUT ?= 1200
 COV_MINIMUM := 90
@@ -29,16 +30,14 @@ coverage:
 	@test -z "$(strip $(COV_UNLISTED))" || { echo "coverage: no build known for $(COV_UNLISTED)"; exit 1; }
 	@test -n "$(strip $(COV_RUNS))" || { echo "coverage: no tests in the builds $(COV_BUILDS)"; exit 1; }
 	@started=$$(date +%s); status=0; \
-	cp -a Makefile dv sw tools $(COV_TREE)/ && cp -a $(RTL)/. $(COV_TREE)/rtl/ || exit 1; \
+	cp -a Makefile dv doc sw tools $(COV_TREE)/ && cp -a $(RTL)/. $(COV_TREE)/rtl/ || exit 1; \
 	echo "coverage: $(words $(COV_RUNS)) tests of the builds $(COV_BUILDS), sources $$(git describe --always --dirty)" \
 	  | tee $(COV_DIR)/sources.txt; \
 	git status --porcelain -- Makefile $(RTL) dv sw tools >> $(COV_DIR)/sources.txt; \
 	git diff HEAD -- Makefile $(RTL) dv sw tools > $(COV_DIR)/sources.diff; \
 	\
-	for build in $(COV_BUILDS); do \
-	  $(COV_MAKE) -C $(COV_TREE) $(COV_TB_BUILD)/$$build/sbk_tb || exit 1; \
-	  rm -f $(COV_TB_BUILD)/$$build/coverage-*.dat; \
-	done; \
+	$(COV_MAKE) -C $(COV_TREE) -j $(COV_JOBS) $(foreach b,$(COV_BUILDS),$(COV_TB_BUILD)/$(b)/sbk_tb) || exit 1; \
+	for build in $(COV_BUILDS); do rm -f $(COV_TB_BUILD)/$$build/coverage-*.dat; done; \
 	echo "coverage: built in $$(( $$(date +%s) - started )) s"; \
 	\
 	(cd $(COV_TREE) && MAKEFLAGS="BUILD=$(abspath $(BUILD)) TB_VERILATE=verilator TB_COVERAGE=1" \

@@ -28,3 +28,16 @@ checkers/sbk_frontend_bind.sv
 checkers/sbk_umon_bind.sv
 checkers/sbk_engine_bind.sv
 checkers/sbk_alloc_bind.sv
+checkers/sbk_cover_bank.sv
+checkers/sbk_cover_bank_eng.sv
+checkers/sbk_cover_lock.sv
+checkers/sbk_cover_evict.sv
+checkers/sbk_cover_dnm.sv
+checkers/sbk_cover_regs.sv
+checkers/sbk_cover_alloc.sv
+checkers/sbk_cover_umon.sv
+checkers/sbk_cover_arb.sv
+checkers/sbk_cover_port.sv
+checkers/sbk_cover_xmon.sv
+checkers/sbk_cover_top.sv
+checkers/sbk_cover_bind.sv
