@@ -1026,8 +1026,12 @@ Cover points
 ------------
 
 Each cover point below is a situation that the plan requires a test to create.
-A test reaches a point when its sequence builds the situation, and the table says when the test also fails without it.
-No coverage run collects these points yet, so reaching a point has not been measured.
+Every point is written as a cover property, or as the bins of a covergroup, in the checker modules ``rtl/checkers/sbk_cover_*.sv``, which ``rtl/sbk_sva.f`` binds in every simulation.
+A point whose name extends a name of the tables (``cp_write_hit_partial`` extends ``cp_write_hit``) belongs to that row.
+``make coverage`` counts the hits of every point over the harness tests of its builds (see `Coverage`_).
+It fails when a point named here is not written, when a written point is not named here, and when a point has no hit and is not listed under `Cover points not reached`_.
+The tests in the column "Reached by" are those the plan wrote for the situation, and the table says when the test also fails without it.
+``build/coverage/cover_points.txt`` gives the hits of every point and the harness tests that reached it in the last run.
 
 Features
 ~~~~~~~~
@@ -1039,90 +1043,147 @@ Features
    * - Cover point
      - Situation
      - Reached by
-   * - ``cp_read_hit``, ``cp_write_hit``
-     - read and write hits
+   * - ``cp_read_hit``, ``cp_write_hit``, ``cp_write_hit_partial``
+     - read hit, write hit of whole words, write hit with a partial word
      - ``top_directed`` (outcome required)
    * - ``cp_miss_fill``, ``cp_write_miss_full``
-     - partial write miss with a fill, full-line write miss without one
+     - read or partial write miss with a fill, full-line write miss without one
      - ``top_directed`` (outcome required)
+   * - ``cp_merge_read``, ``cp_merge_write_partial``, ``cp_merge_write_full``
+     - secondary read and secondary partial and full-word write merged into a miss entry
+     - ``top_dr4_target_overflow``, ``top_model_cex_6``
    * - ``cp_dirty_eviction``
      - dirty victim written back
      - ``top_directed`` (required)
-   * - ``cp_bypass``
-     - read and write under an empty mask
+   * - ``cp_bypass_read``, ``cp_bypass_write``, ``cp_bypass_merged_write``
+     - read and write under an empty mask, and merged writes leaving as one bypass write
      - ``top_directed`` (outcome required), ``bank_bypass``
+   * - ``cp_bypass_locked_mask``
+     - a fill pass that finds every way of a non-empty mask locked
+     - ``top_lock_all_ways`` (bypassed misses required by the model)
    * - ``cp_hit_other_way``
      - hit in a way outside the requester's mask
      - ``top_directed`` (outcome required)
-   * - ``cp_merge_targets_full``
-     - secondary reads and writes past eight targets
+   * - ``cp_merge_targets_full_read``, ``cp_merge_targets_full_write``
+     - secondary read or write past eight targets
      - ``bank_dr4`` (required), ``top_dr4_target_overflow``
-   * - ``cp_quota_reject``
-     - primary miss at its partition's quota
+   * - ``cp_quota_reject``, ``cp_quota_reject_preload``
+     - primary miss or preload miss at its partition's quota
      - ``bank_dr5`` (required), ``top_dr5_quota_one_random``
-   * - ``cp_mshr_full``
-     - primary miss with every MSHR in use
-     - ``bank_dr6`` (built, not counted), ``top_model_cex_14`` (every MSHR of the bank taken), ``top_dr6_tag_flip_fills_pending``
-   * - ``cp_eb_forward``, ``cp_eb_partial_wait``, ``cp_eb_newest``
-     - forward from a full entry, fill held by a partial entry, lookup of the newest of several entries
+   * - ``cp_mshr_full``, ``cp_mshr_full_preload``
+     - primary miss or preload miss with every miss entry in use
+     - ``bank_dr6`` (built, not counted), ``top_model_cex_14`` (every miss entry of the bank taken), ``top_dr6_tag_flip_fills_pending``
+   * - ``cp_eb_forward``, ``cp_eb_forward_alloc``, ``cp_eb_partial_wait``, ``cp_eb_newest``, ``cp_eb_newest_claimed``
+     - forward from a full entry, miss entry waiting for a partial entry's write response, a second entry of one line, and a claim of the newest of several entries
      - ``evict_forward``, ``evict_partial``, ``evict_newest`` (all required)
    * - ``cp_eb_full``
      - no free eviction buffer entry
      - ``evict_full``, ``bank_dr2`` (required)
-   * - ``cp_fill_error``, ``cp_write_error``
+   * - ``cp_fill_error``, ``cp_write_error_writeback``, ``cp_write_error_bypass``
      - SLVERR or DECERR on a fill, on a write-back and on a bypass write
      - ``top_errors`` (logged values required), ``evict_errors``
-   * - ``cp_exclusive``
-     - exclusive success, failure, pair over two lines, 17 pairs, two-port race
+   * - ``cp_exclusive_success``, ``cp_exclusive_fail``, ``cp_exclusive_replace_oldest``, ``cp_exclusive_two_banks``
+     - exclusive success and failure, a 17th pair replacing the oldest, exclusive writes in two banks in one cycle
      - ``top_exclusive`` (responses required)
-   * - ``cp_partition_error``
-     - partition ID at or above ``NUM_PARTITIONS``
+   * - ``cp_partition_error``, ``cp_partition_error_waits``, ``cp_partition_error_logged``
+     - partition ID at or above ``NUM_PARTITIONS``, its event waiting for the error log, and its interrupt
      - ``top_part_range`` (required), ``frontend_mixed``
-   * - ``cp_mask_commit_traffic``
-     - mask commits under traffic
+   * - ``cp_mask_commit_traffic``, ``cp_mask_commit_software``
+     - mask change while a bank has a request at D, and a software commit
      - ``top_mask_commit`` (at least 5 required)
    * - ``cp_tag_single``, ``cp_tag_double``, ``cp_tag_stuck``
-     - tag errors corrected in flight, invalidated, and stuck
+     - tag errors corrected in flight, invalidated, and found again in a set corrected before
      - ``bank_dr6``, ``bank_tag_uncorrectable`` (required), ``bank_tag_stuck``, ``top_ecc_tag`` (one extra cycle and invalidation required), ``top_tag_stuck`` (required), ``top_dr6_tag_flip_fills_pending``
-   * - ``cp_data_single``, ``cp_data_poison``
-     - data word corrected with a correction pass, data word poisoned
+   * - ``cp_data_single``, ``cp_data_poison``, ``cp_correction_pass``
+     - data word corrected, data word poisoned, correction pass at D
      - ``bank_ecc_data`` (required), ``top_ecc_data`` (required), ``top_dr8_poison_round_trip``
-   * - ``cp_poison_full``
-     - poison table full
-     - ``evict_poison`` (required), ``top_irq_sources`` (FATAL on the ninth line required)
+   * - ``cp_poison_entry_made``, ``cp_poison_entry_updated``, ``cp_poison_entry_cleared``, ``cp_poison_fill_match``, ``cp_poison_full``, ``cp_poison_full_event``
+     - every event of the poison table: an entry made, an entry's mask changed by a write-back, an entry cleared by whole-word writes, a fill read matching an entry, a poisoned write-back meeting a full table, and the fatal error event
+     - ``evict_poison`` (required), ``top_dr8_poison_round_trip``, ``top_irq_sources`` (FATAL on the ninth line required)
+   * - ``cp_irq_ecc_corrected``, ``cp_irq_ecc_uncorrectable``, ``cp_irq_downstream_error``, ``cp_irq_fatal``, ``cp_irq_partition_error``, ``cp_irq_epoch``, ``cp_irq_lock_done``, ``cp_irq_maint_done``
+     - every interrupt cause of IRQ_STATUS set by its event
+     - ``top_irq_sources`` (required, PART_ERR only at builds with fewer than 16 partitions)
+   * - ``cp_error_events_same_cycle``
+     - error events of two sources in one cycle
+     - ``top_ecc_traffic``
    * - ``cp_reset_traffic``
      - reset in mid-traffic
      - ``top_reset_traffic``, ``top_reset_engines``, ``frontend_reset``, ``evict_reset`` (required), ``regs_reset_mid_traffic``, ``engine_reset``
    * - ``cp_reset_first_access``
-     - access in the first cycle after the sweep
+     - address handshake in the first cycle that a ready is high after reset
      - ``top_reset_access`` (required), ``frontend_reset`` (required), ``regs_reset_mid_traffic``
    * - ``cp_rrb_full``
      - read return buffer full with R held
      - ``frontend_rrb_full`` (required)
    * - ``cp_wrr_weights``
-     - grant shares at unequal weights
-     - ``frontend_wrr`` (required)
+     - grant while valid sources have unequal weights
+     - ``frontend_wrr`` (required), ``top_cover_weights``
+   * - ``cp_wrr_port0_min``, ``cp_wrr_port1_min``, ``cp_wrr_port2_min``, ``cp_wrr_port3_min``, ``cp_wrr_port4_min``, ``cp_wrr_engine_min``
+     - grant to a port or the engine input whose weight field is 0
+     - ``top_cover_weights``
+   * - ``cp_wrr_port0_max``, ``cp_wrr_port1_max``, ``cp_wrr_port2_max``, ``cp_wrr_port3_max``, ``cp_wrr_port4_max``, ``cp_wrr_engine_max``
+     - the 15th grant in a row to a port or the engine input whose weight is 15
+     - ``top_cover_weights``
    * - ``cp_engine_request``
-     - lock, maintenance or scrub request in a bank
+     - lock, maintenance or scrub request accepted in a bank
      - ``bank_preload``, ``bank_maint``, ``bank_scrub`` (all required), ``bank_rand_engine``, ``top_engine_random`` (at least 20 commands required)
-   * - ``cp_monitor_update``, ``cp_epoch``
-     - directory update, epoch halving
-     - ``umon_atd_directed``, ``umon_ctr_epoch`` (both required), ``top_umon_counters`` (counters and an epoch end required)
-   * - ``cp_reallocation``
-     - automatic reallocation under traffic
-     - ``top_perf_realloc_stall`` (a mask change under hit traffic required), ``top_alloc_commit_fill`` (an engine commit with a fill in flight required), ``top_alloc_epochs`` (masks predicted over six epochs, with the traffic drained before each epoch end)
-   * - ``cp_preload``, ``cp_release``, ``cp_suspend``
-     - lock engine commands
-     - ``bank_preload``, ``bank_release``, ``engine_lock_suspend`` (all required), ``top_lock_suspend`` (a suspend in the middle of a preload required), ``top_lock_relocate``, ``top_lock_release_race``
+   * - ``cp_monitor_update``, ``cp_monitor_update_banks_together``, ``cp_monitor_rebind``
+     - directory update, updates from two banks in one cycle, a slot bound again
+     - ``umon_atd_directed`` (required), ``top_umon_counters``
+   * - ``cp_epoch``, ``cp_epoch_halving_with_event``
+     - epoch end, and an epoch end that halves the counters in the cycle of a monitor event
+     - ``umon_ctr_epoch`` (required), ``top_umon_counters`` (counters and an epoch end required)
+   * - ``cp_reallocation``, ``cp_alloc_error``, ``cp_alloc_pin``, ``cp_alloc_pin_unheld``, ``cp_alloc_minimum``, ``cp_alloc_tie``
+     - an automatic reallocation committed, and an allocation that fails for minima above the pool, meets a pinned way held by a participant and one held by none, raises a participant to its minimum, and grants between two equal utilities per way
+     - ``top_alloc_epochs`` (masks predicted over six epochs), ``top_perf_realloc_stall`` (a mask change under hit traffic required), ``top_alloc_commit_fill`` (an engine commit with a fill in flight required)
+   * - ``cp_preload``, ``cp_preload_miss``, ``cp_preload_fill``, ``cp_preload_fill_failed``, ``cp_preload_failure_counted``
+     - PRELOAD command, preload miss, its fill pass, a preload whose fill failed, and a failure counted in LOCK_FAIL_CNT
+     - ``bank_preload`` (required), ``top_lock_ranges``, ``top_lock_relocate``
+   * - ``cp_preload_lock_in_place``, ``cp_preload_lock_dirty``, ``cp_preload_relock_own``, ``cp_preload_relocate_clean_victim``, ``cp_preload_relocate_dirty_victim``, ``cp_preload_fail_locked_other``
+     - preload against a clean, a dirty and an own locked line in the mask, a relocation with a clean and with a dirty victim, and a line locked by another partition
+     - ``bank_preload`` (required), ``top_lock_relocate``, ``top_lock_other_partition``
+   * - ``cp_release``, ``cp_release_nothing``, ``cp_release_command``, ``cp_suspend``, ``cp_suspend_idle``
+     - release pass with and without locked lines, RELEASE command, SUSPEND of a running and of an idle engine
+     - ``bank_release``, ``engine_lock_suspend`` (all required), ``top_lock_suspend`` (a suspend in the middle of a preload required), ``top_lock_release_race``
    * - ``cp_maintenance``
-     - clean, invalidate and clean-and-invalidate by range, set and way, partition
+     - every operation (clean, invalidate, clean and invalidate) by every scope (range, set and way, partition) against an absent, clean, dirty and locked line, as the 36 bins of the cross ``operation_scope_line``
      - ``top_maint_ops`` (every operation and scope in model order), ``bank_maint`` (required), ``engine_maint_range``, ``engine_maint_set_way``, ``engine_maint_partition``
-   * - ``cp_scrub``
-     - patrol scrub finding and correcting an error
+   * - ``cp_scrub_valid``, ``cp_scrub_invalid``
+     - scrub request to a valid and to an invalid way
      - ``top_scrub_idle`` (corrections and log required), ``top_scrub_traffic``, ``bank_scrub`` (required), ``engine_scrub``
-   * - ``cp_counters``
-     - OCC, HIT, MISS and WB counts against the model
+   * - ``cp_counters_hit``, ``cp_counters_miss``, ``cp_counters_occupancy``, ``cp_counters_writeback``
+     - hit, miss, occupancy change and write-back events of a bank
      - ``top_counters`` (required), ``regs_counters`` (required), and every bank test through its counter events
+
+Rejects and holds at D
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each reject reason and each hold of stage D is a point of its own, split by the cause the architecture manual gives for it (Bank, Rejects and blocking).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Situation
+   * - ``cp_line_busy_write_after_read``
+     - write to a line whose miss entry holds a read target
+   * - ``cp_line_busy_pass_in_flight``
+     - port request at D to a line whose miss entry has its fill pass in the pipeline
+   * - ``cp_line_busy_preload``, ``cp_line_busy_maint``
+     - preload or line maintenance request to a line with a miss entry
+   * - ``cp_eb_full_bypass_write``, ``cp_eb_full_clean``, ``cp_eb_full_relocation``
+     - bypass write, clean of a dirty line or relocation of a dirty victim without an eviction buffer grant
+   * - ``cp_eb_full_fill_victim``, ``cp_eb_full_fill_bypass``
+     - fill pass with a dirty victim, or with merged writes and no way, without an eviction buffer grant
+   * - ``cp_eb_full_victim_register``
+     - any pass rejected while the victim register is full
+   * - ``cp_reject_tag_ecc``
+     - reject for a tag syndrome
+   * - ``cp_hold_data_booked``, ``cp_hold_set``, ``cp_hold_response_space``, ``cp_hold_fill_reselect``, ``cp_hold_preload_decide``
+     - D held for a booked data array, a set held by a read-modify-write, no response space, a fill pass choosing its victim again, and the first cycle of a preload
+
+MSHR full, quota and target list rejects are the rows ``cp_mshr_full``, ``cp_quota_reject`` and ``cp_merge_targets_full`` above.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1135,31 +1196,79 @@ Corner cases
      - Situation
      - Reached by
    * - ``cc_commit_fill_in_flight``
-     - mask commit while a fill is in flight to a way that changes owner
+     - a fill pass installs into a way of another owner after a mask change made while miss entries were in flight
      - ``top_mask_commit`` (commit before the fill ends required, victim checked by the model), ``top_alloc_commit_fill`` (a software and an engine commit before the fill ends required, victim checked by the model), ``bank_bypass`` (mask emptied before the fill pass)
    * - ``cc_lock_other_way``
-     - lock request for a line held in another partition's way
+     - lock request for a line held outside the requester's mask, relocated
      - ``top_lock_relocate`` (relocation with clean and dirty victims, checked by the model), ``bank_preload`` (relocation required)
    * - ``cc_all_ways_locked``
-     - a partition whose ways are all locked
+     - a preload of a line outside the mask when every way of the mask is locked
      - ``top_lock_all_ways`` (failed preloads and bypassed misses required by the model), ``bank_preload`` (two failed preloads required)
    * - ``cc_release_vs_miss``
-     - release sweep racing with misses to the same sets
-     - ``top_lock_release_race`` (the release is sent under the misses, and the overlap is not measured), ``bank_release`` (the release pass between two fill passes of its set required)
+     - release pass that unlocks lines of a set with a miss entry in flight
+     - ``top_lock_release_race`` (the release is sent under the misses), ``bank_release`` (the release pass between two fill passes of its set required)
    * - ``cc_exclusive_after_eviction``
-     - exclusive write after its line was evicted
+     - successful exclusive write that misses, because its line was evicted after the exclusive read
      - ``top_exclusive`` (clean and dirty line, EXOKAY required), ``top_maint_exclusive`` (eviction by maintenance, EXOKAY required), ``bank_maint``
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
-Each case of the design review is a cover point named after its row (``dr1`` to ``dr16``).
-The design review lists the tests that reach each one.
-Every case from ``dr1`` to ``dr16`` is reached.
-Every case except ``dr13`` is also reached at the top level, and ``dr13`` is reached in the eviction buffer tests only.
-``dr6``, ``dr7`` and ``dr8`` are reached at the top level by ``top_dr6_tag_flip_fills_pending``, ``top_dr7_sampling_all_banks`` and ``top_dr8_poison_round_trip``.
-The relocation case of ``dr3`` is reached by ``bank_preload`` and ``top_lock_relocate``.
-The fourth case of the second review (``dr15``) is reached by ``alloc_engine`` and ``top_alloc_epochs``, and the fifth (``dr16``) by ``bank_preload``, ``top_lock_preload_vs_miss`` and ``top_model_cex_10``.
+Each case of the design review is a cover point named after its row.
+The design review lists the tests that reach each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Situation
+   * - ``dr1_second_miss_next_cycle``
+     - a port request to a line whose miss entry was allocated in the cycle before
+   * - ``dr2_victim_read_next_cycle``
+     - a port request to a dirty victim one cycle after the pass that evicts it
+   * - ``dr3_set_held``
+     - a request waiting at D for a set held by a read-modify-write
+   * - ``dr4_target_list_full``
+     - a reject for a full target list
+   * - ``dr5_quota_freed_after_reject``
+     - a quota reject followed in the next cycle by a free quota of that partition
+   * - ``dr6_fill_pass_tag_correction``
+     - a fill pass that corrects a tag entry in flight
+   * - ``dr7_sampled_outside_bank_0``
+     - a monitor event from a bank other than bank 0
+   * - ``dr8_poisoned_refill``
+     - a fill read that matches a poison table entry
+   * - ``dr9_last_miss_entry``
+     - a port miss that takes the last idle miss entry of its bank
+   * - ``dr10_banks_write_victims_together``, ``dr10_victim_register_full``
+     - victim data from two banks for the buffer in one cycle, and a reject for a full victim register
+   * - ``dr11_first_install_of_set``
+     - the first install into a set after reset
+   * - ``dr12_bypass_behind_full_entry``
+     - a bypass write entry made behind a full entry of its line that waits for its write response
+   * - ``dr13_claim_meets_write_response``
+     - a claim pending or made while the entry's write response arrives or has arrived
+   * - ``dr14_stuck_tag_again``
+     - a tag correction in a set corrected before
+   * - ``dr15_members_share_ways``
+     - two participants of an allocation that hold the same pool ways
+   * - ``dr16_preload_meets_miss``
+     - a preload rejected for a miss entry of its line
+
+Cover points not reached
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points below had no hit in the last ``make coverage`` run, for the reason given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Reason
+   * - ``cp_reject_tag_ecc``
+     - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
 
 Invariants
 ~~~~~~~~~~

@@ -46,20 +46,23 @@ coverage:
 	  > $(COV_DIR)/runs.txt 2>&1 || status=1; \
 	grep -v '^PASS' $(COV_DIR)/runs.txt; \
 	\
-	dats=; \
+	dats=; runs=; \
 	for run in $(COV_RUNS); do \
 	  dat=$(COV_TB_BUILD)/$${run#*:}/coverage-$${run%%:*}.dat; \
 	  if ! grep -q "^PASS   $${run%%:*} " $(COV_DIR)/runs.txt; then echo "coverage: $${run%%:*} failed, not counted"; \
-	  elif [ -s $$dat ]; then dats="$$dats $$dat"; else echo "coverage: $${run%%:*} wrote no $$dat"; status=1; fi; \
+	  elif [ -s $$dat ]; then dats="$$dats $$dat"; runs="$$runs $${run%%:*}=$$dat"; \
+	  else echo "coverage: $${run%%:*} wrote no $$dat"; status=1; fi; \
 	done; \
-	if [ -z "$$dats" ] || ! verilator_coverage --unlink --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1; then \
+	if [ -z "$$dats" ] || ! verilator_coverage --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1; then \
 	  echo "coverage: no merged data, see $(COV_DIR)/merge.log"; exit 1; fi; \
 	\
 	cd $(COV_TREE) || exit 1; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null 2>&1 \
 	  || { echo "coverage: annotation failed"; status=1; }; \
 	python3 dv/coverage_summary.py $(COV_DIR)/merged.dat --dirs "$(COV_DIRS)" --excluded "$(COV_EXCLUDED)" \
-	  --waivers $(COV_WAIVERS) --minimum $(COV_MINIMUM) --out $(COV_DIR) || status=1; \
+	  --waivers $(COV_WAIVERS) --minimum $(COV_MINIMUM) --plan doc/verification.rst --out $(COV_DIR) \
+	  --runs $$runs || status=1; \
+	rm -f $$dats; \
 	echo "coverage: $$(( $$(date +%s) - started )) s, files in $(COV_DIR)"; \
-	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; else echo "coverage: line and branch targets met"; fi; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; else echo "coverage: line, branch and cover point targets met"; fi; \
 	exit $$status

@@ -53,7 +53,8 @@ def line_set(text):
 
 def point_kind(page):
     prefix = page.split("/", 1)[0]
-    return {"v_line": "line", "v_branch": "branch", "v_user": "user"}.get(prefix, prefix)
+    return {"v_line": "line", "v_branch": "branch", "v_user": "user",
+            "v_covergroup": "covergroup"}.get(prefix, prefix)
 
 
 def read_waivers(path):
@@ -77,6 +78,47 @@ def read_waivers(path):
     return waivers
 
 
+PLANNED = re.compile(r"^(cp|cc)_|^dr\d+(_|$)")
+
+
+def read_plan(path):
+    """Cover point names of the test plan, and the points it lists as not reached."""
+    if not path.exists():
+        sys.exit(f"{path}: no such file")
+    named = set()
+    unreached = {}
+    section = ""
+    in_points = False
+    lines = path.read_text().splitlines()
+    for number, line in enumerate(lines, start=1):
+        if number < len(lines) and re.fullmatch(r"[-~=^]{3,}", lines[number].strip() or "x") \
+                and len(lines[number].strip()) >= len(line.strip()) > 0:
+            section = line.strip()
+            if lines[number].strip()[0] == "-":
+                in_points = section == "Cover points"
+            continue
+        if not in_points:
+            continue
+        for name in re.findall(r"``([a-z][a-z0-9_.]*)``", line):
+            if PLANNED.match(name):
+                named.add(name)
+        if section == "Cover points not reached":
+            match = re.match(r"^\s*\* - ``([a-z][a-z0-9_.]*)``", line)
+            if match:
+                unreached[match.group(1)] = number
+    if not named:
+        sys.exit(f"{path}: no cover points found in the section Cover points")
+    return named, unreached
+
+
+def covered_by(point, names):
+    """The plan name that a point of the coverage data belongs to, if any."""
+    for name in names:
+        if point == name or point.startswith(name + "_") or point.startswith(name + "."):
+            return name
+    return None
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "   n/a"
 
@@ -89,6 +131,9 @@ def main():
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--out", required=True, help="folder for the file table and the misses")
+    parser.add_argument("--plan", required=True, help="test plan naming the cover points")
+    parser.add_argument("--runs", nargs="*", default=[],
+                        help="coverage files of single tests, NAME=FILE, to name the tests of each point")
     args = parser.parse_args()
 
     dirs = args.dirs.split()
@@ -103,11 +148,18 @@ def main():
     spans = {}
     items = {}
     users = collections.defaultdict(int)
+    places = {}
     for fields, count in read_points(pathlib.Path(args.data)):
         kind = point_kind(fields["page"])
         file_name = fields["f"]
         if kind == "user":
-            users[(file_name, int(fields["l"]), fields["o"])] += count
+            users[(fields["o"], file_name)] += count
+            places[(fields["o"], file_name)] = int(fields["l"])
+            continue
+        if kind == "covergroup":
+            # the hierarchy of a bin is group.point.bin, the same in every instance
+            users[(fields["h"], file_name)] += count
+            places[(fields["h"], file_name)] = int(fields["l"])
             continue
         if kind not in KINDS:
             errors.append(f"point of unknown kind {fields['page']} in {file_name}")
@@ -184,9 +236,45 @@ def main():
     summary = [row(folder, per_dir[folder]) for folder in dirs]
     summary.append(row("overall", overall))
     user_hit = sum(1 for count in users.values() if count)
-    summary.append(f"{'cover properties':<34} {user_hit}/{len(users)} reached")
-    planned = [name for (_, _, name) in users if re.match(r"(cp|cc)_|dr\d+", name)]
-    summary.append(f"{'test plan cover points':<34} {len(planned)} written as cover properties")
+    summary.append(f"{'cover properties and bins':<34} {user_hit}/{len(users)} reached")
+
+    # test plan cover points against the data
+    named, unreached = read_plan(pathlib.Path(args.plan))
+    planned = {}
+    for (name, _), count in users.items():
+        if PLANNED.match(name):
+            planned[name] = planned.get(name, 0) + count
+    for name in sorted(named):
+        if not any(covered_by(point, [name]) for point in planned):
+            errors.append(f"cover point {name} of the test plan is not written")
+    for point in sorted(planned):
+        if not covered_by(point, named):
+            errors.append(f"cover point {point} is not named in the test plan")
+    missed = sorted(point for point, count in planned.items() if not count)
+    for point in missed:
+        if point not in unreached:
+            errors.append(f"cover point {point} was not reached, and the test plan does not list it")
+    notes = []
+    for point, number in sorted(unreached.items()):
+        if point not in planned:
+            errors.append(f"line {number} of {args.plan} lists {point}, which is no cover point")
+        elif planned[point]:
+            notes.append(f"{point} is listed as not reached but was reached {planned[point]} times")
+    reached_by = collections.defaultdict(list)
+    for run in args.runs:
+        test, _, data = run.partition("=")
+        for fields, count in read_points(pathlib.Path(data)):
+            kind = point_kind(fields["page"])
+            name = fields["o"] if kind == "user" else fields["h"] if kind == "covergroup" else ""
+            if count and PLANNED.match(name) and test not in reached_by[name]:
+                reached_by[name].append(test)
+    with (out / "cover_points.txt").open("w") as handle:
+        for point, count in sorted(planned.items()):
+            tests = " ".join(sorted(reached_by[point]))
+            handle.write(f"{point} {count} {tests}\n".rstrip() + "\n")
+    plan_hit = sum(1 for count in planned.values() if count)
+    summary.append(f"{'test plan cover points':<34} {plan_hit}/{len(planned)} reached, "
+                   f"{len(missed)} listed as not reached")
     summary.append(f"{'exclusions':<34} {len(waived)} points, {len(used)} entries of {args.waivers}")
 
     # files, least covered first by the share of their points reached
@@ -205,11 +293,13 @@ def main():
             label = f"{kind} {name}".strip()
             handle.write(f"{file_name}:{line_number} {label}: {text}\n")
     with (out / "cover_properties.txt").open("w") as handle:
-        for (file_name, line_number, name), count in sorted(users.items()):
-            handle.write(f"{count:10d}  {name}  {file_name}:{line_number}\n")
+        for (name, file_name), count in sorted(users.items()):
+            handle.write(f"{count:10d}  {name}  {file_name}:{places[(name, file_name)]}\n")
 
     print("\n".join(summary))
     (out / "summary.txt").write_text("\n".join(summary) + "\n")
+    for note in notes:
+        print(f"coverage: note: {note}")
     for error in errors:
         print(f"coverage: error: {error}")
     if errors:
