@@ -4,6 +4,7 @@ module sbk_cover_bank
 #(
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
+    parameter int unsigned SETS_PER_BANK  = 256,
     parameter int unsigned MSHRS_PER_BANK = 16
 ) (
     input logic clk,
@@ -51,7 +52,9 @@ module sbk_cover_bank
     input logic                             pass_preload,
     input logic                             install,
     input logic                             victim_dirty,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic       [         WAY_W-1:0] victim_way,
+    /* verilator lint_on UNUSEDSIGNAL */
     input tag_entry_t [      NUM_WAYS-1:0] d_row,
     input logic       [      NUM_WAYS-1:0] row_valid,
     input logic       [      NUM_WAYS-1:0] row_lock,
@@ -77,6 +80,7 @@ module sbk_cover_bank
 );
 
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
+  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
   localparam int unsigned SET_SPAN = 2 ** SET_W;
 
@@ -117,7 +121,7 @@ module sbk_cover_bank
   assign is_scrub     = d_req.cls == CLS_SCRUB;
   assign rejected     = leave && !accept;
   assign match_any    = |match_first;
-  assign d_set        = line_set(req.line, BANK_BITS);
+  assign d_set        = line_set(req.line, BANK_BITS, SET_BITS);
   assign hit_index    = d_way[WAY_IDX_W-1:0];
   assign victim_index = victim_way[WAY_IDX_W-1:0];
   assign usable       = mask & ~(row_valid & row_lock);
@@ -126,7 +130,7 @@ module sbk_cover_bank
   always_comb begin
     set_has_miss = 1'b0;
     for (int entry = 0; entry < MSHRS_PER_BANK; entry++) begin
-      if (mshr_visible[entry] && line_set(mshr_lines[entry], BANK_BITS) == d_set) begin
+      if (mshr_visible[entry] && line_set(mshr_lines[entry], BANK_BITS, SET_BITS) == d_set) begin
         set_has_miss = 1'b1;
       end
     end

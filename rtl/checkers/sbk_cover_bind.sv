@@ -1,6 +1,7 @@
 bind sbk_bank sbk_cover_bank #(
     .NUM_BANKS     (NUM_BANKS),
     .NUM_WAYS      (NUM_WAYS),
+    .SETS_PER_BANK (SETS_PER_BANK),
     .MSHRS_PER_BANK(MSHRS_PER_BANK)
 ) u_cover_bank (
     .clk              (clk),
