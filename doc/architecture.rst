@@ -385,6 +385,8 @@ Utility monitors
 ----------------
 
 Each bank has one directory slice (``sbk_umon_atd``) holding the rows of its own sampled sets for all 8 slots, ``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS`` rows.
+A row is addressed by {slot, set index / step}.
+In a build with fewer sets than ``UMON_SAMPLED_SETS`` the step is 1 and every set is sampled, and the rows of set indices at or above ``SETS_PER_BANK`` are swept at reset and never used.
 A row holds 16 partial tags with valid bits and 16 four-bit ranks (336 bits).
 The slice sits beside the bank and takes the bank's registered counter event, which leaves D in serialization order one cycle later.
 It picks the lowest enabled slot bound to the request's partition and checks that the set is sampled, reads the row from a two-port RAM, registers the macro output, compares the 16 partial tags, updates the ranks and writes the row back, so the counter event leaves 6 cycles after D.
@@ -394,8 +396,10 @@ Its reset sweep writes one row per cycle, and its done flag joins the banks' in 
 The directory has no ECC, because a flipped bit there can change only the statistics.
 
 ``sbk_umon_ctr`` holds 8 x 17 counters of 24 bits in flops.
-It takes one event per bank per cycle, adds the events of one cycle that hit the same counter with prefix adders, and saturates.
+It takes one event per bank per cycle, counts the events of one cycle per counter into a register, and adds that count in the next cycle with a prefix adder that saturates.
 At epoch end it copies every counter to the allocation engine's snapshot and halves it in the same cycle, applying that cycle's events after the halving.
+The epoch end comes from a register, because it selects the halving in every counter.
+The timer runs two cycles ahead of the epoch position and compares it with EPOCH_LEN by 16-bit halves, registering the halves' results and combining them in the next cycle.
 
 Allocation engine
 -----------------
@@ -407,7 +411,8 @@ The search (``sbk_alloc_search``) scans the extents j one per cycle for all 8 sl
 The products of the next cycle are formed for both outcomes of the current comparison and registered as carry-save rows, which the comparison adds, and the choice is made after the register, so no multiplier follows a comparison in one cycle.
 A tree of pairwise comparisons (``sbk_alloc_rank``) picks the round's winner in 6 cycles, ties going to the lower slot.
 
-Keep and fill take one slot per cycle, and the new masks are written to ``sbk_mask`` in one cycle.
+Keep and fill take two cycles per slot: the first registers the slot's free ways and the number of ways it still needs, and the second takes the lowest of them.
+The new masks are written to ``sbk_mask`` in one cycle.
 IRQ_STATUS.EPOCH is set in that cycle, and ALLOC_ERR clears and ALLOC_BUSY falls one cycle later, when the new masks are visible.
 The longest run (15 rounds of one way each, then one round without utility) is about 300 cycles against an epoch of at least 65,536.
 
@@ -486,7 +491,10 @@ Macro outputs are registered at once, because their clock-to-output time at the 
      - flops
 
 The table gives the default build.
-Builds with fewer ways or banks use fewer rows or narrower tag rows of the same macros.
+Builds with fewer ways, sets or banks use fewer rows or narrower tag rows of the same macros.
+Every set and tag width is derived from ``SETS_PER_BANK`` and ``NUM_BANKS``.
+Set fields in the pipeline stay 8 bits wide with the unused high bits at zero, and ``tag_entry_t`` holds the widest tag, 32 bits at one bank and 4 sets, while each RAM stores only the build's own tag width.
+In the 2-bank, 4-set, 4-way build the tag array (4 x 180) and the LRU array (4 x 16) fall below the 4,096-bit threshold, so the wrappers build them from flops through the same code path as any other small array, while the data array (16 x 576) and the directory slice (64 x 336) still use macros.
 
 Row layouts are fixed, because error injection in the testbench relies on them:
 

@@ -29,8 +29,12 @@ Build parameters
      - banks, interleaved by line address
    * - ``NUM_WAYS``
      - 16
-     - 8 to 16
+     - 4 to 16
      - ways per set
+   * - ``SETS_PER_BANK``
+     - 256
+     - 4, 8, 16, 32, 64, 128, 256
+     - sets in each bank
    * - ``MSHRS_PER_BANK``
      - 16
      - 4 to 16
@@ -44,8 +48,9 @@ Build parameters
      - 8 to 16
      - valid partition IDs are 0 to ``NUM_PARTITIONS``-1
 
-The following sizes are fixed: 5 slave ports (port 4 is the I/O port), 256 sets per bank, 16 eviction buffer entries, 8 monitor slots, a 40-bit byte address, 128-bit AXI data and 64-byte lines.
-Capacity is ``NUM_BANKS`` x 256 x ``NUM_WAYS`` x 64 bytes.
+The following sizes are fixed: 5 slave ports (port 4 is the I/O port), 16 eviction buffer entries, 8 monitor slots, a 40-bit byte address, 128-bit AXI data and 64-byte lines.
+Capacity is ``NUM_BANKS`` x ``SETS_PER_BANK`` x ``NUM_WAYS`` x 64 bytes, 1 MiB at the default build.
+The smallest build of 2 banks, 4 sets and 4 ways (2 KiB) exists for formal proofs and is simulated as well.
 The BUILD0 and BUILD1 registers report the parameters of the build.
 
 Ports
@@ -208,6 +213,8 @@ Address map
 
 A byte address splits into a line offset, a bank, a set within the bank and a tag.
 Consecutive lines rotate over the banks.
+With B = log2(``NUM_BANKS``) and S = log2(``SETS_PER_BANK``), the bank is address bits [5+B:6] (none at one bank), the set within the bank is bits [5+B+S:6+B] and the tag is bits [39:6+B+S], so the tag is 34-B-S bits wide.
+The table gives the split at 256 sets per bank.
 
 .. list-table::
    :header-rows: 1
@@ -369,7 +376,7 @@ The slave ports never return DECERR.
    * - partial-word write into a poisoned word
      - SLVERR on B
      - the bytes are merged and the word stays poisoned
-     - ECC_UNCORR_DATA (2)
+     - ECC_UNCORR_DATA (2), or nothing for a write merged into a miss (see `Poison table`_)
    * - downstream SLVERR or DECERR on B of a bypass write
      - SLVERR on B of the port's write
      - the cache is unchanged, and memory holds whatever its error left
@@ -572,6 +579,9 @@ Memory carries no poison, so the master keeps a table of 8 entries, each a line 
 * A fill of a line with an entry installs each marked word as poisoned.
   Every later read of such a word returns SLVERR.
   A read answered from the fill itself also returns SLVERR for the marked word, and logs nothing, because the word is not read out of the cache.
+  In the same way, a write merged into the miss that sets only some bytes of a marked word is answered SLVERR and logs nothing.
+  Merged writes act in the order they were merged, so a write of all 8 bytes of the word makes it good for the writes merged after it, and a word that no single write covers stays poisoned.
+  When the fill pass bypasses the cache, such a write is answered SLVERR when the bypass write's B returns, and the word leaves with its strobes clear.
 * A downstream write that sets all eight strobes of a marked word clears the mark, and an entry with no marks left is freed.
   A write that sets only some of the strobes leaves the mark.
 * When a new entry is needed and the table is full, the write-back still goes out with the poisoned strobes clear, POISON_FULL is logged and IRQ_STATUS.FATAL is set.
@@ -586,7 +596,9 @@ Utility monitors
 Sampled sets
 ~~~~~~~~~~~~
 
-A set is sampled when its set-within-bank index is a multiple of ``NUM_BANKS`` x 256 / ``UMON_SAMPLED_SETS``, in every bank.
+A set is sampled when its set-within-bank index is a multiple of ``NUM_BANKS`` x ``SETS_PER_BANK`` / ``UMON_SAMPLED_SETS``, in every bank.
+When ``NUM_BANKS`` x ``SETS_PER_BANK`` is below ``UMON_SAMPLED_SETS``, every set of the block is sampled.
+The table gives the step at 256 sets per bank.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +624,7 @@ Partial tag
 ~~~~~~~~~~~
 
 The monitors hold a 16-bit partial tag.
-Let T be the tag of the line, that is the line address bits above the global set index, of width TW (24, 25 or 26).
+Let T be the tag of the line, that is the line address bits above the global set index, of width TW = 34-B-S (24, 25 or 26 at 256 sets per bank, 31 at the 2-bank, 4-set build).
 T is cut into 16-bit chunks from bit 0 upward, the last chunk is zero-extended to 16 bits, and the chunks are XORed:
 
 .. code-block:: text
@@ -669,13 +681,14 @@ Counters and epochs
 Each slot has 17 counters of 24 bits: C1 to C16 and the miss counter, readable as UMON_CNT[s][0..16].
 They saturate at 0xFFFFFF.
 An epoch lasts max(EPOCH_LEN, 65536) cycles, counted from INIT_DONE.
-Writing EPOCH_LEN does not restart the running epoch, and if the running count already exceeds the new length, the epoch ends in the next cycle.
+Writing EPOCH_LEN does not restart the running epoch.
+The timer sees a new length two cycles after the register takes it, so if the running count already exceeds the new length, the epoch ends in the third cycle after the write.
 At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
 An event in that same cycle is applied to the halved value.
 A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is, even when all its strobes are clear.
 An event for that slot in the cycle of the clear is lost.
 
-A request reaches its counter 7 cycles after its serialization point, so it counts in the epoch in which that update falls, and a request performed up to 7 cycles before a UMON_BIND write can still be counted after the clear.
+A request reaches its counter 8 cycles after its serialization point, so it counts in the epoch in which that update falls, and a request performed up to 8 cycles before a UMON_BIND write can still be counted after the clear.
 The first epoch starts in the first cycle in which INIT_DONE is 1.
 
 Allocation engine
@@ -804,12 +817,12 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
    * - RANGE
      - every line from MAINT_START/64 to MAINT_END/64 inclusive that is present (none when the end is below the start)
    * - SET_WAY
-     - the line in way WAY of set SET of bank BANK; nothing when BANK or WAY is outside the build
+     - the line in way WAY of set SET of bank BANK; nothing when BANK, SET or WAY is outside the build
    * - PARTITION
      - every valid line owned by PARTITION; nothing for a partition at or above ``NUM_PARTITIONS``
 
 Range and partition operations run in all banks at once.
-A partition operation visits every way of every set, so it takes 256 x ``NUM_WAYS`` engine requests in each bank.
+A partition operation visits every way of every set, so it takes ``SETS_PER_BANK`` x ``NUM_WAYS`` engine requests in each bank.
 A range request whose line has a miss entry in flight waits until the line is installed and then acts on it.
 MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE are set when every line has been acted on and every write-back that the command made has its B, so cleaned data is in memory when DONE is seen.
 DONE is cleared when the next command starts.
@@ -821,7 +834,7 @@ Codes
 ~~~~~
 
 Every 64-bit data word has 8 check bits, and every tag entry has 7.
-A tag entry holds the tag, valid, dirty and lock bits and the 4-bit owner, 31 bits at four banks (32 at two, 33 at one).
+A tag entry holds the tag, valid, dirty and lock bits and the 4-bit owner, 41-B-S bits (31 at the default build, 38 at the 2-bank, 4-set build).
 Both codes are Hsiao SECDED codes: a single flipped bit is corrected, and two flipped bits are detected.
 
 * Data column i (0 to 63) is the i-th 3-of-8 vector in lexicographic order of its bit positions (56 vectors), followed by the eight 5-of-8 vectors with bits k to k+4 modulo 8, k = 0 to 7.
@@ -850,7 +863,7 @@ Scrubbing
 ~~~~~~~~~
 
 While CTRL.SCRUB_EN is 1, the scrubber sends one request into every bank every SCRUB_INTERVAL cycles (0 acts as 1).
-Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes 256 x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
+Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes ``SETS_PER_BANK`` x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
 It corrects what it can, logs what it finds, and invalidates uncorrectable tag entries.
 STATUS.SCRUB_BUSY is 1 while SCRUB_EN and INIT_DONE are both 1, and it falls after SCRUB_EN is cleared and the last request in flight completes.
 The first request comes one interval after scrubbing is enabled, and the patrol keeps its position while scrubbing is off.
@@ -1036,7 +1049,7 @@ Memory keeps whatever it held.
 
 After ``rst_n`` rises, each bank sweeps its arrays.
 The sweep writes every tag entry invalid with correct check bits and every LRU and directory row as the identity order, one row of each per cycle.
-It lasts as many cycles as the larger of 256 and the directory rows per bank (``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS``, 64 at the default build), plus a few cycles, and all banks sweep at once.
+It lasts as many cycles as the larger of ``SETS_PER_BANK`` and the directory rows per bank (``UMON_SLOTS`` x ``UMON_SAMPLED_SETS`` / ``NUM_BANKS``, 64 at the default build), plus a few cycles, and all banks sweep at once.
 Until every bank has finished, every ``s_awready``, ``s_wready`` and ``s_arready`` is 0, the master issues nothing, and STATUS.INIT_DONE is 0.
 A testbench waits for INIT_DONE or for a ready and may treat more than 600 cycles without it as a hang.
 
