@@ -30,7 +30,7 @@ coverage:
 	@test -z "$(strip $(COV_UNLISTED))" || { echo "coverage: no build known for $(COV_UNLISTED)"; exit 1; }
 	@test -n "$(strip $(COV_RUNS))" || { echo "coverage: no tests in the builds $(COV_BUILDS)"; exit 1; }
 	@started=$$(date +%s); status=0; \
-	cp -a Makefile dv doc sw tools $(COV_TREE)/ && cp -a $(RTL)/. $(COV_TREE)/rtl/ || exit 1; \
+	cp -a Makefile dv doc sw syn tools $(COV_TREE)/ && cp -a $(RTL)/. $(COV_TREE)/rtl/ || exit 1; \
 	echo "coverage: $(words $(COV_RUNS)) tests of the builds $(COV_BUILDS), sources $$(git describe --always --dirty)" \
 	  | tee $(COV_DIR)/sources.txt; \
 	git status --porcelain -- Makefile $(RTL) dv sw tools >> $(COV_DIR)/sources.txt; \
