@@ -669,6 +669,24 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - 222
      - hits behind a fill pass with a dirty victim and behind byte and full-word stores
 
+Cover point tests at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests reach cover points that no other harness test reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_cover_weights``
+     - default
+     - 80
+     - WEIGHT read back after writing every field as 0 and then as 15, and under each setting random traffic on five ports with long bursts and cleans over 1,024-line ranges, checked by the scoreboard, with every line read back at the end
+
 Bank
 ~~~~
 

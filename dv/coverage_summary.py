@@ -33,7 +33,8 @@ def read_points(path):
         if not match:
             sys.exit(f"{path}:{number}: line not understood: {line[:80]!r}")
         fields = parse_record(match.group(1))
-        for key in ("f", "l", "page", "o"):
+        keys = ("f", "l", "page", "h") if fields.get("t") == "covergroup" else ("f", "l", "page", "o")
+        for key in keys:
             if key not in fields:
                 sys.exit(f"{path}:{number}: point without '{key}'")
         points.append((fields, int(match.group(2))))
