@@ -75,9 +75,11 @@ define pnr_run
 endef
 
 # $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES,MACRO_NAMES,WORK_DIR[,PARAMETERS])
-# Proves NETLIST equal to the RTL of TOP, with the macros compared at their pins and registers
-# paired one to one. The checker refuses inputs in its working folder and paths through links,
-# so they are copied one folder below WORK_DIR. Only its exit 0 passes.
+# Proves NETLIST equal to the RTL of TOP, with the macros compared at their pins. Registers that
+# synthesis found constant have no partner in the netlist, so they are not paired one to one: the
+# mode is replace, where every power-up of the netlist must act as one of the RTL. The checker
+# refuses inputs in its working folder and paths through links, so they are copied one folder
+# below WORK_DIR. Only its exit 0 passes.
 EQUIV_WALL_S ?= 1800
 define equiv_run
 	@rm -rf $(7) && mkdir -p $(7)/in
@@ -93,7 +95,7 @@ define equiv_run
 	  echo "verilog_design1_top: '$(1)'"; \
 	  echo "verilog_design2_top: '$(1)'"; \
 	  echo "liberty_files: [$$(printf "'%s', " $(5) | sed 's/, $$//')]"; \
-	  echo "registers: paired"; \
+	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
