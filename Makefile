@@ -218,15 +218,22 @@ pnr:
 # synthesis, layout and equivalence of one unit
 # A synthesis that misses timing still goes on to layout, which repairs with real wires.
 pnr-unit-%:
-	@rm -rf $(LAYOUT_BUILD)/$* && mkdir -p $(LAYOUT_BUILD)/$*
-	@realpath $(LAYOUT_SOURCES) > $(LAYOUT_BUILD)/$*/files.f
-	@echo "$(or $(LAYOUT_BUILD_NAME_$*),default) $(LAYOUT_PARAMS_$*)" > $(LAYOUT_BUILD)/$*/build.txt
+	@$(MAKE) --no-print-directory pnr-unit-prepare-$*
 	@$(MAKE) --no-print-directory pnr-synth-$* || echo "layout $*: synthesis missed timing or failed"
 	@test -s $(call layout_netlist,$*) || { echo "layout $*: no netlist"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-flow-$*
 	@$(MAKE) --no-print-directory pnr-equiv-$* || echo "layout $*: equivalence not proved"
-	@rm -rf $(LAYOUT_BUILD)/$*/flow/objects $(LAYOUT_BUILD)/$*/equivalence/in
-	@find $(call layout_results,$*) \( -name '*.odb' -o -name '*.def' -o -name '*.gds' \) -delete
+	@$(MAKE) --no-print-directory pnr-clean-$*
+
+pnr-unit-prepare-%:
+	@rm -rf $(LAYOUT_BUILD)/$* && mkdir -p $(LAYOUT_BUILD)/$*
+	@realpath $(LAYOUT_SOURCES) > $(LAYOUT_BUILD)/$*/files.f
+	@echo "$(or $(LAYOUT_BUILD_NAME_$*),default) $(LAYOUT_PARAMS_$*)" > $(LAYOUT_BUILD)/$*/build.txt
+
+# large intermediate files, once the reports are kept
+pnr-clean-%:
+	@rm -rf $(LAYOUT_BUILD)/$*/flow/objects $(LAYOUT_BUILD)/$*/equivalence/in $(LAYOUT_BUILD)/$*/synth/stages
+	@find $(call layout_results,$*) -type f ! -name 6_final.v ! -name '*.sdc' -delete
 
 pnr-synth-%:
 	$(call synth_run,$(LAYOUT_TOP_$*),$(LAYOUT_BUILD)/$*/files.f,$(SYNTH_SDC),$(LAYOUT_BUILD)/$*/synth,$(LAYOUT_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES),$(LAYOUT_PARAMS_$*))
@@ -239,7 +246,7 @@ pnr-equiv-%:
 
 # the top level at its smallest build, synthesized and simulated from unknown values with the
 # kit's cell models
-GLS_PARAMS := $(LINT_PARAMS_minima)
+GLS_PARAMS := NUM_BANKS=1 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
 GLS_BUILD := $(LAYOUT_BUILD)/top
 
 pnr-top-synth:
