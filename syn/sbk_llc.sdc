@@ -105,6 +105,12 @@ set unit_share 0.5
 sbk_delay input [expr {$unit_share * $clock_period}] 0.2 $unit_inputs
 sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs
 
+# In a unit laid out alone, rst_n arrives through the upper levels of the block's reset tree,
+# which are given 1.5 ns on top of the block's own input delay.
+if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
+  sbk_delay input 2.5 0.3 $reset_input
+}
+
 # Unit ports whose split differs, as name patterns with the input and the output share. Each
 # pair of shares adds up to one cycle, so the two ends of a boundary still meet together.
 set unit_budgets {
