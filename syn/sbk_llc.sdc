@@ -120,12 +120,16 @@ set unit_budgets {
   {umon_read_slot* 0.55 0.45}
   {umon_read_index* 0.55 0.45}
   {umon_read_data* 0.8 0.2}
+  {umon_bind_write* 0.55 0.45}
+  {ctl_* 0.55 0.45}
 }
 # evt_perf, evt_err and perf: the banks and the master drive their events from registers, so the
 # counters and the error log receive them a clock-to-output and a wire after the edge.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
 # counter by 0.8, and the register block captures it in the rest.
+# umon_bind_write and ctl: the register block forms slot clears and engine commands from the APB
+# access in the same cycle, by 0.55 of it, and the counters and engines register them.
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share
   set ports [get_ports -quiet $pattern]
