@@ -122,9 +122,10 @@ set unit_budgets {
   {umon_read_data* 0.8 0.2}
   {umon_bind_write* 0.55 0.45}
   {ctl_* 0.55 0.45}
+  {init_done 0.25 0.75}
 }
-# evt_perf, evt_err and perf: the banks and the master drive their events from registers, so the
-# counters and the error log receive them a clock-to-output and a wire after the edge.
+# evt_perf, evt_err, perf and init_done: the banks, the slices and the master drive them from
+# registers, so the receiving unit sees them a clock-to-output, a wire and one gate after the edge.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
 # counter by 0.8, and the register block captures it in the rest.
