@@ -123,9 +123,12 @@ set unit_budgets {
   {umon_bind_write* 0.55 0.45}
   {ctl_* 0.55 0.45}
   {init_done 0.25 0.75}
+  {evt 0.25 0.75}
+  {umon_epoch_len* 0.25 0.75}
 }
-# evt_perf, evt_err, perf and init_done: the banks, the slices and the master drive them from
-# registers, so the receiving unit sees them a clock-to-output, a wire and one gate after the edge.
+# evt_perf, evt_err, perf, evt, init_done and umon_epoch_len: the banks, the slices, the master and
+# the register block drive them from registers, so the receiving unit sees them a clock-to-output,
+# a wire and one gate after the edge.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
 # counter by 0.8, and the register block captures it in the rest.
