@@ -1153,6 +1153,9 @@ Every request an engine sends must be one that its command makes, and only once.
    * - ``engine_all_two_banks``
      - 15
      - every engine test at two banks, 12 ways and 12 partitions
+   * - ``engine_all_proof``
+     - 19
+     - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
 
 Cover points
 ------------
