@@ -28,3 +28,5 @@ TB_TESTS += \
 TB_TESTS += \
   top_maint_set_way_traffic_2:default:321:top_maint_set_way_traffic \
   top_maint_invalidate_dirty_2:default:322:top_maint_invalidate_dirty
+TB_TESTS += \
+  top_lock_suspend_walk_b2s4:b2s4:323:top_lock_suspend_walk

@@ -1,9 +1,9 @@
 #include <algorithm>
 #include <cinttypes>
 #include <functional>
-#include <string>
 #include <map>
 #include <set>
+#include <string>
 
 #include "sbk_llc_regs.h"
 #include "test_util.h"
@@ -14,7 +14,6 @@ namespace sbk {
 namespace {
 
 constexpr int kPreload = SBK_LOCK_CMD_CMD_PRELOAD;
-constexpr int kRelease = SBK_LOCK_CMD_CMD_RELEASE;
 constexpr int kSuspend = SBK_LOCK_CMD_CMD_SUSPEND;
 constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
 constexpr int kInvalidate = SBK_MAINT_CMD_OP_INVALIDATE;
@@ -559,9 +558,13 @@ bool compare_window(Harness& h, size_t from, size_t to, const std::vector<DownOp
 // later RELEASE must follow the same prefixes.
 void lock_suspend_walk(Harness& h) {
   const int q = 3, other = 4, holder = 5, pressure = 6, probe = h.build.num_partitions - 1;
-  set_masks(h, {{q, 0x0003}, {other, 0x000C}, {holder, 0x0030}, {pressure, 0x000F}, {probe, 0}});
+  // one way each below 8 ways
+  if (h.build.num_ways >= 8)
+    set_masks(h, {{q, 0x0003}, {other, 0x000C}, {holder, 0x0030}, {pressure, 0x000F}, {probe, 0}});
+  else
+    set_masks(h, {{q, 0x0001}, {other, 0x0002}, {holder, 0x0004}, {pressure, 0x0003}, {probe, 0}});
   const int banks = h.build.num_banks;
-  const int sets_per_round = 16;
+  const int sets_per_round = std::min(16, h.build.sets_per_bank);
   for (int round = 0; round < 3 && !h.hung(); round++) {
     // one line per set over sets_per_round sets of every bank
     const uint64_t first = h.line_in(0, 40 * round, 0x700 + uint64_t(round));
