@@ -428,6 +428,9 @@ A request carries its engine in the port field, and the bank answers every accep
 * ``sbk_lock`` walks a preload range in every bank at once (``sbk_eng_walk`` holds one bank's share), pushing one line per cycle into each bank whose queue has room, with many lines in flight.
   A release sends one set request for every set of every bank.
   ``sbk_eng_track`` counts the requests of each bank that still wait for their final result, and a command completes when the walk has ended and none is left.
+  A walker forms its bank's first, second and last line in three steps, each ending in a register: the low halves from the range registers in every cycle, the high halves at the command start, and the compare of first and last line as the cursor loads.
+  The first request therefore leaves two cycles after the command write, and the range registers must hold their value in the cycle before that write, which every APB transfer ensures.
+  The cursor keeps the next line in two halves with a registered carry, so a step adds one to a half only.
 * ``sbk_maint`` walks a range the same way, sends one request for a set/way command, and sends one request per (set, way) for a partition command, which the bank performs only on a valid line of that owner.
   It completes when every final result has arrived and, from the third cycle after the last one, the eviction buffer reports no clean entry waiting for its B.
 * ``sbk_scrub`` pushes one (set, way) request per bank every interval, way index fastest, and keeps its position while scrubbing is off.
@@ -456,7 +459,8 @@ A flipped rank bit can change the victim choice but never data, and the replacem
 RAM organisation
 ----------------
 
-Every array above 4,096 bits goes through ``sbk_sram_1p`` or ``sbk_sram_2p``, which tile IHP SG13G2 macros and carry the simulation models.
+Every array above 4,096 bits that is read and written as a memory goes through ``sbk_sram_1p`` or ``sbk_sram_2p``, which tile IHP SG13G2 macros and carry the simulation models.
+The arrays that stay in flops are listed with their reasons in `Area by unit`_.
 Macro outputs are registered at once, because their clock-to-output time at the slow corner (5.3 ns for 256 rows, 7.3 ns for 1024x64) leaves little of the 10.4 ns cycle.
 
 .. list-table::
@@ -502,6 +506,85 @@ Row layouts are fixed, because error injection in the testbench relies on them:
   The wrapper places row r in macro row group r / 1024 at address r mod 1024, and column c holds row bits ``c*64`` to ``c*64+63``.
 * A tag row holds way w at bits ``w*E`` to ``w*E+E-1``, where E is the entry width plus 7 check bits (38, 39 or 40).
   Inside an entry the tag sits at the bottom, followed by valid, dirty, lock and the 4-bit owner, and the check bits are on top.
+
+Area by unit
+------------
+
+The default build synthesizes at the slow corner to 1,220,704 cells, of which 171,625 are register bits and 335 are macros, in 68.19 mm2 of cell area (``make synth``).
+The netlist is flat, so combinational cells carry no unit name and are counted only in total.
+Register bits and macros are counted by unit from the instance names (``make census``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+     - Register bits
+     - Macros
+   * - Bank (pipeline, MSHRs, data path, responses)
+     - 4
+     - 87,140
+     - 192
+   * - Port front end (write collector, queues, RRB, B and R paths, skids), arbiters and exclusive monitor
+     - 5 ports
+     - 53,288
+     - 80
+   * - Allocation engine
+     - 1
+     - 8,285
+     - 0
+   * - Monitor directory slices
+     - 4
+     - 7,352
+     - 44
+   * - Register block, performance counters and mask table
+     - 1
+     - 4,004
+     - 0
+   * - Monitor counters
+     - 1
+     - 3,711
+     - 0
+   * - Engines and engine queues
+     - 1
+     - 3,249
+     - 0
+   * - Downstream master
+     - 1
+     - 2,356
+     - 0
+   * - Eviction buffer
+     - 1
+     - 2,240
+     - 19
+
+The largest register arrays are listed below with the reason each stays in flops.
+No array above 4,096 bits is read and written as a memory, so none moved to the RAM wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits per copy
+     - Why it stays in flops
+   * - MSHR line data (``sbk_mshr_entry.data_q``), 16 x 512 per bank
+     - 8,192
+     - A merge at D, an R beat and a forward from the eviction buffer can write different entries in one cycle, and two entries are read in every cycle (the fill pass at D and the response being sent), each in the cycle its index is known.
+   * - Write collector lines (``sbk_port_wcol.slot_data``), 8 x 512 per port
+     - 4,096
+     - Every bank can read any slot of the port in the same cycle through the write buffer multiplexer, and a beat merges its bytes into the slot by strobe.
+   * - MSHR write masks and targets, per bank
+     - 1,024 and 1,280
+     - Below 4,096 bits, and written beside the line data.
+   * - Monitor counters (``sbk_umon_ctr.count_q``)
+     - 3,264
+     - Every counter can change in every cycle, and all are halved in the epoch end cycle.
+   * - Allocation snapshot (``sbk_alloc.counters_q``)
+     - 3,072
+     - Loaded whole at the epoch end and read by all 8 searches in parallel.
+   * - Bank response FIFOs and port queues
+     - 2,108 and 1,696
+     - Below 4,096 bits, and the port queues are read at their issue and commit pointers in the same cycle.
 
 Reset sweep
 -----------
