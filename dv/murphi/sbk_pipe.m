@@ -7,9 +7,9 @@ const
   QUEUE_DEPTH: 2;
   QUOTA_0: 1;
   REQUESTS: 3;
-  CLEANS: 1;
-  RMW_WRITE_AFTER: 3;
-  VICTIM_AFTER: 3;
+  ENGINE_OPS: 1;
+  RMW_WRITE_AFTER: 2;
+  VICTIM_AFTER: 2;
 
 type
   port_t: 0..1;
@@ -48,10 +48,13 @@ type
     block_line: line_t;
   end;
 
+  engine_kind_t: enum { ENG_CLEAN, ENG_PRELOAD };
   engine_t: record
     valid: boolean;
+    kind: engine_kind_t;
     line: line_t;
     issued: boolean;
+    decided: boolean;
     block: block_t;
     block_line: line_t;
   end;
@@ -66,7 +69,7 @@ type
     rank: array [way_t] of rank_t;
   end;
 
-  source_t: enum { SRC_PORT, SRC_PASS, SRC_CLEAN };
+  source_t: enum { SRC_PORT, SRC_PASS, SRC_ENGINE };
   stage_t: record
     valid: boolean;
     source: source_t;
@@ -123,13 +126,14 @@ type
   free_map_t: array [mshr_t] of boolean;
   used_map_t: array [port_t] of 0..MSHRS;
 
-  issue_kind_t: enum { ISSUE_NONE, ISSUE_PORT_NEW, ISSUE_PORT_AGAIN, ISSUE_PASS, ISSUE_CLEAN_NEW, ISSUE_CLEAN_AGAIN };
+  issue_kind_t: enum { ISSUE_NONE, ISSUE_PORT_NEW, ISSUE_PORT_AGAIN, ISSUE_PASS, ISSUE_ENGINE_NEW, ISSUE_ENGINE_AGAIN };
   issue_t: record
     kind: issue_kind_t;
     port: port_t;
     mshr: mshr_t;
     request: request_t;
     line: line_t;
+    engine_kind: engine_kind_t;
   end;
 
   eb_state_t: enum { E_FREE, E_RESERVED, E_VALID, E_DONE };
@@ -150,7 +154,7 @@ var
   tags: row_t;
   data_ram: array [way_t] of data_t;
   merge_write: data_write_t;
-  install_write: data_write_t;
+  m_write: data_write_t;
   victim_register: victim_register_t;
   mshr: array [mshr_t] of mshr_entry_t;
   eb: array [entry_t] of eb_entry_t;
@@ -158,7 +162,7 @@ var
   reference: array [line_t] of data_t;
   outstanding: array [port_t] of token_count_t;
   requests_left: 0..REQUESTS;
-  cleans_left: 0..CLEANS;
+  engine_left: 0..ENGINE_OPS;
   -- downstream inputs for the coming clock edge
   fill_return: boolean;
   fill_mshr: mshr_t;
@@ -318,7 +322,7 @@ end;
 function holds_reference(w: way_t): boolean;
 begin
   if merge_write.valid & merge_write.way = w then return merge_write.data = reference[tags.tag[w].line]; end;
-  if install_write.valid & install_write.way = w then return install_write.data = reference[tags.tag[w].line]; end;
+  if m_write.valid & m_write.way = w then return m_write.data = reference[tags.tag[w].line]; end;
   return data_ram[w] = reference[tags.tag[w].line];
 end;
 
@@ -341,7 +345,7 @@ end;
 function pipeline_empty(): boolean;
 begin
   return !t_stage.valid & !c_stage.valid & !d_stage.valid
-       & !merge_write.valid & !install_write.valid & victim_register.state = VR_EMPTY;
+       & !merge_write.valid & !m_write.valid & victim_register.state = VR_EMPTY;
 end;
 
 function quiescent(): boolean;
@@ -467,8 +471,9 @@ procedure reject(source: source_t; p: port_t; why: block_t; l: line_t);
 begin
   kill(t_stage, source, p);
   kill(c_stage, source, p);
-  if source = SRC_CLEAN then
+  if source = SRC_ENGINE then
     engine.issued := false;
+    engine.decided := false;
     engine.block := why;
     if why = BLOCK_LINE then engine.block_line := l; else undefine engine.block_line; end;
   else
@@ -497,7 +502,7 @@ begin
   switch s.source
   case SRC_PORT:
     return queue[s.port].request[s.position].line;
-  case SRC_CLEAN:
+  case SRC_ENGINE:
     return engine.line;
   else
     return mshr[s.mshr].line;
@@ -529,7 +534,11 @@ begin
     if r.kind = REQ_READ then
       if data_ram[w] != reference[r.line] then error "data: a read hit returns the last write"; end;
     elsif full_strobe(r.strobe) then
-      for i: lane_t do data_ram[w][i] := r.value; end;
+      -- a full-word write is written at M, one cycle later
+      m_write.valid := true;
+      m_write.delay := 0;
+      m_write.way := w;
+      for i: lane_t do m_write.data[i] := r.value; end;
       write_reference(r);
     else
       -- a partial word is read now, merged at E and written three cycles later
@@ -645,26 +654,22 @@ begin
   v := row_victim(d_stage.row);
   assert v = row_victim(tags) "lru: a fill evicts the least recently used way of the set as it stands at D";
   dirty_victim := d_stage.row.tag[v].valid & d_stage.row.tag[v].dirty;
+  if booked then
+    hold := true;
+    return;
+  end;
   if dirty_victim & !eb_available() then
     mshr[m].state := M_READY;
     mshr[m].pass_blocked := true;
     return;
   end;
-  if booked then
-    hold := true;
-    return;
-  end;
+  -- the victim way is read now and the line written at M, one cycle later
   ram_busy := true;
-  if dirty_victim then
-    -- the victim is read now and the line written in the next cycle
-    reserve_eb(d_stage.row.tag[v].line, data_ram[v]);
-    install_write.valid := true;
-    install_write.delay := 0;
-    install_write.way := v;
-    install_write.data := mshr[m].data;
-  else
-    data_ram[v] := mshr[m].data;
-  end;
+  if dirty_victim then reserve_eb(d_stage.row.tag[v].line, data_ram[v]); end;
+  m_write.valid := true;
+  m_write.delay := 0;
+  m_write.way := v;
+  m_write.data := mshr[m].data;
   tags.tag[v].valid := true;
   tags.tag[v].line := mshr[m].line;
   tags.tag[v].dirty := exists i: lane_t do mshr[m].written[i] end;
@@ -673,41 +678,94 @@ begin
   action.action := LAST_INSTALL;
   action.mshr := m;
   action.line := mshr[m].line;
-  mshr[m].state := M_RESPOND;
-  undefine mshr[m].line;
-  undefine mshr[m].written;
-  undefine mshr[m].entry;
-  undefine mshr[m].pass_blocked;
+  -- a preload's entry with no merged request is free at once
+  if mshr[m].count = 0 then
+    clear_mshr(m);
+  else
+    mshr[m].state := M_RESPOND;
+    undefine mshr[m].line;
+    undefine mshr[m].written;
+    undefine mshr[m].entry;
+    undefine mshr[m].pass_blocked;
+  end;
 end;
 
-procedure d_clean(booked: boolean; var hold: boolean; var rejected: boolean; var tag_write: boolean;
-                  var ram_busy: boolean);
+-- an engine operation reads the data RAM at D whether or not it uses the line, and a preload spends
+-- its first cycle at D deciding
+procedure d_engine(booked: boolean; free_at_start: free_map_t; var hold: boolean; var rejected: boolean;
+                   var tag_write: boolean; var action: last_d_t; var ram_busy: boolean);
 var l: line_t;
     w: way_t;
+    m: mshr_t;
+    e: entry_t;
+    found: boolean;
 begin
   l := engine.line;
-  if d_stage.matched then
-    rejected := true;
-    reject(SRC_CLEAN, 0, BLOCK_LINE, l);
+  if booked then
+    hold := true;
     return;
   end;
-  if row_hit(d_stage.row, l) then
-    w := row_way(d_stage.row, l);
-    if d_stage.row.tag[w].dirty then
-      if !eb_available() then
-        rejected := true;
-        reject(SRC_CLEAN, 0, BLOCK_EB, l);
-        return;
+  ram_busy := true;
+  if engine.kind = ENG_PRELOAD & !engine.decided then
+    engine.decided := true;
+    hold := true;
+    return;
+  end;
+  if d_stage.matched then
+    rejected := true;
+    reject(SRC_ENGINE, 0, BLOCK_LINE, l);
+    return;
+  end;
+  if engine.kind = ENG_CLEAN then
+    if row_hit(d_stage.row, l) then
+      w := row_way(d_stage.row, l);
+      if d_stage.row.tag[w].dirty then
+        if !eb_available() then
+          rejected := true;
+          reject(SRC_ENGINE, 0, BLOCK_EB, l);
+          return;
+        end;
+        reserve_eb(l, data_ram[w]);
+        tags.tag[w].dirty := false;
+        tag_write := true;
       end;
-      if booked then
-        hold := true;
-        return;
-      end;
-      ram_busy := true;
-      reserve_eb(l, data_ram[w]);
-      tags.tag[w].dirty := false;
-      tag_write := true;
     end;
+  elsif row_hit(d_stage.row, l) then
+    -- a preload hit locks the line, which this model does not track, and touches it
+    w := row_way(d_stage.row, l);
+    tag_write := true;
+    update_ranks(w);
+  else
+    -- a preload miss allocates an entry with no target, which installs the line at its pass
+    found := false;
+    undefine m;
+    for x: mshr_t do
+      if !found & free_at_start[x] then
+        m := x;
+        found := true;
+      end;
+    end;
+    if !found then
+      rejected := true;
+      reject(SRC_ENGINE, 0, BLOCK_MSHR_FULL, l);
+      return;
+    end;
+    mshr[m].line := l;
+    mshr[m].partition := 1;
+    mshr[m].count := 0;
+    mshr[m].has_read := false;
+    mshr[m].pass_blocked := false;
+    for i: lane_t do mshr[m].written[i] := false; end;
+    if eb_match(l) then
+      e := newest_entry(l);
+      mshr[m].state := M_WAIT_FORWARD;
+      mshr[m].entry := e;
+    else
+      mshr[m].state := M_WAIT_R;
+    end;
+    action.action := LAST_ALLOCATE;
+    action.mshr := m;
+    action.line := l;
   end;
   undefine engine;
   engine.valid := false;
@@ -738,6 +796,7 @@ var free_at_start: free_map_t;
     captured: boolean;
     capture: mshr_t;
     booked: boolean;
+    merged: boolean;
     ram_busy: boolean;
     hold: boolean;
     rejected: boolean;
@@ -773,25 +832,27 @@ begin
 
   -- data RAM writes booked by earlier D stages, each run in the cycle that finds its delay at zero
   booked := false;
+  merged := false;
   if merge_write.valid then
     if merge_write.delay = 0 then
       data_ram[merge_write.way] := merge_write.data;
       undefine merge_write;
       merge_write.valid := false;
       booked := true;
+      merged := true;
     else
       merge_write.delay := merge_write.delay - 1;
     end;
   end;
-  if install_write.valid then
-    if install_write.delay = 0 then
+  if m_write.valid then
+    if m_write.delay = 0 then
       if booked then error "ram: two data RAM writes in one cycle"; end;
-      data_ram[install_write.way] := install_write.data;
-      undefine install_write;
-      install_write.valid := false;
+      data_ram[m_write.way] := m_write.data;
+      undefine m_write;
+      m_write.valid := false;
       booked := true;
     else
-      install_write.delay := install_write.delay - 1;
+      m_write.delay := m_write.delay - 1;
     end;
   end;
 
@@ -830,8 +891,8 @@ begin
         end;
       end;
     end;
-    -- the set is held from the read of a read-modify-write until its write
-    if merge_write.valid then
+    -- the set is held from the read of a read-modify-write up to the cycle of its write
+    if merge_write.valid | merged then
       hold := true;
     else
       switch d_stage.source
@@ -839,8 +900,8 @@ begin
         d_port(booked, free_at_start, used_at_start, hold, rejected, tag_write, action, ram_busy);
       case SRC_PASS:
         d_pass(booked, hold, tag_write, action, ram_busy);
-      case SRC_CLEAN:
-        d_clean(booked, hold, rejected, tag_write, ram_busy);
+      case SRC_ENGINE:
+        d_engine(booked, free_at_start, hold, rejected, tag_write, action, ram_busy);
       end;
     end;
   end;
@@ -928,18 +989,20 @@ begin
           queue[issue.port].block := BLOCK_NONE;
           undefine queue[issue.port].block_line;
         end;
-      case ISSUE_CLEAN_NEW, ISSUE_CLEAN_AGAIN:
-        if issue.kind = ISSUE_CLEAN_NEW then
+      case ISSUE_ENGINE_NEW, ISSUE_ENGINE_AGAIN:
+        if issue.kind = ISSUE_ENGINE_NEW then
           engine.valid := true;
+          engine.kind := issue.engine_kind;
           engine.line := issue.line;
           engine.issued := false;
+          engine.decided := false;
           engine.block := BLOCK_NONE;
-          cleans_left := cleans_left - 1;
+          engine_left := engine_left - 1;
         end;
-        if rejected & rejected_source = SRC_CLEAN then
+        if rejected & rejected_source = SRC_ENGINE then
           entering.valid := false;
         else
-          entering.source := SRC_CLEAN;
+          entering.source := SRC_ENGINE;
           engine.issued := true;
           engine.block := BLOCK_NONE;
           undefine engine.block_line;
@@ -994,8 +1057,8 @@ begin
   end;
   undefine merge_write;
   merge_write.valid := false;
-  undefine install_write;
-  install_write.valid := false;
+  undefine m_write;
+  m_write.valid := false;
   undefine victim_register;
   victim_register.state := VR_EMPTY;
   for m: mshr_t do clear_mshr(m); end;
@@ -1010,7 +1073,7 @@ begin
     end;
   end;
   requests_left := REQUESTS;
-  cleans_left := CLEANS;
+  engine_left := ENGINE_OPS;
   undefine fill_mshr;
   fill_return := false;
   undefine forward_mshr;
@@ -1088,27 +1151,28 @@ ruleset p: port_t do
   end;
 end;
 
-ruleset l: line_t do
-  rule "clock, clean issued"
-    !any_pass_eligible() & cleans_left > 0 & !engine.valid
+ruleset l: line_t; k: engine_kind_t do
+  rule "clock, engine operation issued"
+    !any_pass_eligible() & engine_left > 0 & !engine.valid
   ==>
   var issue: issue_t;
   begin
     undefine issue;
-    issue.kind := ISSUE_CLEAN_NEW;
+    issue.kind := ISSUE_ENGINE_NEW;
     issue.line := l;
+    issue.engine_kind := k;
     clock(issue);
   end;
 end;
 
-rule "clock, clean issued again"
+rule "clock, engine operation issued again"
   !any_pass_eligible() & engine.valid & !engine.issued
   & !blocked(engine.block, engine.block_line, 0)
 ==>
 var issue: issue_t;
 begin
   undefine issue;
-  issue.kind := ISSUE_CLEAN_AGAIN;
+  issue.kind := ISSUE_ENGINE_AGAIN;
   clock(issue);
 end;
 
@@ -1152,7 +1216,7 @@ end;
 
 -- a drained bank with nothing left to send starts again, and any other state that only repeats itself is a deadlock
 rule "drained"
-  quiescent() & requests_left = 0 & cleans_left = 0
+  quiescent() & requests_left = 0 & engine_left = 0
 ==>
 begin
   initialise();
@@ -1221,3 +1285,13 @@ cover "B returns while a request for its line is at D"
 
 cover "an entry whose B has returned waits for a forward"
   exists e: entry_t do eb[e].state = E_DONE end;
+
+cover "a hit reaches D while the write of a full-word write hit or fill is due at M"
+  m_write.valid & d_stage.valid & d_stage.source = SRC_PORT & row_hit(d_stage.row, stage_line(d_stage));
+
+cover "a preload holds D for its deciding cycle with a younger request behind it"
+  d_stage.valid & d_stage.source = SRC_ENGINE & engine.kind = ENG_PRELOAD & engine.decided & c_stage.valid;
+
+cover "a preload miss holds an entry that a port request of its line reaches at D"
+  exists m: mshr_t do active(m) & mshr[m].count = 0 end
+  & d_stage.valid & d_stage.source = SRC_PORT & d_stage.matched & mshr[d_stage.match].count = 0;
