@@ -82,11 +82,12 @@ Pipeline model
 --------------
 
 Each rule of the pipeline model is one clock edge, taken with one arbiter choice: nothing, a fill pass, a
-new or replayed port request, or a clean. Fill passes come first. Downstream R, the buffer write grant,
-the forwarding read grant and a write-back with its B are inputs sampled at the next edge, each one at most
-once per cycle. Masks, locks, bypass and partial buffer entries are left to the message model, and a
-write-back is one event that writes memory and returns B. M and E hold only the work that outlives D, the
-merge of a partial-word write and the victim data on its way to the victim register. Read data is checked at
+new or replayed port request, or an engine operation (a clean or a preload). Fill passes come first.
+Downstream R, the buffer write grant, the forwarding read grant and a write-back with its B are inputs
+sampled at the next edge, each one at most once per cycle. Masks, locks, relocation, bypass and partial
+buffer entries are left to the message model, and a write-back is one event that writes memory and returns
+B. M and E hold only the work that outlives D: the write of a full-word write hit or a fill at M, the merge
+of a partial-word write at E and the victim data on its way to the victim register. Read data is checked at
 D, where the data RAM is read.
 
 .. list-table:: Pipeline timing
@@ -102,10 +103,11 @@ D, where the data RAM is read.
      - MSHR lookup captured, row takes the tag entry and ranks written at D in this cycle
    * - D
      - lookup corrected, buffer lookup against registered state, quota and free counts, accept or reject,
-       tag, rank and data RAM access
-   * - D + 1
-     - line write of a fill pass that read a dirty victim at D
-   * - D + 3
+       tag and rank write, data RAM read (every hit, fill and engine operation), first of the two cycles of a
+       preload
+   * - D + 1 (M)
+     - write of a full-word write hit, line write of a fill pass
+   * - D + 2 (E)
      - write of a partial-word merge, and victim data in the victim register
 
 .. list-table:: Pipeline model sizes
@@ -118,7 +120,7 @@ D, where the data RAM is read.
      - 2, each with a queue of two requests
      - 2, each with a queue of one
    * - Engine
-     - one clean per run
+     - one clean or preload per run
      - none
    * - Banks, sets, ways
      - 1, 1, 1
@@ -267,13 +269,11 @@ the bank RTL must follow it.
    the tag entry and ranks written at D in that cycle. Nothing enters A in a cycle with a tag write (a write
    hit to a clean line, an install, a clean, a relocation). Ranks written at D in the cycle of the A read are
    forwarded into it. D computes new ranks from its own row and writes the whole rank vector.
-#. A hit reads or writes the data RAM at D. A partial-word write reads at D and writes three cycles later.
-   A fill pass with a dirty victim reads the victim at D and writes the line in the next cycle, and a fill
-   without one writes at D. An operation at D that needs the data RAM holds the pipeline in a cycle taken
-   by one of these later writes. Every request at D of a set holds in the two cycles after the D of a
-   partial-word write, and one that needs the data RAM also holds in the third, when the write is made.
-   The bank RTL has since moved full-word write hits to M, one cycle later, and holds a following hit, fill
-   or correction at D for that cycle. The models have not been rerun with that change.
+#. Every hit, fill pass and engine operation reads the data RAM at D. A full-word write hit and a fill pass
+   write one cycle later, at M, and a partial-word write two cycles later, at E. An operation at D that
+   needs the data RAM holds the pipeline in a cycle taken by one of these later writes. Every request at D
+   of a set holds in the two cycles after the D of a partial-word write, up to and including the cycle of
+   its write. A preload spends a first cycle at D deciding and acts in the second.
 #. A fill pass reads its line buffer and target list at D. A request for a line whose fill pass has entered
    the pipeline is rejected, as the architecture states. With the pass reading at D, a pipeline model
    without this reject broke no property (one run, not kept as a test bug), so the reject matters only if
@@ -315,7 +315,9 @@ than one set or bank. Buffer contention from other banks appears only as a withh
 one line. Masks are the three fixed patterns above with one commit, lock ownership is not tracked, and a
 release unlocks every locked line. Deadlock is checked, but a cycle of states that never drains (livelock)
 is not, because Rumur's liveness check did not finish on an early, larger version of the message model. The
-wide pipeline copy has no clean, one buffer entry and one queue slot per port. The pipeline model runs
+wide pipeline copy has no engine operation, one buffer entry and one queue slot per port. The preload of the
+pipeline model keeps its two cycles at D and its allocation on a miss, but it takes no lock, never relocates
+a line and has no preload result, and its miss uses the second partition's quota. The pipeline model runs
 without scalarset schedules, because with them the checker did not report a state that only repeats itself
 (seen with the DR-5 test bug). Its traces may therefore rename MSHR indices, entries and lines between
 steps.
@@ -502,8 +504,8 @@ with it. The model sends a fill where the bank forwards a line from the eviction
 line the test counts fills and write-backs itself.
 
 Every test was run with ``make test-NAME`` and passes. Each run took between 2,000 and 19,500 simulated
-cycles, as its status line reports. No test has been run against a design that carries the fault of its trace, so none is shown to
-catch that fault.
+cycles, as its status line reports. The runs against designs that carry the fault of each trace are given
+below, under "Counterexample tests against faulted designs".
 
 .. list-table::
    :header-rows: 1
@@ -600,3 +602,129 @@ catch that fault.
      - data RAM booking
      - A read hit of a resident line from 2 cycles before to 22 cycles after the fill latency of a miss that evicts a dirty line of the same bank, then reads of a line 0 to 6 cycles after a byte store or a full-word store to it. Expect the read data, the write-back and the model's lines.
      - passes
+
+Counterexample tests against faulted designs
+--------------------------------------------
+
+Each counterexample test was run once against a copy of the design that carries a fault of its trace's
+kind. These faults are deliberate test bugs. Each is a one-line change listed in ``dv/murphi/cex_faults.csv``
+(old text, new text, file and test), applied only to a copy of ``rtl/`` in the build folder, never to the
+design. ``make model-cex-faults`` applies each row and runs its test, with the bound checkers of the copy,
+and a row is caught when its test fails on a copy that built. The run below is one run of that target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Trace
+     - Fault
+     - Caught by
+   * - ``top_model_cex_1``
+     - ``pipe_victim_register_reservation_ignored``
+     - ``sbk_bank_rsp.sv``: the victim register counts as busy only while it holds data
+     - not caught
+   * - ``top_model_cex_2``
+     - ``pipe_free_ignores_same_cycle_match``
+     - ``sbk_evict.sv``: an entry is released although a claim arrives in that cycle
+     - assertion ``release_clean`` (entry freed with a claim pending)
+   * - ``top_model_cex_3``
+     - ``msg_bypass_ignores_mshr``
+     - ``sbk_bank_ctl.sv``: a write with an empty mask merges only when the mask is not empty, and otherwise goes downstream
+     - assertion ``aw_after_read`` (write of a line while its fill is outstanding)
+   * - ``top_model_cex_4``
+     - ``msg_reserved_entry_hidden``
+     - ``sbk_evict.sv``: a lookup matches only entries that hold data
+     - assertion ``lookup_newest_only``
+   * - ``top_model_cex_5``
+     - ``pipe_reserved_entry_hidden``
+     - as for ``top_model_cex_4``
+     - assertion ``lookup_newest_only``
+   * - ``top_model_cex_6``
+     - ``msg_full_target_list_dropped``
+     - ``sbk_bank_ctl.sv``: a read merges into an entry whose target list is full
+     - assertion ``merge_into_waiting``
+   * - ``top_model_cex_7``
+     - ``msg_victim_register_unchecked``
+     - ``sbk_bank_ctl.sv``: a buffer reservation needs only a granted entry, not a free victim register
+     - assertion ``victim_register_free`` (reserved twice)
+   * - ``top_model_cex_8``
+     - ``msg_oldest_entry_matches``
+     - ``sbk_evict.sv``: an older entry of a line stays newest when a newer one is reserved
+     - assertion ``one_newest``
+   * - ``top_model_cex_9``
+     - ``msg_entry_freed_under_forward``
+     - ``sbk_evict.sv``: an entry is released while a claiming MSHR still waits to forward
+     - assertion ``release_clean``
+   * - ``top_model_cex_10``
+     - ``msg_preload_merges``
+     - ``sbk_bank_eng.sv``: a preload does not wait for the MSHR that holds its line
+     - assertion ``one_entry_per_line``
+   * - ``top_model_cex_11``
+     - ``msg_write_merges_after_read``
+     - ``sbk_bank_ctl.sv``: a write merges behind a read target
+     - assertion ``write_merge_before_reads``
+   * - ``top_model_cex_12``
+     - ``msg_partial_entry_not_awaited``
+     - ``sbk_mshr_entry.sv``: an entry behind a partial buffer entry sends its fill read at once
+     - the test's memory (fill sent while a write of its line has no B), with assertion ``ar_after_write`` in the same cycle
+   * - ``top_model_cex_13``
+     - ``msg_same_line_writes_overlap``
+     - ``sbk_evict.sv``: an entry is issued without waiting for the older entry of its line
+     - assertion ``issue_in_order``
+   * - ``top_model_cex_14``
+     - ``msg_younger_not_killed``
+     - ``sbk_bank_pipe.sv``: the request in C is not killed by a reject
+     - assertion ``result_needs_flight`` of the port queue
+   * - ``top_model_cex_15``
+     - ``pipe_allocation_not_corrected``
+     - ``sbk_bank_pipe.sv``: the MSHR lookup of C is not corrected for the allocation at D
+     - assertion ``one_entry_per_line``
+   * - ``top_model_cex_16``
+     - ``pipe_no_set_hold``
+     - ``sbk_bank_ctl.sv``: no request holds at D for the set of a partial-word write
+     - not caught
+   * - ``top_model_cex_17``
+     - ``pipe_wake_on_release_event``
+     - ``sbk_mshr.sv``: the quota wake level is the pulse of a freed entry
+     - the test's cycle watchdog
+   * - ``top_model_cex_18``
+     - ``pipe_no_tag_write_bubble``
+     - ``sbk_bank_pipe.sv``: a request enters A in the cycle of a tag write
+     - assertion ``tag_write_bubble``
+   * - ``top_model_cex_19``
+     - ``pipe_row_not_forwarded_to_d``
+     - ``sbk_bank_pipe.sv``: the tag write decided at D is not forwarded into the row of C
+     - assertion ``hit_or_miss_entry``
+   * - ``top_model_cex_20``
+     - ``pipe_ranks_not_forwarded``
+     - ``sbk_bank_pipe.sv``: the ranks written one cycle after D are not forwarded into T
+     - the test's own check of the written-back line
+   * - ``top_model_cex_21``
+     - ``pipe_entering_request_not_killed``
+     - ``sbk_bank_pipe.sv``: the request entering A is not killed by a reject
+     - assertion ``result_needs_flight`` of the port queue
+   * - ``top_model_cex_22``
+     - ``pipe_booked_ram_used``
+     - ``sbk_bank_ctl.sv``: D ignores the data RAM bookings
+     - assertion ``data_ram_now_free``
+
+Twenty of the 22 tests failed. In 17 of them a bound checker failed first, so those runs do not show
+whether the test's own checks would have failed without the checkers.
+
+Two tests passed with the fault of their trace, and no other fault of that kind was tried on them.
+
+* ``top_model_cex_1`` works in one bank. A victim register checked for data only is overwritten when a
+  second dirty victim is loaded at E before the first is written to the buffer. In one bank two fill passes
+  with dirty victims reach D at least two cycles apart, because the first writes its line at M, and the
+  buffer takes the first victim in the cycle after it is loaded unless another bank holds the write port.
+  The fault therefore needs that contention.
+* ``top_model_cex_16`` sends a full-word store right behind the byte store. That store needs the data RAM
+  at M in the cycle of the merge's write, so the booking check holds it and the read behind it until the
+  merge is written, with or without the set hold. By this reasoning the set hold matters only for a read
+  hit or a partial-word write of the set one cycle behind the byte store.
+
+Two further rows ran the tests whose stimulus seemed closest against the same faults: ``top_model_cex_7``
+(every bank at once) with the fault of ``top_model_cex_1`` (row 23), and ``top_model_cex_22`` (reads 0 to 6
+cycles after a byte store) with the fault of ``top_model_cex_16`` (row 24). Both passed, so no test of the
+top-level harness is shown to catch either fault, and why ``top_model_cex_22`` misses the second was not
+investigated.
