@@ -2,6 +2,7 @@ module sbk_lock
   import sbk_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned SETS_PER_BANK = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,
@@ -44,6 +45,7 @@ module sbk_lock
   logic     [FAIL_SUM_W-1:0]                  fail_sum;
   logic     [      FAIL_W:0]                  fail_total;
 
+  logic     [ NUM_BANKS-1:0]                  walking;
   logic     [ NUM_BANKS-1:0]                  active;
   logic     [ NUM_BANKS-1:0][LINE_ADDR_W-1:0] line;
   logic     [ NUM_BANKS-1:0]                  push;
@@ -85,7 +87,7 @@ module sbk_lock
   assign finish_now = command_valid &&
       ((sweep && !running && !part_in_range) ||
        (command == CMD_SUSPEND && !(running && command_part == run_part)));
-  assign finish_walk = running && active == '0 && idle;
+  assign finish_walk = running && walking == '0 && idle;
   assign complete = finish_now || finish_walk;
 
   // command state
@@ -141,7 +143,8 @@ module sbk_lock
   // per-bank walkers
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     sbk_eng_walk #(
-        .NUM_BANKS (NUM_BANKS),
+        .NUM_BANKS(NUM_BANKS),
+        .SETS_PER_BANK(SETS_PER_BANK),
         .BANK_INDEX(b)
     ) u_walk (
         .clk       (clk),
@@ -151,6 +154,7 @@ module sbk_lock
         .first_line(ctl.lock_start[ADDR_W-1:OFFSET_W]),
         .last_line (ctl.lock_end[ADDR_W-1:OFFSET_W]),
         .stop      (suspend_hit),
+        .busy      (walking[b]),
         .active    (active[b]),
         .line      (line[b]),
         .advance   (push[b])

@@ -3,6 +3,7 @@ module sbk_maint
 #(
     parameter int unsigned NUM_BANKS = 4,
     parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned SETS_PER_BANK = 256,
     parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,
@@ -59,6 +60,7 @@ module sbk_maint
   logic                                        done;
   logic                                        done_event;
 
+  logic       [NUM_BANKS-1:0]                  range_busy;
   logic       [NUM_BANKS-1:0]                  range_active;
   logic       [NUM_BANKS-1:0][LINE_ADDR_W-1:0] range_line;
   logic       [NUM_BANKS-1:0]                  way_active;
@@ -107,7 +109,9 @@ module sbk_maint
                                                                       CMD_PARTITION};
   always_comb begin
     case (command.scope)
-      CMD_SET_WAY: in_build = 32'(command.bank) < NUM_BANKS && 32'(command.way) < NUM_WAYS;
+      CMD_SET_WAY:
+      in_build = 32'(command.bank) < NUM_BANKS && 32'(command.set) < SETS_PER_BANK &&
+          32'(command.way) < NUM_WAYS;
       CMD_PARTITION: in_build = 32'(command.part) < NUM_PARTITIONS;
       default: in_build = 1'b1;
     endcase
@@ -120,7 +124,7 @@ module sbk_maint
 
   // A clean reserves its eviction buffer entry at D, and the entry shows in clean_busy one or two
   // cycles later, so done waits for one drained cycle before it trusts a low clean_busy.
-  assign drained = running && range_active == '0 && way_active == '0 && idle;
+  assign drained = running && range_busy == '0 && way_active == '0 && idle;
   assign finish_walk = drained && quiet && !clean_busy;
   assign complete = finish_now || finish_walk;
 
@@ -170,7 +174,8 @@ module sbk_maint
     logic way_last;
 
     sbk_eng_walk #(
-        .NUM_BANKS (NUM_BANKS),
+        .NUM_BANKS(NUM_BANKS),
+        .SETS_PER_BANK(SETS_PER_BANK),
         .BANK_INDEX(b)
     ) u_walk (
         .clk       (clk),
@@ -180,6 +185,7 @@ module sbk_maint
         .first_line(ctl.maint_start[ADDR_W-1:OFFSET_W]),
         .last_line (ctl.maint_end[ADDR_W-1:OFFSET_W]),
         .stop      (1'b0),
+        .busy      (range_busy[b]),
         .active    (range_active[b]),
         .line      (range_line[b]),
         .advance   (push[b] && range_active[b])
