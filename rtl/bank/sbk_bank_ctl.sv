@@ -310,6 +310,7 @@ module sbk_bank_ctl
       .rst_n             (rst_n),
       .ready             (eng_ready),
       .leave             (leave && is_engine),
+      .respec            (d_respec),
       .d_req             (d_req),
       .d_row             (d_row),
       .base_row          (base_row),

@@ -13,6 +13,7 @@ module sbk_bank_eng
     // engine request at D: ready when nothing else holds it, leave when it goes
     input logic                      ready,
     input logic                      leave,
+    input logic                      respec,
     // only the class and the request fields the engine operations read
     /* verilator lint_off UNUSEDSIGNAL */
     input stage_req_t                d_req,
@@ -138,7 +139,8 @@ module sbk_bank_eng
       lock_q    <= hit_any && !locked_other && hit_in_mask;
       move_q    <= relocate;
       written_q <= relocate && alt_dirty && eb_ready;
-    end else if (leave) begin
+    end else if (leave || respec) begin
+      // a preload whose mask changed decides again
       decided_q <= 1'b0;
       lock_q    <= 1'b0;
       move_q    <= 1'b0;

@@ -439,7 +439,12 @@ module sbk_bank_pipe
   assign c_mask_now = cfg_mask[c_req_q.req.part][NUM_WAYS-1:0];
   assign d_mask_now = cfg_mask[d_req_q.req.part][NUM_WAYS-1:0];
   assign d_mask_changed = d_mask_now != d_mask_q;
-  assign d_respec = d_valid_q && (respec_q || (d_req_q.cls == CLS_FILL && d_mask_changed));
+
+  // A preload chooses its relocation way from the mask as well, so it chooses again too.
+  logic d_rechoose;
+
+  assign d_rechoose = d_req_q.cls inside {CLS_FILL, CLS_PRELOAD} && d_mask_changed;
+  assign d_respec = d_valid_q && (respec_q || d_rechoose);
 
   assign c_behind_fill  = d_valid_q && d_req_q.cls == CLS_FILL
       && d_req_q.req.line == c_req_q.req.line;
@@ -514,7 +519,7 @@ module sbk_bank_pipe
     end else if (!hold_c) begin
       respec_q <= c_reway;
     end else begin
-      respec_q <= d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
+      respec_q <= d_valid_q && d_rechoose;
     end
   end
 
@@ -528,7 +533,7 @@ module sbk_bank_pipe
     end else if (!hold_c) begin
       d_reselect_q <= c_reway && c_valid_q && !kill[c_req_q.src];
     end else begin
-      d_reselect_q <= hold_d && d_valid_q && d_req_q.cls == CLS_FILL && d_mask_changed;
+      d_reselect_q <= hold_d && d_valid_q && d_rechoose;
     end
   end
 
