@@ -347,6 +347,9 @@ package sbk_bank_tb_pkg;
     // set and way of a relocation victim written back while its preload held D
     int      evicted_set = -1;
     int      evicted_way = -1;
+    // the mask of the preload's partition at that write-back; a preload whose mask changes at D
+    // chooses its way again, and the line written back stays cached and clean
+    logic [MAX_WAYS-1:0] evicted_mask;
     int      reject_count[8];
     // each install: set, way, line; read by the victim tests
     int      install_set[$];
@@ -1236,6 +1239,7 @@ package sbk_bank_tb_pkg;
       ways[s][v].dirty = 0;
       evicted_set = s;
       evicted_way = v;
+      evicted_mask = mask[r.part];
     endfunction
 
     function void eng_accept(sbk_req_t r, d_obs_t o);
@@ -1278,7 +1282,7 @@ package sbk_bank_tb_pkg;
             end else begin
               if (ways[s][v].valid && ways[s][v].dirty)
                 fail($sformatf("%s: relocation over dirty way %0d without its write-back", where, v));
-              if (evicted_set >= 0 && (evicted_set != s || evicted_way != v))
+              if (evicted_set >= 0 && evicted_mask == mask[r.part] && (evicted_set != s || evicted_way != v))
                 fail($sformatf("%s: relocation into way %0d, the victim written back was way %0d", where, v, evicted_way));
               cnt_occ_dec[ways[s][w].owner]++;
               if (ways[s][v].valid) cnt_occ_dec[ways[s][v].owner]++;
@@ -1300,7 +1304,7 @@ package sbk_bank_tb_pkg;
             end
           end
           if (failed) stat_preload_fails++;
-          if (evicted_set >= 0 && failed) fail($sformatf("%s: victim written back, then the preload failed", where));
+          if (evicted_set >= 0 && evicted_mask == mask[r.part] && failed) fail($sformatf("%s: victim written back, then the preload failed", where));
           evicted_set = -1;
           expect_no_eb(o, where);
           expect_result(r.port, 0, failed);

@@ -1184,6 +1184,45 @@ package sbk_bank_tb_test_pkg;
       gap = (ei >= 0 && pi >= 0) ? int'(env.ilog_cycle[pi]) - int'(env.ilog_cycle[ei]) : -1;
     endtask
 
+    // A relocating preload while its partition's mask moves to other ways, the change swept over the
+    // cycles around the preload's two cycles at D. The model relocates with the mask as it stands when
+    // the preload is performed.
+    task test_preload_mask_change();
+      line_t b;
+      int set, entered, guard, relocs;
+      relocs = model.stat_relocations;
+      set_mask(5, 16'h000F);
+      for (int delay = 0; delay < 10; delay++) begin
+        set = 60 + delay;
+        set_mask(3, 16'h00F0);
+        b = ln(3300 + delay, set);
+        wr(1, b, rng_data(), '1, 5);
+        wait_idle();
+        for (int w = 4; w < 8; w++) begin
+          wr(1, ln(3300 + 16 * w + delay, set), rng_data(), '1, 3);
+          wait_idle();
+        end
+        env.clear_logs();
+        preload(b, 3);
+        guard = 0;
+        entered = -1;
+        while (entered < 0 && guard < 200) begin
+          tick();
+          guard++;
+          entered = ilog_find(int'(SRC_ENGINE), b, 0);
+        end
+        if (entered < 0) fail($sformatf("preload of line %h never entered A", b));
+        tick(delay);
+        ctl.mask[3] = 16'h0F00;
+        model.mask[3] = 16'h0F00;
+        wait_idle();
+        rd(2, b, 0);
+        wait_idle();
+      end
+      if (model.stat_relocations == relocs) fail("no preload relocated a line");
+      readback();
+    endtask
+
     // preload: lock in place, lock by another, relocation with dirty and clean victims, a full
     // mask, merges into a preload miss, a preload behind a port miss, the quota
     task test_preload();
@@ -1693,6 +1732,7 @@ package sbk_bank_tb_test_pkg;
         "bypass": test_bypass();
         "tag_uncorrectable": test_tag_uncorrectable();
         "ecc_data": test_ecc_data();
+        "preload_mask_change": test_preload_mask_change();
         "poison_merge": test_poison_merge();
         "rand_ecc": test_rand_ecc();
         "excl": test_excl();
