@@ -310,6 +310,7 @@ Every data array input comes from registers.
 The address and way are chosen at the C to D transfer (the hit way, the victim of a fill pass, or the way of a correction), so the read at D is issued before the accept decision and is simply unused when D rejects.
 Writes are issued at M (full-word write hits and fill installs) or at E (merges and corrections), never at D.
 A fill pass whose set received a tag or LRU write as it entered D, or whose partition's mask changed, holds one cycle at D and chooses its victim again from the row as it stands at D.
+A preload whose partition's mask changes while it is at D does the same and then decides again, so its relocation way comes from the mask in force when it is performed.
 
 D holds when the data array is booked.
 A hit, fill or correction at D right behind a full-word write hit holds one cycle, because that write uses the array at M.
@@ -435,6 +436,7 @@ A request carries its engine in the port field, and the bank answers every accep
 
 In the bank a preload hit in the partition's mask changes owner and lock in the tag row write of its D.
 A relocation reads the old way, writes the line into the partition's victim way with the old way invalidated in the same tag row write, and holds the set until the data write is issued, as for other read-modify-write operations.
+A dirty victim of a relocation is written back in the first cycle and left clean, so when a mask change makes the preload decide again and choose another way, that line stays cached.
 A preload miss allocates an MSHR flagged as a preload with no target, so its fill pass installs the line locked, and later port misses merge into it.
 A release is one set pass that writes the tag row and the ranks, with no data access.
 Clean, invalidate and scrub act on one line each, so every engine request uses the data array at most once.

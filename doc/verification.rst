@@ -814,6 +814,9 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_preload``, ``bank_preload_small``
      - 1, 2
      - lock in place, owner change, a preload that fails on another partition's lock, relocation with clean and dirty victims and a port read one cycle after it, every way locked, port misses merged into a preload miss, a failed fill, DR-16 preload against a port miss in flight, the quota
+   * - ``bank_preload_mask_change``
+     - 1
+     - a relocating preload while its partition's mask moves to other ways, the change swept over ten cycles from the preload's entry into A. Expect the relocation into a way of the mask in force when the preload is performed
    * - ``bank_release``
      - 1
      - released lines moved to the oldest ranks and evicted oldest first, with the release pass required both before and between the fill passes of its set
