@@ -436,7 +436,7 @@ A request carries its engine in the port field, and the bank answers every accep
 
 In the bank a preload hit in the partition's mask changes owner and lock in the tag row write of its D.
 A relocation reads the old way, writes the line into the partition's victim way with the old way invalidated in the same tag row write, and holds the set until the data write is issued, as for other read-modify-write operations.
-A dirty victim of a relocation is written back in the first cycle and left clean, so when a mask change makes the preload decide again and choose another way, that line stays cached.
+A dirty victim of a relocation is written back in the first cycle, and its tag entry is left as it is, because the second cycle overwrites that way. When a mask change makes the preload decide again and choose another way, that line therefore stays cached and dirty, and it is written back again when it leaves.
 A preload miss allocates an MSHR flagged as a preload with no target, so its fill pass installs the line locked, and later port misses merge into it.
 A release is one set pass that writes the tag row and the ranks, with no data access.
 Clean, invalidate and scrub act on one line each, so every engine request uses the data array at most once.

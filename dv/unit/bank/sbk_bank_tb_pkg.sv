@@ -348,7 +348,7 @@ package sbk_bank_tb_pkg;
     int      evicted_set = -1;
     int      evicted_way = -1;
     // the mask of the preload's partition at that write-back; a preload whose mask changes at D
-    // chooses its way again, and the line written back stays cached and clean
+    // decides again, and the line written back stays cached and dirty, as the tag row was not written
     logic [MAX_WAYS-1:0] evicted_mask;
     int      reject_count[8];
     // each install: set, way, line; read by the victim tests
@@ -1220,6 +1220,7 @@ package sbk_bank_tb_pkg;
       way_t old;
       string where;
       where = $sformatf("preload line %h relocation victim", r.line);
+      if (evicted_set >= 0) ways[evicted_set][evicted_way].dirty = 1;
       s = set_of(r.line);
       drop_uncorrectable(s, where);
       w = find_way(r.line);
@@ -1263,6 +1264,10 @@ package sbk_bank_tb_pkg;
             expect_result(r.port, 1, 0);
             evicted_set = -1;
             return;
+          end
+          if (evicted_set >= 0 && evicted_mask != mask[r.part]) begin
+            ways[evicted_set][evicted_way].dirty = 1;
+            evicted_set = -1;
           end
           if (ways[s][w].lock && ways[s][w].owner != r.part) begin
             failed = 1;

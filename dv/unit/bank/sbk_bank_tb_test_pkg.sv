@@ -1220,6 +1220,14 @@ package sbk_bank_tb_test_pkg;
         wait_idle();
       end
       if (model.stat_relocations == relocs) fail("no preload relocated a line");
+      // new lines in the first mask's ways evict the lines whose write-back came before a change
+      set_mask(3, 16'h00F0);
+      for (int delay = 0; delay < 10; delay++) begin
+        for (int w = 4; w < 8; w++) begin
+          wr(1, ln(3700 + 16 * w + delay, 60 + delay), rng_data(), '1, 3);
+          wait_idle();
+        end
+      end
       readback();
     endtask
 
