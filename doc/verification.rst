@@ -1301,7 +1301,7 @@ Corner cases
      - release pass that unlocks lines of a set with a miss entry in flight
      - ``top_lock_release_race`` (the release is sent under the misses), ``bank_release`` (the release pass between two fill passes of its set required)
    * - ``cc_exclusive_after_eviction``
-     - successful exclusive write that misses, because its line was evicted after the exclusive read
+     - successful exclusive write that misses, so its line left the cache after the exclusive read or was never installed
      - ``top_exclusive`` (clean and dirty line, EXOKAY required), ``top_maint_exclusive`` (eviction by maintenance, EXOKAY required), ``bank_maint``
 
 Design review cases

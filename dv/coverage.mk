@@ -7,7 +7,7 @@ COV_TREE = $(COV_DIR)/tree
 COV_TB_BUILD = $(abspath $(BUILD))/tb/verilator-coverage
 # harness builds whose tests are run, built side by side, since each build spends most of its time
 # in one compiler process
-COV_BUILDS ?= default m4 p8 min max umon_b1 umon_s16
+COV_BUILDS ?= default m4 p8 min max b2s4 umon_b1 umon_s16
 COV_JOBS ?= 3
 COV_TIMEOUT ?= 1200
 COV_MINIMUM := 90
