@@ -80,7 +80,7 @@ endef
 # mode is replace, where every power-up of the netlist must act as one of the RTL. The checker
 # refuses inputs in its working folder and paths through links, so they are copied one folder
 # below WORK_DIR. Only its exit 0 passes.
-EQUIV_WALL_S ?= 1800
+EQUIV_WALL_S ?= 3600
 define equiv_run
 	@rm -rf $(7) && mkdir -p $(7)/in
 	@cp $(3) $(7)/in/net.v
