@@ -121,7 +121,16 @@ set unit_budgets {
   {umon_read_index* 0.55 0.45}
   {umon_read_data* 0.8 0.2}
   {umon_bind_write* 0.55 0.45}
-  {ctl_* 0.55 0.45}
+  {ctl_* 0.25 0.75}
+  {ctl_lock_cmd* 0.55 0.45}
+  {ctl_lock_part* 0.55 0.45}
+  {ctl_maint_cmd_valid 0.55 0.45}
+  {ctl_maint_op* 0.55 0.45}
+  {ctl_maint_scope* 0.55 0.45}
+  {ctl_maint_part* 0.55 0.45}
+  {ctl_maint_bank* 0.55 0.45}
+  {ctl_maint_set* 0.55 0.45}
+  {ctl_maint_way* 0.55 0.45}
   {init_done 0.25 0.75}
   {evt 0.25 0.75}
   {umon_epoch_len* 0.25 0.75}
@@ -132,8 +141,10 @@ set unit_budgets {
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
 # counter by 0.8, and the register block captures it in the rest.
-# umon_bind_write and ctl: the register block forms slot clears and engine commands from the APB
-# access in the same cycle, by 0.55 of it, and the counters and engines register them.
+# umon_bind_write and the engine command fields: the register block forms slot clears and
+# commands from the APB access in the same cycle, by 0.55 of it. The other engine settings and
+# the engines' status are registers, so they take the split of registered events. A later entry
+# overrides an earlier one for the same port.
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share
   set ports [get_ports -quiet $pattern]
