@@ -1,0 +1,39 @@
+# proofs of the correctness invariants at the proof build
+
+FORMAL_DIR := dv/formal
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS ?= 2
+
+# each entry is a proof file and one of its tasks
+FORMAL_CI := repl.ways4 repl.ways8
+FORMAL_FULL := $(FORMAL_CI)
+
+.PHONY: formal formal-full
+
+formal:
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_CI)) \
+	  && echo "formal: every proof passed" \
+	  || { echo "formal: FAILED, see $(FORMAL_BUILD)/<proof>/logfile.txt"; exit 1; }
+
+formal-full:
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_FULL)) \
+	  && echo "formal-full: every proof passed" \
+	  || { echo "formal-full: FAILED, see $(FORMAL_BUILD)/<proof>/logfile.txt"; exit 1; }
+
+# The sources are copied from $(RTL), so a proof can run against a copy of the design. Any status
+# other than PASS (a counterexample, an undecided proof, a time-out or a solver error) fails.
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@proof=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	  sed 's|^rtl rtl$$|rtl $(RTL)|' $(FORMAL_DIR)/$$proof.sby > $(FORMAL_BUILD)/$$proof.sby; \
+	  started=$$(date +%s); \
+	  sby -f -d $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$$proof.sby $$task > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  code=$$?; seconds=$$(( $$(date +%s) - started )); \
+	  status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null || echo "no status"); \
+	  if [ $$code -eq 0 ] && [ "$${status%% *}" = PASS ]; then \
+	    echo "formal: $* PASS in $$seconds s"; \
+	  else \
+	    echo "formal: $* FAILED ($$status, exit code $$code) after $$seconds s"; \
+	    grep -E 'Assert failed|BMC failed|counterexample|trace|ERROR|TIMEOUT' $(FORMAL_BUILD)/$*.log | head -5; \
+	    exit 1; \
+	  fi
