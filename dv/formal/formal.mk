@@ -8,7 +8,7 @@ FORMAL_JOBS ?= 2
 FORMAL_CI := repl.ways4 repl.ways8
 FORMAL_FULL := $(FORMAL_CI)
 
-.PHONY: formal formal-full
+.PHONY: formal formal-full formal-bugs
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_CI)) \
@@ -37,3 +37,7 @@ formal-%:
 	    grep -E 'Assert failed|BMC failed|counterexample|trace|ERROR|TIMEOUT' $(FORMAL_BUILD)/$*.log | head -5; \
 	    exit 1; \
 	  fi
+
+# Each deliberate test bug of the table must make its proof fail.
+formal-bugs:
+	@python3 $(FORMAL_DIR)/plant.py --table $(FORMAL_DIR)/bugs.tsv --rtl $(RTL) --build $(FORMAL_BUILD)/bugs

@@ -1,0 +1,22 @@
+[tasks]
+ci
+full
+
+[options]
+mode bmc
+ci: depth 10
+full: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -F rtl/sbk_llc.f -v rtl/macros/sbk_macro_1p_model.sv -v rtl/macros/sbk_macro_2p_model.sv -v rtl/macros/RM_IHPSG13_2P_64x32_c2.sv -v rtl/macros/RM_IHPSG13_1P_64x64_c2_bm_bist.sv port_formal.sv --top port_formal
+prep -top port_formal
+# data is not part of the proof, so the return buffer lines and the write buffer are cut
+cutpoint t:$mem_v2 u_port.u_rrb.u_lines.* %i
+cutpoint w:u_port.u_wcol.slot_data w:u_port.u_wcol.slot_strb
+
+[files]
+rtl rtl
+port_formal.sv dv/formal/port_formal.sv
