@@ -18,6 +18,8 @@ checkers/sbk_sram_2p_sva.sv
 checkers/sbk_umon_ctr_sva.sv
 checkers/sbk_umon_sva.sv
 checkers/sbk_xmon_sva.sv
+checkers/sbk_tag_array_sva.sv
+checkers/sbk_port_order_sva.sv
 checkers/sbk_engine_sva.sv
 checkers/sbk_alloc_sva.sv
 checkers/sbk_bank_bind.sv
@@ -28,3 +30,4 @@ checkers/sbk_frontend_bind.sv
 checkers/sbk_umon_bind.sv
 checkers/sbk_engine_bind.sv
 checkers/sbk_alloc_bind.sv
+checkers/sbk_invariant_bind.sv
