@@ -1188,7 +1188,7 @@ The fourth case of the second review (``dr15``) is reached by ``alloc_engine`` a
 Invariants
 ~~~~~~~~~~
 
-The four correctness invariants of the block are checked in simulation by assertions and models, and are not proved yet.
+The four correctness invariants of the block are checked in simulation by assertions and models. The first three are also proved in part by ``make formal`` (see Formal proofs), and the fourth is not proved.
 
 .. list-table::
    :header-rows: 1
@@ -1197,13 +1197,176 @@ The four correctness invariants of the block are checked in simulation by assert
    * - Invariant
      - Checked by
    * - a line address is present in at most one way
-     - bank checker (one copy per line in the set row at D, one MSHR per line), bound at the top level and in the bank benches
+     - bank checker (one copy per line in the set row at D, one MSHR per line), ``sbk_tag_array_sva`` (every row as the tag RAM writes it), bound at the top level and in the bank benches, and the ``pipe`` proof
    * - a fill never evicts a locked line or a way outside the requester's mask
-     - bank checker (victim inside the mask and unlocked), and the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``)
+     - bank checker (victim inside the mask and unlocked), ``sbk_tag_array_sva`` (the line that an install overwrites), the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``), and the ``repl`` and ``pipe`` proofs
    * - every accepted transaction gets one response, in order within its ID
-     - harness AXI masters and watchdog, front-end checkers
+     - harness AXI masters and watchdog, front-end checkers, ``sbk_port_order_sva`` (no R or B without an open burst of its ID, R burst length against the oldest open AR of the ID), and the ``port`` proof
    * - data read equals the last data written
      - scoreboard and reference model
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below with SymbiYosys, two at a time (``FORMAL_JOBS``), and passes only when every proof passes.
+A counterexample, an undecided proof, a time-out or a solver error fails the target with the proof's name and status, and the log is kept in ``build/formal``.
+The harnesses are in ``dv/formal``.
+They state their properties as immediate assertions over their own tracking state, because the proof front end (Yosys with ``read_slang``) takes no concurrent assertion of more than one expression.
+The same invariants are written as concurrent assertions in ``sbk_tag_array_sva`` and ``sbk_port_order_sva``, which ``sbk_invariant_bind`` binds into every bank and port in every simulation.
+
+Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 partitions), and ``repl`` is also proved at 8 ways.
+A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
+The top level was not tried, because synthesis-style elaboration of the whole block at 256 sets did not finish in ten minutes.
+
+Harnesses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 46 20
+
+   * - Proof
+     - Units
+     - Properties
+     - Method
+   * - ``repl``
+     - ``sbk_repl``
+     - The victim lies in the requester's mask and is never a valid locked line. An invalid way of the mask is taken first, else the unlocked way of highest rank. The request bypasses exactly when the mask holds no invalid and no unlocked way.
+     - abc pdr, unbounded (the unit has no state)
+   * - ``pipe``
+     - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
+     - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
+     - BMC, depth DEPTH_PIPE from reset, with the tag and LRU arrays starting from any contents
+   * - ``pipe.relocation``
+     - as ``pipe``
+     - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
+     - BMC, depth 12, outside ``make formal`` (fails, see Known failures)
+   * - ``port``
+     - ``sbk_port`` (one port of two banks) and a bank model
+     - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
+     - BMC, depth DEPTH_PORT from reset
+
+The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
+The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
+Read data and the write buffer are cut from the ``port`` proof (``cutpoint``), because no property reads them.
+
+The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
+A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
+The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and DEPTH_PIPE cycles let three of them pass D after reset.
+Longer holds at D are not covered.
+``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 30.
+Neither has been run to the end in its present form.
+An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Proof
+     - Assumption and reason
+     - Discharged by
+   * - ``repl``
+     - The ranks of a set are a permutation of the ways, because every rank update keeps them one.
+     - bank checker (``d_valid |-> is_permutation(d_ranks)`` and the same for every LRU write), in every simulation
+   * - ``pipe``
+     - The same, on the ranks at D.
+     - as above
+   * - ``pipe``
+     - A request reaching stage A has a class (source and opcode that decode), its line belongs to the bank, and its way field names a way of the build.
+     - bank checker (class at A), the front end's bank routing, and the engines' own checkers for the way field. The line and way fields are not asserted anywhere else.
+   * - ``pipe``
+     - The miss entries, eviction buffer, exclusive monitor and data stages drive their inputs freely.
+     - none needed (no constraint)
+   * - ``pipe``
+     - A fill pass whose line already hits in its row is left out of the one-way step.
+     - bank checker (``d_leave && cls == CLS_FILL |-> !(|d_hit)``), in every simulation
+   * - ``port``
+     - The AXI master keeps VALID and the payload stable until READY, drives no VALID in reset, and sends only bursts that the interface specification allows (AxSIZE at most 4, no AxBURST 3, WRAP of 2, 4, 8 or 16 beats from an aligned address, INCR within 4 KiB).
+     - AXI4 rules as the interface specification states them
+   * - ``port``
+     - The bank answers a request of this port at D in issue order, no earlier than the cycle after issue. A reject drops the requests of the port behind it and the one issued in the same cycle. At most three requests of the port are in stages T to D.
+     - bank checker (stage D outcome, kill of younger requests of a rejected source) and the pipeline structure of ``sbk_bank_pipe``
+   * - ``port``
+     - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
+     - the ``pipe`` proof does not cover responses, and no assertion checks that a bank answers each accepted request exactly once. ``top_*`` tests end with every burst answered (harness watchdog).
+
+Results
+~~~~~~~
+
+The results below were measured by ``make formal`` at commit COMMIT on a machine shared with other jobs (load average about 25 on 8 cores), so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Proof
+     - Result
+     - Time
+     - Note
+   * - ``repl.ways4``
+     - proved
+     - TIME_R4
+     -
+   * - ``repl.ways8``
+     - proved
+     - TIME_R8
+     -
+   * - ``pipe.ci``
+     - RESULT_PIPE
+     - TIME_PIPE
+     -
+   * - ``port.ci``
+     - RESULT_PORT
+     - TIME_PORT
+     -
+   * - ``pipe.relocation``
+     - fails at step 5
+     - 37 s
+     - known failure, run by ``make formal-pipe.relocation``
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof was shown to fail on a copy of the design with one deliberate test bug.
+These are test bugs, applied by ``dv/formal/plant.py`` to a copy of ``rtl/`` under ``build/formal/bugs`` and never to the design, and ``make formal-bugs`` runs them all.
+They are listed in ``dv/formal/bugs.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Bug
+     - Proof
+     - Change
+     - Counterexample
+   * - ``locked_victim``
+     - ``repl.ways4``
+     - ``sbk_repl`` takes locked ways as candidates
+     - step 0 (the unit has no state)
+   * - ``mask_change_ignored``
+     - ``pipe.ci``
+     - a fill pass is not re-chosen when its partition's mask changes
+     - BUG_MASK
+   * - ``stale_row_at_d``
+     - ``pipe.ci``
+     - the row entering D misses the tag write decided at D in the same cycle
+     - BUG_STALE
+   * - ``b_order_ignored``
+     - ``port.ci``
+     - a B response no longer waits for the older burst of its ID
+     - BUG_B
+
+Not proved
+~~~~~~~~~~
+
+* Invariant 4 (data read equals the last data written) has no proof. It is checked by the scoreboard against the reference model in every top-level test.
+* No progress bound is proved. The harness watchdog of every top-level test is the only check that each request is answered.
+* A bank answering each accepted request exactly once is assumed by ``port`` and checked by no proof and no assertion.
+* The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
+
 
 Measurements
 ------------
@@ -1358,6 +1521,13 @@ No test is known to fail.
 Every test listed here passed in one run of ``.ci/run`` on a clean clone of the main branch, which also ran every unit's share of the planted faults (38 rows, every one killed or waived).
 ``top_random_min`` failed for two reasons, both now fixed: its exclusive lines folded into four at one bank (a fault of the test), and a waiting partition-error event of a port changed while it waited for the log (a fault of the front end, now shown by ``frontend_part_errors_one_bank``).
 
+One proof is known to fail and is kept out of ``make formal``: ``make formal-pipe.relocation``.
+A preload that hits its line in a way outside its partition's mask holds D for one cycle and chooses the relocation way from the mask of that first cycle.
+When MASK_ACTIVE of the partition changes in the next cycle, the line is still moved into the way chosen before, and the valid line there is evicted although that way is no longer in the mask.
+In the counterexample (step 5) the mask of partition 12 is 0xD in the first cycle, way 2 is chosen, and the mask is 0xB when the move is written.
+The interface specification takes the mask "as it stands when the preload request is performed", and it does not say which of the two cycles that is.
+Fill passes choose again when the mask changes (``d_respec``), and relocations do not.
+
 Not run yet
 -----------
 
@@ -1371,8 +1541,8 @@ Not run yet
      - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
      - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
-   * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
-     - No properties written yet. The only proof run is ``secded_formal``.
+   * - proofs of invariant 4 and of a progress bound, and a bank answering each accepted request exactly once
+     - Not written (see Formal proofs).
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks

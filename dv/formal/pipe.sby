@@ -11,8 +11,8 @@ relocation: mode bmc
 relocation: depth 12
 
 [engines]
-ci: smtbmc yices
-relocation: smtbmc yices
+ci: smtbmc bitwuzla
+relocation: smtbmc bitwuzla
 full: abc pdr
 
 [script]

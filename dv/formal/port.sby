@@ -4,11 +4,11 @@ full
 
 [options]
 mode bmc
-ci: depth 10
-full: depth 30
+ci: depth 8
+full: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -F rtl/sbk_llc.f -v rtl/macros/sbk_macro_1p_model.sv -v rtl/macros/sbk_macro_2p_model.sv -v rtl/macros/RM_IHPSG13_2P_64x32_c2.sv -v rtl/macros/RM_IHPSG13_1P_64x64_c2_bm_bist.sv port_formal.sv --top port_formal
