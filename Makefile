@@ -39,6 +39,7 @@ help:
 	@echo "make model    protocol models (outside CI)"
 	@echo "make synth    synthesis of the default build at the slow corner (outside CI)"
 	@echo "make mutants  planted faults against their tests (UNIT=name for one unit)"
+	@echo "make formal   proofs of the invariants at the proof build (make formal-full: longer runs)"
 	@echo "make clean    remove build/"
 
 # lint
