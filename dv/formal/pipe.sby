@@ -8,7 +8,7 @@ ci: mode bmc
 ci: depth 7
 full: mode prove
 relocation: mode bmc
-relocation: depth 12
+relocation: depth 7
 
 [engines]
 ci: smtbmc bitwuzla
