@@ -1443,7 +1443,7 @@ The same invariants are written as concurrent assertions in ``sbk_tag_array_sva`
 
 Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 partitions), and ``repl`` is also proved at 8 ways.
 A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
-The top level was not tried, because synthesis-style elaboration of the whole block at 256 sets did not finish in ten minutes.
+Reading the whole block into the proof tool was stopped before the solver started, after ten minutes at 256 sets and after several minutes at the proof build, so the top level is not used.
 
 Harnesses
 ~~~~~~~~~
@@ -1463,25 +1463,26 @@ Harnesses
    * - ``pipe``
      - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
      - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth DEPTH_PIPE from reset, with the tag and LRU arrays starting from any contents
+     - BMC, depth 7 from reset, with the tag and LRU arrays starting from any contents
    * - ``pipe.relocation``
      - as ``pipe``
      - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth 12, outside ``make formal`` (fails, see Known failures)
+     - BMC, depth 7, as ``pipe``
    * - ``port``
      - ``sbk_port`` (one port of two banks) and a bank model
      - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
-     - BMC, depth DEPTH_PORT from reset
+     - BMC, depth 8 from reset
 
 The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
 The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
 Read data and the write buffer are cut from the ``port`` proof (``cutpoint``), because no property reads them.
+Depth 8 lets two bursts of one ID, of one line each, be accepted in consecutive cycles, answered by the bank model in the opposite order and responded to. ``b_order_ignored`` below shows a B response out of its place at step 5. Bursts of more lines, and longer stalls of the bank model, are beyond the bound.
 
 The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
 A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
-The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and DEPTH_PIPE cycles let three of them pass D after reset.
+The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and 7 cycles let three of them pass D after reset.
 Longer holds at D are not covered.
-``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 30.
+``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
 Neither has been run to the end in its present form.
 An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
 
@@ -1503,7 +1504,7 @@ Assumptions
      - as above
    * - ``pipe``
      - A request reaching stage A has a class (source and opcode that decode), its line belongs to the bank, and its way field names a way of the build.
-     - bank checker (class at A), the front end's bank routing, and the engines' own checkers for the way field. The line and way fields are not asserted anywhere else.
+     - bank checker (class at A). The line's bank and the way field are not asserted by any checker. The front end routes a request by its address, and the engines take the way field from the build's ways.
    * - ``pipe``
      - The miss entries, eviction buffer, exclusive monitor and data stages drive their inputs freely.
      - none needed (no constraint)
@@ -1515,7 +1516,7 @@ Assumptions
      - AXI4 rules as the interface specification states them
    * - ``port``
      - The bank answers a request of this port at D in issue order, no earlier than the cycle after issue. A reject drops the requests of the port behind it and the one issued in the same cycle. At most three requests of the port are in stages T to D.
-     - bank checker (stage D outcome, kill of younger requests of a rejected source) and the pipeline structure of ``sbk_bank_pipe``
+     - not asserted by any checker. It is the behaviour of ``sbk_bank_pipe`` (three stages, kill of the younger requests of a rejected source), and the front-end bench's bank model makes the same assumption.
    * - ``port``
      - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
      - the ``pipe`` proof does not cover responses, and no assertion checks that a bank answers each accepted request exactly once. ``top_*`` tests end with every burst answered (harness watchdog).
@@ -1523,7 +1524,9 @@ Assumptions
 Results
 ~~~~~~~
 
-The results below were measured by ``make formal`` at commit COMMIT on a machine shared with other jobs (load average about 25 on 8 cores), so the times are upper bounds.
+The results below were measured by one run of ``make formal`` at commit 63e2ff9 on a machine shared with other jobs (load average about 40 on 8 cores), and the whole target took 860 s.
+An earlier run without ``pipe.relocation``, at a load average of about 38, took 364 s, of which ``port.ci`` took 323 s.
+The target aims at about eight minutes, and the times on an idle machine have not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -1535,31 +1538,38 @@ The results below were measured by ``make formal`` at commit COMMIT on a machine
      - Note
    * - ``repl.ways4``
      - proved
-     - TIME_R4
+     - 7 s
      -
    * - ``repl.ways8``
      - proved
-     - TIME_R8
+     - 50 s
      -
    * - ``pipe.ci``
-     - RESULT_PIPE
-     - TIME_PIPE
+     - no counterexample to depth 7
+     - 202 s
      -
    * - ``port.ci``
-     - RESULT_PORT
-     - TIME_PORT
+     - no counterexample to depth 8
+     - 650 s
      -
    * - ``pipe.relocation``
-     - fails at step 5
-     - 37 s
-     - known failure, run by ``make formal-pipe.relocation``
+     - no counterexample to depth 7
+     - 194 s
+     - failed at step 5 before the fix below
+
+The ``pipe.relocation`` proof found a fault that has since been fixed.
+A preload that hit its line in a way outside its partition's mask held D for one cycle and chose the relocation way from the mask of that first cycle.
+When MASK_ACTIVE of the partition changed in the next cycle, the line was still moved into the way chosen before, and the valid line there was evicted although that way was no longer in the mask.
+In the counterexample (step 5) the mask of partition 12 was 0xD in the first cycle, way 2 was chosen, and the mask was 0xB when the move was written.
+A preload now chooses again when its mask changes, as a fill pass does, and the proof passes.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 Each proof was shown to fail on a copy of the design with one deliberate test bug.
 These are test bugs, applied by ``dv/formal/plant.py`` to a copy of ``rtl/`` under ``build/formal/bugs`` and never to the design, and ``make formal-bugs`` runs them all.
-They are listed in ``dv/formal/bugs.tsv``.
+They are listed in ``dv/formal/bugs.tsv``, and one run of ``make formal-bugs`` at commit 63e2ff9 caught all five in 841 s.
+A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1575,23 +1585,27 @@ They are listed in ``dv/formal/bugs.tsv``.
      - step 0 (the unit has no state)
    * - ``mask_change_ignored``
      - ``pipe.ci``
-     - a fill pass is not re-chosen when its partition's mask changes
-     - BUG_MASK
+     - no request at D is re-chosen when its partition's mask changes
+     - step 4
    * - ``stale_row_at_d``
      - ``pipe.ci``
      - the row entering D misses the tag write decided at D in the same cycle
-     - BUG_STALE
+     - step 5
    * - ``b_order_ignored``
      - ``port.ci``
      - a B response no longer waits for the older burst of its ID
-     - BUG_B
+     - step 5
+   * - ``relocation_mask_change_ignored``
+     - ``pipe.relocation``
+     - a preload is not re-chosen when its partition's mask changes (the fault found above)
+     - step 5
 
 Not proved
 ~~~~~~~~~~
 
 * Invariant 4 (data read equals the last data written) has no proof. It is checked by the scoreboard against the reference model in every top-level test.
 * No progress bound is proved. The harness watchdog of every top-level test is the only check that each request is answered.
-* A bank answering each accepted request exactly once is assumed by ``port`` and checked by no proof and no assertion.
+* A bank answering each accepted request exactly once, in stage order, is assumed by ``port`` and checked by no proof and no assertion, and neither are the bank field of a request's line and its way field, which ``pipe`` assumes.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
 
 
@@ -1747,13 +1761,6 @@ Known failures
 No test is known to fail.
 Every test listed here passed in one run of ``.ci/run`` on a clean clone of the main branch, which also ran every unit's share of the planted faults (38 rows, every one killed or waived).
 ``top_random_min`` failed for two reasons, both now fixed: its exclusive lines folded into four at one bank (a fault of the test), and a waiting partition-error event of a port changed while it waited for the log (a fault of the front end, now shown by ``frontend_part_errors_one_bank``).
-
-One proof is known to fail and is kept out of ``make formal``: ``make formal-pipe.relocation``.
-A preload that hits its line in a way outside its partition's mask holds D for one cycle and chooses the relocation way from the mask of that first cycle.
-When MASK_ACTIVE of the partition changes in the next cycle, the line is still moved into the way chosen before, and the valid line there is evicted although that way is no longer in the mask.
-In the counterexample (step 5) the mask of partition 12 is 0xD in the first cycle, way 2 is chosen, and the mask is 0xB when the move is written.
-The interface specification takes the mask "as it stands when the preload request is performed", and it does not say which of the two cycles that is.
-Fill passes choose again when the mask changes (``d_respec``), and relocations do not.
 
 Not run yet
 -----------
