@@ -103,3 +103,27 @@ bind sbk_mshr sbk_mshr_sva #(
     .rsp_push       (rsp_push),
     .rsp_space      (rsp_space)
 );
+
+bind sbk_bank_data sbk_bank_data_sva #(
+    .NUM_WAYS     (NUM_WAYS),
+    .SETS_PER_BANK(SETS_PER_BANK)
+) u_bank_data_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .data_valid (data_valid),
+    .data_op    (data_op),
+    .data_set   (data_set),
+    .data_way   (data_way),
+    .data_wstrb (data_wstrb),
+    .data_poison(data_poison),
+    .data_victim(data_victim),
+    .read_valid (read_valid),
+    .read_set   (read_set),
+    .read_way   (read_way),
+    .book_now   (book_now),
+    .book_next  (book_next),
+    .hold_m     (hold_m),
+    .hold_m_set (hold_m_set),
+    .hold_e     (hold_e),
+    .hold_e_set (hold_e_set)
+);
