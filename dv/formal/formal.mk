@@ -5,9 +5,9 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS ?= 2
 
 # each entry is a proof file and one of its tasks
-FORMAL_CI := repl.ways4 repl.ways8 pipe.ci pipe.relocation port.ci
+FORMAL_CI := repl.ways4 repl.ways8 pipe.ci pipe.relocation port.ci data.ci data.codec
 # longer runs outside CI: the pipeline unbounded and the port deeper
-FORMAL_FULL := repl.ways4 repl.ways8 pipe.full pipe.relocation port.full
+FORMAL_FULL := repl.ways4 repl.ways8 pipe.full pipe.relocation port.full data.ci data.codec
 
 .PHONY: formal formal-full formal-bugs
 
