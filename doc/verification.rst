@@ -1415,7 +1415,7 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
 Invariants
 ~~~~~~~~~~
 
-The four correctness invariants of the block are checked in simulation by assertions and models. The first three are also proved in part by ``make formal`` (see Formal proofs), and the fourth is not proved.
+The four correctness invariants of the block are checked in simulation by assertions and models, and all four are also proved in part by ``make formal`` (see Formal proofs).
 
 .. list-table::
    :header-rows: 1
@@ -1430,7 +1430,7 @@ The four correctness invariants of the block are checked in simulation by assert
    * - every accepted transaction gets one response, in order within its ID
      - harness AXI masters and watchdog, front-end checkers, ``sbk_port_order_sva`` (no R or B without an open burst of its ID, R burst length against the oldest open AR of the ID), and the ``port`` proof
    * - data read equals the last data written
-     - scoreboard and reference model
+     - scoreboard and reference model, and the ``data`` proof
 
 Formal proofs
 -------------
@@ -1472,6 +1472,14 @@ Harnesses
      - ``sbk_port`` (one port of two banks) and a bank model
      - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
      - BMC, depth 8 from reset
+   * - ``data.ci``
+     - ``sbk_bank_data`` with the RAM wrapper and the SECDED codecs
+     - Every read of one row of the data array, by a read, a merge, a correction, a scrub, a clean or a victim read, returns at E the stored form of the last data that the operations issued at D wrote to one word of that row (its check bits from the code table, XORed with the poison pattern when the word is poisoned). A read response and a victim line carry the decode of that word, and a poisoned word raises the error flag of its beat.
+     - BMC, depth 9 from reset, with the data array starting from any contents
+   * - ``data.codec``
+     - ``sbk_secded64_dec``
+     - The stored form of any 64-bit word decodes to the word with no error flag, and the stored form of a poisoned word decodes as uncorrectable.
+     - abc pdr, unbounded (the unit has no state)
 
 The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
 The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
@@ -1485,6 +1493,18 @@ Longer holds at D are not covered.
 ``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
 Neither has been run to the end in its present form.
 An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
+
+The ``data`` harness picks the row (set and way) as a free constant and tracks word 0 of it.
+Word 0 is fixed because a word chosen freely makes the solver compare the parity of a selected word with the selected parity of every word, which it did not finish at step 5 in several minutes.
+The other seven words are built by the same generate loops, but they are not proved.
+The tracked word follows the interface specification in the order of D: a fill installs it, poisoned when its poison bit is set, a write of all eight bytes makes it good, a partial write merges its bytes and keeps its poison, and a relocation into the row stops the tracking, so relocated data is not covered.
+Corrections and scrubs leave it unchanged, because no error is injected.
+Until its first install or full-word write the word is not known and nothing is checked, so the array needs no initial contents.
+The stored word and its check bits are asserted apart, and the check bits against the code table applied to the stored word, so the solver compares parity trees only over the same bits.
+Compared with the tracked word directly, the check bits kept the solver at step 7 for over a minute.
+The decoder is taken as correct inside ``data.ci``, by an assumption that ``data.codec`` proves for every word, so the decode inside the merge stays out of the bounded proof.
+Depth 9 holds a fill at D in step 1, a partial write at D in step 3 whose merge is written at E in step 5, and a read at D in step 6 that returns at E in step 8.
+Two merges into the word before a read, and holds at D between them, are beyond the bound.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1520,6 +1540,24 @@ Assumptions
    * - ``port``
      - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
      - the ``pipe`` proof does not cover responses, and no assertion checks that a bank answers each accepted request exactly once. ``top_*`` tests end with every burst answered (harness watchdog).
+   * - ``data.ci``
+     - The read at D that an operation uses is issued in the same cycle, with no write booked in it, and reads the operation's own set and way. A relocation issues its read the same way from its source way.
+     - ``sbk_bank_data_sva`` (``read_issued``, ``read_of_own_row``), bound into the data unit of every bank in every simulation, and the bank checker (``data_ram_now_free``)
+   * - ``data.ci``
+     - No operation is issued at D on a set that a merge, a correction or a relocation holds until its write at E.
+     - ``sbk_bank_data_sva`` (``held_set_untouched``)
+   * - ``data.ci``
+     - A fill install or full-word write issued at D meets no rewrite booked for the next cycle.
+     - bank checker (``data_ram_next_free``) and ``sbk_bank_data_sva`` (``write_at_m_free``)
+   * - ``data.ci``
+     - A full-word write carries only whole words and no poison (a partial word goes to a merge).
+     - ``sbk_bank_data_sva`` (``write_whole_words``)
+   * - ``data.ci``
+     - The read set equals the operation's set.
+     - none needed, because the bank connects both to one signal
+   * - ``data.ci``
+     - The decoder returns a word stored with its check bits as the word with no error flag, and a word stored poisoned as the word with the uncorrectable flag.
+     - the ``data.codec`` proof
 
 Results
 ~~~~~~~
@@ -1527,6 +1565,7 @@ Results
 The results below were measured by one run of ``make formal`` at commit 63e2ff9 on a machine shared with other jobs (load average about 40 on 8 cores), and the whole target took 860 s.
 An earlier run without ``pipe.relocation``, at a load average of about 38, took 364 s, of which ``port.ci`` took 323 s.
 The target aims at about eight minutes, and the times on an idle machine have not been measured.
+The two ``data`` tasks were added later and were run on their own with ``make formal-data.ci`` and ``make formal-data.codec`` at commit d44bd0b, not as part of a whole ``make formal`` run.
 
 .. list-table::
    :header-rows: 1
@@ -1556,6 +1595,14 @@ The target aims at about eight minutes, and the times on an idle machine have no
      - no counterexample to depth 7
      - 194 s
      - failed at step 5 before the fix below
+   * - ``data.ci``
+     - no counterexample to depth 9
+     - 82 s
+     - run alone, load average about 8
+   * - ``data.codec``
+     - proved
+     - 1 s
+     - run alone
 
 The ``pipe.relocation`` proof found a fault that has since been fixed.
 A preload that hit its line in a way outside its partition's mask held D for one cycle and chose the relocation way from the mask of that first cycle.
@@ -1568,7 +1615,8 @@ Deliberate test bugs
 
 Each proof was shown to fail on a copy of the design with one deliberate test bug.
 These are test bugs, applied by ``dv/formal/plant.py`` to a copy of ``rtl/`` under ``build/formal/bugs`` and never to the design, and ``make formal-bugs`` runs them all.
-They are listed in ``dv/formal/bugs.tsv``, and one run of ``make formal-bugs`` at commit 63e2ff9 caught all five in 841 s.
+They are listed in ``dv/formal/bugs.tsv``, and one run of ``make formal-bugs`` at commit 63e2ff9 caught the first five in 841 s.
+The two bugs of the ``data`` proof were run on their own with ``plant.py --only`` at commit d44bd0b, and both were caught.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
@@ -1599,11 +1647,20 @@ A step is a clock cycle of the proof, and step 0 is the reset cycle.
      - ``pipe.relocation``
      - a preload is not re-chosen when its partition's mask changes (the fault found above)
      - step 5
+   * - ``merge_drops_old_bytes``
+     - ``data.ci``
+     - a partial write stores its own bytes in place of the old bytes that its strobes leave out
+     - step 8
+   * - ``poison_seen_as_single``
+     - ``data.codec``
+     - the decoder ignores check bit 0, so the poison pattern decodes as a correctable error
+     - step 0 (the unit has no state)
 
 Not proved
 ~~~~~~~~~~
 
-* Invariant 4 (data read equals the last data written) has no proof. It is checked by the scoreboard against the reference model in every top-level test.
+* Invariant 4 (data read equals the last data written) is proved only for word 0 of a row, at the data unit of one bank, to depth 9, and not across a relocation. The bank control's part (which row an operation reads and writes, and the set holds) rests on the assertions listed for ``data.ci``, and the end to end check is the scoreboard against the reference model in every top-level test.
+* The data array starts from any contents in ``data.ci``, but no error is injected into the tracked word after its first write, so single-bit errors and their corrections are not covered there.
 * No progress bound is proved. The harness watchdog of every top-level test is the only check that each request is answered.
 * A bank answering each accepted request exactly once, in stage order, is assumed by ``port`` and checked by no proof and no assertion, and neither are the bank field of a request's line and its way field, which ``pipe`` assumes.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
@@ -1775,7 +1832,9 @@ Not run yet
      - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
      - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
-   * - proofs of invariant 4 and of a progress bound, and a bank answering each accepted request exactly once
+   * - invariant 4 on the whole line, on relocated data and beyond one merge
+     - The ``data`` proof tracks word 0 of one row, stops at a relocation into the row and ends at depth 9 (see Formal proofs).
+   * - proofs of a progress bound, and a bank answering each accepted request exactly once
      - Not written (see Formal proofs).
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
