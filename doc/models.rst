@@ -218,7 +218,13 @@ The committed sizes must also reach these scenarios, written as cover properties
 Results
 -------
 
-Measured by ``make model`` with two checker threads.
+Each row is one run of the checker with two threads, as ``make model`` runs it (``dv/murphi/check.sh``). The
+pipeline rows are from the model as it stands, run with the time limit raised to 1,500 s
+(``MODEL_TIMEOUT=1500``). The message rows are from an earlier run of ``make model`` on an idle machine, and
+the message model has not changed since. The pipeline runs shared the machine with other jobs (load average
+about 35 on 8 cores), so their wall times are longer than the checker needs alone, and the CPU time of both
+threads is given as well. Under that load ``make model`` stopped the message model at its 300 s limit, after
+2.45 million states.
 
 .. list-table::
    :header-rows: 1
@@ -240,17 +246,17 @@ Measured by ``make model`` with two checker threads.
      - 62
    * - pipeline
      - committed
-     - 1,693,561
-     - 4,264,246
-     - 58
+     - 4,051,118
+     - 10,405,728
+     - 489 wall, 303 CPU
    * - pipeline
      - wide
-     - 3,598,417
-     - 8,431,850
-     - 129
+     - 3,573,890
+     - 8,388,799
+     - 593 wall, 330 CPU
 
 No error, deadlock or unreached scenario was found in the committed models. Generating and compiling the
-four checkers adds about a minute and a half.
+four checkers adds about a minute and a half on an idle machine.
 
 Rules for the bank
 ------------------
