@@ -214,6 +214,12 @@ The committed sizes must also reach these scenarios, written as cover properties
        the fill bypasses the cache.
    * - pipeline
      - A queue blocked on a line is eligible while the fill pass that releases the line is in flight.
+   * - pipeline
+     - A hit reaches D while the write of a full-word write hit or a fill is due at M.
+   * - pipeline
+     - A preload holds D for its deciding cycle with a younger request behind it.
+   * - pipeline
+     - A port request reaches D matching the entry of a preload miss.
 
 Results
 -------
