@@ -338,8 +338,18 @@ Deliberate test bugs
 --------------------
 
 The bugs below are deliberate test bugs. Each is applied by ``make model-bugs`` to a copy of its model and
-never to the committed model. The table gives one run of ``make model-bugs``. With two checker threads a
-rerun may report a different trace of the same fault.
+never to the committed model. The table gives one run of ``make model-bugs`` on the pipeline model as it was
+before the bank's M and E writes and the preload were added. With two checker threads a rerun may report a
+different trace of the same fault.
+
+After that update, the pipeline bugs were applied again one at a time with ``dv/murphi/plant.sh``, which
+``make model-bugs`` runs for each bug. These were caught by the property in the table:
+``pipe_allocation_not_corrected`` (6 rules), ``pipe_booked_ram_used`` (10), ``pipe_entering_request_not_killed``
+(10), ``pipe_no_tag_write_bubble`` (13), ``pipe_row_not_forwarded_to_d`` (12), ``pipe_reserved_entry_hidden`` (21)
+and ``pipe_no_set_hold`` (14, whose pattern now names the hold through the cycle of the merge's write). The
+other four (``pipe_victim_register_reservation_ignored``, ``pipe_free_ignores_same_cycle_match``,
+``pipe_wake_on_release_event`` and ``pipe_ranks_not_forwarded``) had not finished when this was written, and
+the message model's bugs were not run again.
 
 .. list-table::
    :header-rows: 1
