@@ -108,7 +108,9 @@ D, where the data RAM is read.
    * - D + 1 (M)
      - write of a full-word write hit, line write of a fill pass
    * - D + 2 (E)
-     - write of a partial-word merge, and victim data in the victim register
+     - write of a partial-word merge
+   * - D + 3
+     - victim data in the victim register
 
 .. list-table:: Pipeline model sizes
    :header-rows: 1
@@ -225,12 +227,11 @@ Results
 -------
 
 Each row is one run of the checker with two threads, as ``make model`` runs it (``dv/murphi/check.sh``). The
-pipeline rows are from the model as it stands, run with the time limit raised to 1,500 s
-(``MODEL_TIMEOUT=1500``). The message rows are from an earlier run of ``make model`` on an idle machine, and
-the message model has not changed since. The pipeline runs shared the machine with other jobs (load average
-about 35 on 8 cores), so their wall times are longer than the checker needs alone, and the CPU time of both
-threads is given as well. Under that load ``make model`` stopped the message model at its 300 s limit, after
-2.45 million states.
+pipeline rows are from the model as it stands, run with the time limit raised (``MODEL_TIMEOUT=1200``). The
+message rows are from an earlier run of ``make model`` on an idle machine, and the message model has not
+changed since. The pipeline runs shared the machine with other jobs (load average about 12 on 8 cores for the
+committed size), so the CPU time of both threads is given as well. Earlier, at a load average of about 35,
+``make model`` stopped the message model at its 300 s limit, after 2.45 million states.
 
 .. list-table::
    :header-rows: 1
@@ -252,14 +253,14 @@ threads is given as well. Under that load ``make model`` stopped the message mod
      - 62
    * - pipeline
      - committed
-     - 4,051,118
-     - 10,405,728
-     - 489 wall, 303 CPU
+     - 4,108,754
+     - 10,524,246
+     - 152 wall, 313 CPU
    * - pipeline
      - wide
-     - 3,573,890
-     - 8,388,799
-     - 593 wall, 330 CPU
+     - 3,581,502
+     - 8,401,235
+     - 148 wall, 319 CPU
 
 No error, deadlock or unreached scenario was found in the committed models. Generating and compiling the
 four checkers adds about a minute and a half on an idle machine.
@@ -346,10 +347,12 @@ After that update, the pipeline bugs were applied again one at a time with ``dv/
 ``make model-bugs`` runs for each bug. These were caught by the property in the table:
 ``pipe_allocation_not_corrected`` (6 rules), ``pipe_booked_ram_used`` (10), ``pipe_entering_request_not_killed``
 (10), ``pipe_no_tag_write_bubble`` (13), ``pipe_row_not_forwarded_to_d`` (12), ``pipe_reserved_entry_hidden`` (21)
-and ``pipe_no_set_hold`` (14, whose pattern now names the hold through the cycle of the merge's write). The
-other four (``pipe_victim_register_reservation_ignored``, ``pipe_free_ignores_same_cycle_match``,
-``pipe_wake_on_release_event`` and ``pipe_ranks_not_forwarded``) had not finished when this was written, and
-the message model's bugs were not run again.
+and ``pipe_no_set_hold`` (14, whose pattern now names the hold through the cycle of the merge's write).
+``pipe_victim_register_reservation_ignored`` survived a first run in which the victim data reached the
+register one cycle too early (at D + 2). With the register filled at D + 3, as in the bank, it was caught by
+deadlock after 24 rules, and the other six were not run again on that version. ``pipe_free_ignores_same_cycle_match``,
+``pipe_wake_on_release_event`` and ``pipe_ranks_not_forwarded`` were not run again, nor were the message
+model's bugs.
 
 .. list-table::
    :header-rows: 1

@@ -9,7 +9,7 @@ const
   REQUESTS: 3;
   ENGINE_OPS: 1;
   RMW_WRITE_AFTER: 2;
-  VICTIM_AFTER: 2;
+  VICTIM_AFTER: 3;
 
 type
   port_t: 0..1;

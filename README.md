@@ -95,7 +95,7 @@ All 257 tests of `make test` passed in `.ci/run` on a clean clone of the main br
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 302 cycles for the longest case built (301 for the specification's example) | `make test` (`alloc_smoke`) |
 | Clock, slow corner | 96 MHz (10.4 ns) | not met: worst slack -4.37 ns in the synthesis timing report, +0.16 ns register to register and -0.30 ns from `rst_n` to the handshake outputs in its layout estimate | `make synth` |
 | Line and branch coverage of the design, top-level tests of the default build | at least 90% each | 98.5% of lines, 97.7% of branches (line points only in procedural blocks) | `make coverage` |
-| Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1500`, see Known issues) | `make model` |
+| Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
 | Size, default build | | 1.21 million cells (167,349 registers, 335 SRAM macros), 67.9 mm2 of which 50.0 mm2 macros | `make synth` |
 
 ## Known issues
@@ -109,7 +109,7 @@ No test of `make test` is known to fail.
 | Formal proofs | the four invariants are not yet proved with SymbiYosys at 2 banks, 4 ways and 4 sets, because the set count is fixed at 256 in the package and the proofs need a smaller build of it; only the SECDED codes are proved (`secded_formal`) |
 | Netlist simulation, place and route, equivalence of the whole block | not run. `make pnr` does not exist yet |
 | Coverage in CI | `make coverage` passes its 90% target but is not yet part of `.ci/run`. None of the test plan's cover points is written as a cover property yet, so they are not counted, and continuous assignments and package functions carry no line points |
-| Protocol models on a loaded machine | `make model` stops a checker at 300 s of wall clock. On the shared machine (load average about 35 on 8 cores) it stopped the unchanged message model after 2.45 million states, and the updated pipeline model needed 489 s wall (303 s of CPU on two threads) for 4,051,118 states at the committed size and 593 s (330 s of CPU) for 3,573,890 states at the wide size, so none of them was shown under five minutes there (Protocol models, section Results) |
+| Protocol models on a loaded machine | `make model` stops a checker at 300 s of wall clock. On the shared machine (load average about 35 on 8 cores) it stopped the unchanged message model after 2.45 million states, and its new figures were not taken. The updated pipeline model took 152 s (313 s of CPU on two threads) for 4,108,754 states, and 148 s for 3,581,502 at the wide size, at a load average of about 12 and with a raised limit, so only the pipeline is shown under five minutes (Protocol models, section Results) |
 | Counterexample tests against faulted designs | `top_model_cex_1` and `top_model_cex_16` pass on a copy of the design that carries the fault of their trace (victim register checked for data only, no set hold after a partial-word write), and so do `top_model_cex_7` and `top_model_cex_22` with those faults, so no top-level test is shown to catch them (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
 | Direct bypass write into a marked word | a write that goes downstream directly (its partition's mask is empty and no miss entry holds the line) and sets only some bytes of a word marked in the poison table is answered OKAY, because the bank never holds the word. The mark stays, so the word still reads as SLVERR after the next fill |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
