@@ -6,7 +6,8 @@ module sbk_llc_gls_tb;
 
   // smallest build, as synthesized
   localparam int unsigned NUM_BANKS = 1;
-  localparam int unsigned NUM_WAYS = 8;
+  localparam int unsigned NUM_WAYS = 4;
+  localparam int unsigned SETS_PER_BANK = 4;
   localparam int unsigned MSHRS_PER_BANK = 4;
   localparam int unsigned NUM_PARTITIONS = 8;
   localparam logic [31:0] BUILD0_EXPECTED = {
@@ -117,6 +118,7 @@ module sbk_llc_gls_tb;
   sbk_llc #(
       .NUM_BANKS        (NUM_BANKS),
       .NUM_WAYS         (NUM_WAYS),
+      .SETS_PER_BANK    (SETS_PER_BANK),
       .MSHRS_PER_BANK   (MSHRS_PER_BANK),
       .UMON_SAMPLED_SETS(16),
       .NUM_PARTITIONS   (NUM_PARTITIONS)
