@@ -1822,17 +1822,17 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - not equal (exit 1)
-   * - engines (first run)
+   * - engines
      - default
-     - 15,159
-     - 0.208
-     - -2.032
-     - 0.269
-     - -1.343
-     - 0.195
+     - 21,126
+     - 0.322
+     - -1.515
+     - 0.264
+     - -0.802
+     - 0.190
      - 0
      - 0
-     - proved (exit 0)
+     - not finished
    * - frontend
      - not run
      - 
@@ -1879,7 +1879,6 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 
 
 The figures of regs are those of its third run, whose constraints still gave the engines' status half of the cycle (see below).
-The engines row is its first run, made before its budgets were refined. A second run with the final constraints had not finished when these figures were taken.
 frontend, port, evict and bank have their wrappers and build settings in ``syn/layout`` but have not been laid out yet, for lack of run time on the shared machine.
 
 The units hold these modules:
@@ -1911,12 +1910,12 @@ The units hold these modules:
 
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
-Every unit laid out routed every net with no DRC violation. Every routed netlist but that of the second umon_ctr run was proved equal to its RTL.
+Every unit laid out routed every net with no DRC violation. Every routed netlist that was checked against the RTL it was synthesized from was proved equal to it.
 The misses are all setup slack at unit boundaries, found while the constraints' budgets were refined:
 
 * regs misses at the slow corner. The first run gave -0.350 ns on the counter read from ``paddr`` to ``umon_read_index``, before that path had its own split. The second gave -0.177 ns from ``paddr`` to ``umon_bind_write``, and the third -0.282 ns from the engines' status (``ctl_lock_busy``) to ``prdata``, which the register block forms without a register. The third layout, timed again by OpenSTA with its routed parasitics and the final constraints, gives -0.013 ns from ``paddr`` to ``umon_bind_write`` at the slow corner and 0.458 ns at the fast one, with hold unchanged. That is the best figure, and a fourth run was not made.
-* umon_ctr missed by -1.520 ns (slow) in its first run, from ``umon_epoch_len`` to ``umon_epoch_end``, while the epoch length still had the half-cycle split, and its routed netlist was proved equal to the RTL. The epoch length is a register of the register block and arrives at a quarter of the cycle in the final constraints. The second run, given in the table, met timing at both corners, but the equivalence checker refuted its routed netlist: ``umon_epoch_end`` differs in the second cycle of a complete witness. The timing repair of that run rebuilt 509 cones of logic around the epoch compare. Whether synthesis or layout made the difference has not been settled, so the unit fails.
-* engines missed by -2.032 ns (slow) in its first run, from ``ctl_scrub_enable`` to ``engine_q_req``, while every engine setting still arrived at 0.55 of the cycle. Only the command fields arrive that late now.
+* umon_ctr missed by -1.520 ns (slow) in its first run, from ``umon_epoch_len`` to ``umon_epoch_end``, while the epoch length still had the half-cycle split, and its routed netlist was proved equal to the RTL. The epoch length is a register of the register block and arrives at a quarter of the cycle in the final constraints. The second run, given in the table, met timing at both corners, but the equivalence checker refuted its routed netlist at ``umon_epoch_end``. Its netlist was synthesized before commits 7868720 and 1aedd4a changed the epoch compare of the counter block, and the reference was written from the RTL after them, so the check compared two versions of the design. The synthesized netlist of that run is refuted against the same RTL in the same way. The unit has not been laid out again from the current RTL, so it fails.
+* engines missed by -2.032 ns (slow) in its first run, from ``ctl_scrub_enable`` to ``engine_q_req``, while every engine setting still arrived at 0.55 of the cycle, and its routed netlist was proved equal to the RTL. Only the command fields arrive that late in the final constraints. The second run, given in the table, misses by -1.515 ns (slow) and -0.802 ns (fast) from ``stat_wake`` to ``engine_q_valid``, a path from the bank's wake levels through the engine queue to the bank arbiter that crosses the unit combinationally and so cannot meet two half-cycle budgets. That is the best figure after two runs. Its equivalence check had not finished when these figures were taken.
 
 Note that the synthesis of every unit but umon_atd reported negative slack on its own estimate of the wires, and layout closed or nearly closed them. The register block also forms ``prdata`` from its inputs without a register, which is why ``prdata`` paths appear among the worst ones.
 
