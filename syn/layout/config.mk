@@ -18,6 +18,11 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # floorplan
+# The front end's shared logic has over 8,000 ports, which need twice the perimeter that 40% of
+# utilization gives it.
+ifeq ($(DESIGN_NICKNAME),frontend)
+export CORE_UTILIZATION = 9
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
