@@ -40,6 +40,7 @@ help:
 	@echo "make synth    synthesis of the default build at the slow corner (outside CI)"
 	@echo "make census   register bits and macros by unit and array, from the netlist of make synth"
 	@echo "make mutants  planted faults against their tests (UNIT=name for one unit)"
+	@echo "make formal   proofs of the invariants at the proof build (make formal-full: longer runs)"
 	@echo "make clean    remove build/"
 
 # lint
