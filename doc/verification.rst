@@ -1362,6 +1362,46 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - Reason
    * - ``cp_reject_tag_ecc``
      - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
+   * - ``cc_all_ways_locked``
+     - No harness test preloads a line held outside its mask while every way of the mask is locked. ``top_lock_all_ways`` fails its preloads on lines that miss, which ``cp_bypass_locked_mask`` counts.
+   * - ``cp_alloc_pin_unheld``
+     - No harness test pins a pool way that no participant holds.
+   * - ``cp_eb_full_relocation``
+     - No relocation with a dirty victim met a full eviction buffer or victim register.
+   * - ``cp_eb_newest_claimed``
+     - No miss claimed the newest entry of a line while an older entry of that line waited for its write response. ``evict_newest`` makes this case in the eviction buffer bench.
+   * - ``cp_epoch_halving_with_event``
+     - No monitor event fell in the cycle of an epoch end. ``umon_ctr_epoch`` makes this case in the monitor bench.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_range_x_locked``
+     - Not recorded, although ``top_maint_ops`` sends every operation and scope against locked lines. The cause was not investigated.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_clean``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_locked``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.clean_x_set_way_x_clean``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.invalidate_x_range_x_locked``
+     - As above.
+   * - ``cp_poison_entry_updated``
+     - No poisoned line was written back twice with words left poisoned. ``evict_poison`` makes this case in the eviction buffer bench.
+   * - ``cp_preload_fill_failed``
+     - No harness test injects a fill error into a preload. ``bank_preload`` makes this case in the bank bench.
+   * - ``cp_preload_relock_own``
+     - No harness test preloads a line that its own partition holds locked.
+   * - ``cp_wrr_port0_min``
+     - The register block turns a weight field of 0 into 1 before the arbiter, so the arbiter never sees 0. ``top_cover_weights`` writes 0 to every field, and the grants then come at weight 1.
+   * - ``cp_wrr_port1_min``
+     - As above.
+   * - ``cp_wrr_port2_min``
+     - As above.
+   * - ``cp_wrr_port3_min``
+     - As above.
+   * - ``cp_wrr_port4_min``
+     - As above.
+   * - ``cp_wrr_engine_min``
+     - As above.
+   * - ``cp_wrr_weights``
+     - No harness test sets unequal weights, and ``top_cover_weights`` sets all six alike. ``frontend_wrr`` makes this case in the front-end bench.
 
 Invariants
 ~~~~~~~~~~
@@ -1437,23 +1477,33 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
 Coverage
 --------
 
-``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``), runs the harness tests of the builds in ``COV_BUILDS`` (the default build unless set) with their own seeds at three jobs, and merges the coverage files with ``verilator_coverage``.
+``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
+``COV_JOBS`` (3 unless set) sets both the builds made side by side and the tests run at once.
+``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
-``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point and every cover property below ``build/coverage``.
-The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, and when the overall line or branch figure is below 90%.
+``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point, every cover property and bin, and the tests that reached each cover point below ``build/coverage``.
+The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, when the overall line or branch figure is below 90%, and when the cover points break a rule of `Cover points`_.
+A point listed as not reached that a run reaches is reported, so that the list can be corrected.
 
 A branch is one arm of an ``if``, ``else`` or ``?:``, and a line is a source line of a statement block, counted as reached when every block that spans it was reached.
 Instances of one module are merged, so a point counts as reached when any instance reached it.
-Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), so 1,743 of the roughly 10,500 non-blank, non-comment lines of the design folders are counted.
-Functions declared in packages are not counted, because no point of a package reaches the coverage file.
+Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), and functions declared in packages are not counted, because no point of a package reaches the coverage file.
 The checker modules and the macro models are not design RTL and are left out.
 The unit testbenches are not counted, because the simulator that runs them does not record line or branch coverage.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason.
 Three lines are excluded, the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states.
 
-The figures below were measured by ``make coverage`` at commit 07e3172 (no uncommitted design or test change) over the 73 harness tests of the default build, all of which passed.
-Both figures are above the 90% target.
+The figures below come from ``make coverage COV_BUILDS="default min"`` on sources d25d9b6, with the harness built from 0ff7fed, which differs from d25d9b6 only in the coverage scripts and this document.
+Of the 98 harness tests of the two builds, 95 passed. ``top_lock_suspend_walk``, ``top_lock_suspend_walk_2`` and ``top_lock_suspend_walk_3`` failed (no prefix of the walk left the lines seen after pressure), and their data is not counted.
+The run itself failed, for two faults of the summary that are fixed since: it counted the simulator's own library file that the covergroup support pulls in, and two waivers of the allocation engine still named the lines before a change to that file.
+The figures were then taken by running the fixed ``dv/coverage_summary.py`` on the merged data of that run, and it passed.
+Both figures are above the 90% target, and 173 of the 194 cover points were reached, the other 21 being those of `Cover points not reached`_.
+The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were left out of this run, because each coverage build took about an hour on the shared machine.
+
+The run spent 1,455 s on the tests at three jobs on the shared machine, whose load average stood between 30 and 42 on 8 cores.
+The harness builds of that run (default, m4 and min, made side by side) took about 62 minutes, and the m4 build was stopped before its end to save time.
+A coverage build is one compiler process for most of its time, so on an idle machine the builds are expected to take a fraction of this, but that has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -1463,71 +1513,41 @@ Both figures are above the 90% target.
      - Lines
      - Branches
    * - ``rtl/port``
-     - 353 of 359 (98.3%)
-     - 218 of 228 (95.6%)
+     - 367 of 367 (100%)
+     - 230 of 232 (99.1%)
    * - ``rtl/bank``
-     - 627 of 641 (97.8%)
-     - 295 of 296 (99.7%)
+     - 675 of 686 (98.4%)
+     - 308 of 308 (100%)
    * - ``rtl/evict``
-     - 176 of 176 (100%)
-     - 124 of 128 (96.9%)
+     - 202 of 202 (100%)
+     - 133 of 134 (99.3%)
    * - ``rtl/regs``
-     - 109 of 109 (100%)
-     - 149 of 150 (99.3%)
-   * - ``rtl/umon``
-     - 151 of 153 (98.7%)
-     - 42 of 44 (95.5%)
-   * - ``rtl/alloc``
      - 117 of 117 (100%)
-     - 56 of 58 (96.6%)
+     - 153 of 154 (99.4%)
+   * - ``rtl/umon``
+     - 138 of 140 (98.6%)
+     - 46 of 48 (95.8%)
+   * - ``rtl/alloc``
+     - 114 of 114 (100%)
+     - 65 of 66 (98.5%)
    * - ``rtl/engine``
-     - 157 of 161 (97.5%)
-     - 63 of 66 (95.5%)
+     - 161 of 165 (97.6%)
+     - 68 of 72 (94.4%)
    * - ``rtl/common``
      - 27 of 27 (100%)
      - 18 of 18 (100%)
    * - ``rtl/top``
-     - no points (instances only)
+     - no points
      - no points
    * - all
-     - 1,717 of 1,743 (98.5%)
-     - 965 of 988 (97.7%)
+     - 1,801 of 1,818 (99.1%)
+     - 1,021 of 1,032 (98.9%)
 
-The points missed at the default build are these:
+The points missed in that run are listed in ``build/coverage/misses.txt``.
+The ones in the allocation engine, the ports, the register block and the eviction buffer are mostly saturating counters and settings at their limits, as in earlier runs.
+The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, because the register block turns a field of 0 into 1 before the arbiter.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - File
-     - Missed
-   * - ``sbk_port.sv``, ``sbk_frontend.sv``
-     - capture of a partition error and the error log's port rotation after one, which need a partition ID at or above ``NUM_PARTITIONS`` and so cannot occur at 16 partitions
-   * - ``sbk_scrub.sv``
-     - the interval count above 1, and an owed scrub request paid without a tick
-   * - ``sbk_lock.sv``, ``sbk_maint.sv``
-     - a command written during the reset sweep, and the lock engine's failure count saturating
-   * - ``sbk_bank_eng.sv``
-     - a relocation whose dirty victim found no eviction buffer entry, a line maintenance request refused for a matching MSHR, and the default arm of the request class case
-   * - ``sbk_umon_ctr.sv``
-     - the saturating return of the counter add, and a read index past the last counter. The add's plain return is also recorded as missed, which is unlikely for counters that count, and was not investigated (the function is called from continuous assignments).
-   * - ``sbk_mshr.sv``
-     - a partition quota of 0 and one above ``MSHRS_PER_BANK``
-   * - ``sbk_bank_arb.sv``
-     - a weight of 0
-   * - ``sbk_dnm.sv``, ``sbk_evict.sv``, ``sbk_bank_ctl.sv``
-     - the padding entries of arrays read by a bank or way index (unreachable at 4 banks and 16 ways), a write-back that leaves part of a poisoned line poisoned, and a preload whose fill failed
-   * - ``sbk_alloc.sv``, ``sbk_xmon.sv``, ``sbk_regs.sv``
-     - the check step's direct move to KEEP when the total equals the ways left, the spread step that is not its last, an entry of the reservation order that is kept when a spare is looked up, and an error count register saturating
-
-A second run, ``make coverage COV_BUILDS="default m4 p8 min"``, covered the 95 harness tests of those four builds at commit 53d688b with uncommitted changes to ``sbk_port_b.sv``, ``sbk_port_pkg.sv`` and ``sbk_regs.sv``, and all of them passed.
-It measured 1,763 of 1,784 lines (98.8%) and 992 of 1,002 branches (99.0%), with every line of ``rtl/port`` reached. The p8 and min builds reach the partition error paths of the ports and the padding entries of the arrays read by a bank index, which the default build cannot.
-The run failed all the same, because the eviction buffer's waiver still named the line that the state case had occupied before that commit moved it. The waiver has been moved to the new line since, and the whole run has not been repeated.
-The max, umon_b1 and umon_s16 builds (five tests) were not run with coverage.
-
-The checkers hold 23 cover properties, of which 21 were reached.
-``c_pin_removed`` (allocation engine) and ``c_every_bank_removes`` (counters) were not.
-None of the cover points of the test plan is written as a cover property, so none of them is counted, and ``make coverage`` does not check that part of the requirement.
+The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
 
 Known failures
 --------------
@@ -1545,10 +1565,8 @@ Not run yet
 
    * - Check
      - Reason
-   * - cover points of the test plan in ``make coverage``
-     - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
-     - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
+     - The last ``make coverage`` run took the default and min builds only, because each coverage build took about an hour on the shared machine (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
    * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
      - No properties written yet. The only proof run is ``secded_formal``.
    * - top-level write during a data correction pass
@@ -1558,7 +1576,7 @@ Not run yet
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
-     - The target passes its 90% figures but is not yet run by ``.ci/run``.
+     - The target is not yet run by ``.ci/run``.
    * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
      - Part of ``make pnr``, which does not exist yet.
    * - layout (``make pnr``: routing, DRC, slack at both corners, equivalence of the routed netlist)

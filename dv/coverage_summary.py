@@ -166,6 +166,9 @@ def main():
             errors.append(f"point of unknown kind {fields['page']} in {file_name}")
             continue
         folder = str(pathlib.PurePath(file_name).parent)
+        # the simulator's own library, which its covergroup support pulls in
+        if pathlib.PurePath(file_name).is_absolute():
+            continue
         if folder in excluded:
             continue
         if folder not in dirs:
@@ -275,7 +278,7 @@ def main():
             handle.write(f"{point} {count} {tests}\n".rstrip() + "\n")
     plan_hit = sum(1 for count in planned.values() if count)
     summary.append(f"{'test plan cover points':<34} {plan_hit}/{len(planned)} reached, "
-                   f"{len(missed)} listed as not reached")
+                   f"{len(unreached)} listed as not reached")
     summary.append(f"{'exclusions':<34} {len(waived)} points, {len(used)} entries of {args.waivers}")
 
     # files, least covered first by the share of their points reached
