@@ -279,6 +279,34 @@ Top level
      - b2s4
      - 33
      - ``top_engine_random``
+   * - ``top_banks_interleave``
+     - default
+     - 313
+     - bank interleaving in model order: a run of consecutive lines written in part and read back, one set index in every bank filled past its ways in alternation so that each bank evicts only its own lines, and bursts over 2 to 64 lines (INCR, narrow and unaligned, WRAP windows of two and four lines) written and read by two partitions, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_interleave_min``
+     - min
+     - 314
+     - ``top_banks_interleave``
+   * - ``top_banks_interleave_b2s4``
+     - b2s4
+     - 316
+     - ``top_banks_interleave``
+   * - ``top_banks_random``
+     - default
+     - 315
+     - random traffic of three partitions with different masks over six runs of consecutive lines, with more long INCR bursts and a reordering, interleaving memory, then every line read back, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_random_b2s4``
+     - b2s4
+     - 317
+     - ``top_banks_random``
+   * - ``top_banks_random_b2s4_2``
+     - b2s4
+     - 318
+     - ``top_banks_random``
+   * - ``top_line_atomic_b2s4``
+     - b2s4
+     - 320
+     - ``top_line_atomic``
 
 Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,6 +456,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 303
      - CLEAN, INVALIDATE and CLEAN_INVALIDATE by set and way while three ports read the target lines through an empty mask and two ports write other lines of the same sets, with the targets' write-backs, their data in memory when DONE is read, and their presence and data afterwards against the model
+   * - ``top_maint_set_way_traffic_2``
+     - default
+     - 321
+     - ``top_maint_set_way_traffic``
    * - ``top_maint_set_way_traffic_min``
      - min
      - 304
@@ -440,6 +472,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 306
      - INVALIDATE of clean and dirty lines by range, by set and way and by partition, with the ports idle and under the traffic of ``top_maint_set_way_traffic``: no write-back, and every later read of a dropped line returns what memory holds
+   * - ``top_maint_invalidate_dirty_2``
+     - default
+     - 322
+     - ``top_maint_invalidate_dirty``
    * - ``top_maint_invalidate_dirty_min``
      - min
      - 307
@@ -447,7 +483,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_lock_suspend_walk``
      - default
      - 308
-     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk: the lines that survive pressure are those that the model locks for one prefix of the walk, LOCK_FAIL_CNT and the fills follow that prefix, at most 1 + 4 x ``NUM_BANKS`` lines are fetched more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
+     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk under a miss quota of 1 or 2: the lines that survive pressure are those that the model locks for one prefix of each bank's share of the walk, LOCK_FAIL_CNT and the fills follow those prefixes, each bank fetches at most 5 lines more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
    * - ``top_lock_suspend_walk_2``
      - default
      - 309
@@ -464,6 +500,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - m4
      - 312
      - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_b2s4``
+     - b2s4
+     - 323
+     - ``top_lock_suspend_walk`` with one-way masks; each bank's share of 4 lines fits its engine queue, so the SUSPEND never cuts the walk and only the outcome of a completed walk is checked
 
 Errors, counters and interrupts at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -730,6 +770,9 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_ecc_data``
      - 1
      - single and double data errors, correction passes, byte writes into corrected and poisoned words, eviction with poison
+   * - ``bank_poison_merge``, ``bank_poison_merge_small``
+     - 1, 2
+     - writes merged into a miss whose fill brings a poisoned word: a partial write before and after a full-word write, two partial writes that cover the word, and the same writes leaving as a bypass write. Expect SLVERR for each partial write into the still poisoned word, the word poisoned or good in merge order, and its strobes clear in the bypass write
    * - ``bank_dr10``
      - 1
      - DR-10 dirty evictions with a slowly draining victim register
@@ -775,6 +818,9 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_preload``, ``bank_preload_small``
      - 1, 2
      - lock in place, owner change, a preload that fails on another partition's lock, relocation with clean and dirty victims and a port read one cycle after it, every way locked, port misses merged into a preload miss, a failed fill, DR-16 preload against a port miss in flight, the quota
+   * - ``bank_preload_mask_change``
+     - 1
+     - a relocating preload while its partition's mask moves to other ways, the change swept over ten cycles from the preload's entry into A. Expect the relocation into a way of the mask in force when the preload is performed
    * - ``bank_release``
      - 1
      - released lines moved to the oldest ranks and evicted oldest first, with the release pass required both before and between the fill passes of its set
@@ -1114,6 +1160,9 @@ Every request an engine sends must be one that its command makes, and only once.
    * - ``engine_all_two_banks``
      - 15
      - every engine test at two banks, 12 ways and 12 partitions
+   * - ``engine_all_proof``
+     - 19
+     - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
 
 Cover points
 ------------
@@ -1406,7 +1455,7 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
 Invariants
 ~~~~~~~~~~
 
-The four correctness invariants of the block are checked in simulation by assertions and models, and are not proved yet.
+The four correctness invariants of the block are checked in simulation by assertions and models. The first three are also proved in part by ``make formal`` (see Formal proofs), and the fourth is not proved.
 
 .. list-table::
    :header-rows: 1
@@ -1415,13 +1464,190 @@ The four correctness invariants of the block are checked in simulation by assert
    * - Invariant
      - Checked by
    * - a line address is present in at most one way
-     - bank checker (one copy per line in the set row at D, one MSHR per line), bound at the top level and in the bank benches
+     - bank checker (one copy per line in the set row at D, one MSHR per line), ``sbk_tag_array_sva`` (every row as the tag RAM writes it), bound at the top level and in the bank benches, and the ``pipe`` proof
    * - a fill never evicts a locked line or a way outside the requester's mask
-     - bank checker (victim inside the mask and unlocked), and the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``)
+     - bank checker (victim inside the mask and unlocked), ``sbk_tag_array_sva`` (the line that an install overwrites), the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``), and the ``repl`` and ``pipe`` proofs
    * - every accepted transaction gets one response, in order within its ID
-     - harness AXI masters and watchdog, front-end checkers
+     - harness AXI masters and watchdog, front-end checkers, ``sbk_port_order_sva`` (no R or B without an open burst of its ID, R burst length against the oldest open AR of the ID), and the ``port`` proof
    * - data read equals the last data written
      - scoreboard and reference model
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below with SymbiYosys, two at a time (``FORMAL_JOBS``), and passes only when every proof passes.
+A counterexample, an undecided proof, a time-out or a solver error fails the target with the proof's name and status, and the log is kept in ``build/formal``.
+The harnesses are in ``dv/formal``.
+They state their properties as immediate assertions over their own tracking state, because the proof front end (Yosys with ``read_slang``) takes no concurrent assertion of more than one expression.
+The same invariants are written as concurrent assertions in ``sbk_tag_array_sva`` and ``sbk_port_order_sva``, which ``sbk_invariant_bind`` binds into every bank and port in every simulation.
+
+Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 partitions), and ``repl`` is also proved at 8 ways.
+A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
+Reading the whole block into the proof tool was stopped before the solver started, after ten minutes at 256 sets and after several minutes at the proof build, so the top level is not used.
+
+Harnesses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 46 20
+
+   * - Proof
+     - Units
+     - Properties
+     - Method
+   * - ``repl``
+     - ``sbk_repl``
+     - The victim lies in the requester's mask and is never a valid locked line. An invalid way of the mask is taken first, else the unlocked way of highest rank. The request bypasses exactly when the mask holds no invalid and no unlocked way.
+     - abc pdr, unbounded (the unit has no state)
+   * - ``pipe``
+     - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
+     - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
+     - BMC, depth 7 from reset, with the tag and LRU arrays starting from any contents
+   * - ``pipe.relocation``
+     - as ``pipe``
+     - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
+     - BMC, depth 7, as ``pipe``
+   * - ``port``
+     - ``sbk_port`` (one port of two banks) and a bank model
+     - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
+     - BMC, depth 8 from reset
+
+The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
+The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
+Read data and the write buffer are cut from the ``port`` proof (``cutpoint``), because no property reads them.
+Depth 8 lets two bursts of one ID, of one line each, be accepted in consecutive cycles, answered by the bank model in the opposite order and responded to. ``b_order_ignored`` below shows a B response out of its place at step 5. Bursts of more lines, and longer stalls of the bank model, are beyond the bound.
+
+The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
+A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
+The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and 7 cycles let three of them pass D after reset.
+Longer holds at D are not covered.
+``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
+Neither has been run to the end in its present form.
+An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Proof
+     - Assumption and reason
+     - Discharged by
+   * - ``repl``
+     - The ranks of a set are a permutation of the ways, because every rank update keeps them one.
+     - bank checker (``d_valid |-> is_permutation(d_ranks)`` and the same for every LRU write), in every simulation
+   * - ``pipe``
+     - The same, on the ranks at D.
+     - as above
+   * - ``pipe``
+     - A request reaching stage A has a class (source and opcode that decode), its line belongs to the bank, and its way field names a way of the build.
+     - bank checker (class at A). The line's bank and the way field are not asserted by any checker. The front end routes a request by its address, and the engines take the way field from the build's ways.
+   * - ``pipe``
+     - The miss entries, eviction buffer, exclusive monitor and data stages drive their inputs freely.
+     - none needed (no constraint)
+   * - ``pipe``
+     - A fill pass whose line already hits in its row is left out of the one-way step.
+     - bank checker (``d_leave && cls == CLS_FILL |-> !(|d_hit)``), in every simulation
+   * - ``port``
+     - The AXI master keeps VALID and the payload stable until READY, drives no VALID in reset, and sends only bursts that the interface specification allows (AxSIZE at most 4, no AxBURST 3, WRAP of 2, 4, 8 or 16 beats from an aligned address, INCR within 4 KiB).
+     - AXI4 rules as the interface specification states them
+   * - ``port``
+     - The bank answers a request of this port at D in issue order, no earlier than the cycle after issue. A reject drops the requests of the port behind it and the one issued in the same cycle. At most three requests of the port are in stages T to D.
+     - not asserted by any checker. It is the behaviour of ``sbk_bank_pipe`` (three stages, kill of the younger requests of a rejected source), and the front-end bench's bank model makes the same assumption.
+   * - ``port``
+     - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
+     - the ``pipe`` proof does not cover responses, and no assertion checks that a bank answers each accepted request exactly once. ``top_*`` tests end with every burst answered (harness watchdog).
+
+Results
+~~~~~~~
+
+The results below were measured by one run of ``make formal`` at commit 63e2ff9 on a machine shared with other jobs (load average about 40 on 8 cores), and the whole target took 860 s.
+An earlier run without ``pipe.relocation``, at a load average of about 38, took 364 s, of which ``port.ci`` took 323 s.
+The target aims at about eight minutes, and the times on an idle machine have not been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Proof
+     - Result
+     - Time
+     - Note
+   * - ``repl.ways4``
+     - proved
+     - 7 s
+     -
+   * - ``repl.ways8``
+     - proved
+     - 50 s
+     -
+   * - ``pipe.ci``
+     - no counterexample to depth 7
+     - 202 s
+     -
+   * - ``port.ci``
+     - no counterexample to depth 8
+     - 650 s
+     -
+   * - ``pipe.relocation``
+     - no counterexample to depth 7
+     - 194 s
+     - failed at step 5 before the fix below
+
+The ``pipe.relocation`` proof found a fault that has since been fixed.
+A preload that hit its line in a way outside its partition's mask held D for one cycle and chose the relocation way from the mask of that first cycle.
+When MASK_ACTIVE of the partition changed in the next cycle, the line was still moved into the way chosen before, and the valid line there was evicted although that way was no longer in the mask.
+In the counterexample (step 5) the mask of partition 12 was 0xD in the first cycle, way 2 was chosen, and the mask was 0xB when the move was written.
+A preload now chooses again when its mask changes, as a fill pass does, and the proof passes.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof was shown to fail on a copy of the design with one deliberate test bug.
+These are test bugs, applied by ``dv/formal/plant.py`` to a copy of ``rtl/`` under ``build/formal/bugs`` and never to the design, and ``make formal-bugs`` runs them all.
+They are listed in ``dv/formal/bugs.tsv``, and one run of ``make formal-bugs`` at commit 63e2ff9 caught all five in 841 s.
+A step is a clock cycle of the proof, and step 0 is the reset cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Bug
+     - Proof
+     - Change
+     - Counterexample
+   * - ``locked_victim``
+     - ``repl.ways4``
+     - ``sbk_repl`` takes locked ways as candidates
+     - step 0 (the unit has no state)
+   * - ``mask_change_ignored``
+     - ``pipe.ci``
+     - no request at D is re-chosen when its partition's mask changes
+     - step 4
+   * - ``stale_row_at_d``
+     - ``pipe.ci``
+     - the row entering D misses the tag write decided at D in the same cycle
+     - step 5
+   * - ``b_order_ignored``
+     - ``port.ci``
+     - a B response no longer waits for the older burst of its ID
+     - step 5
+   * - ``relocation_mask_change_ignored``
+     - ``pipe.relocation``
+     - a preload is not re-chosen when its partition's mask changes (the fault found above)
+     - step 5
+
+Not proved
+~~~~~~~~~~
+
+* Invariant 4 (data read equals the last data written) has no proof. It is checked by the scoreboard against the reference model in every top-level test.
+* No progress bound is proved. The harness watchdog of every top-level test is the only check that each request is answered.
+* A bank answering each accepted request exactly once, in stage order, is assumed by ``port`` and checked by no proof and no assertion, and neither are the bank field of a request's line and its way field, which ``pipe`` assumes.
+* The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
+
 
 Measurements
 ------------
@@ -1567,12 +1793,12 @@ Not run yet
      - Reason
    * - coverage of the other harness builds and of the unit testbenches
      - The last ``make coverage`` run took the default and min builds only, because each coverage build took about an hour on the shared machine (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
-   * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
-     - No properties written yet. The only proof run is ``secded_formal``.
+   * - proofs of invariant 4 and of a progress bound, and a bank answering each accepted request exactly once
+     - Not written (see Formal proofs).
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state`` and ``top_engine_random`` run at two banks, in the b2s4 build. The directed, error, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
@@ -1591,3 +1817,6 @@ Known weaknesses
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
+* The reference model installs a missing line when its line request is performed, while the block installs it at the fill pass, so in model order a burst that touches two lines of one set can see a hit where the model predicts a miss. ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` does not run in the b2s4 build, where its long bursts touch up to five lines of one set.
+* ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
+* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.

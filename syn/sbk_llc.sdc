@@ -105,6 +105,12 @@ set unit_share 0.5
 sbk_delay input [expr {$unit_share * $clock_period}] 0.2 $unit_inputs
 sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs
 
+# In a unit laid out alone, rst_n arrives through the upper levels of the block's reset tree,
+# which are given 1.5 ns on top of the block's own input delay.
+if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
+  sbk_delay input 2.5 0.3 $reset_input
+}
+
 # Unit ports whose split differs, as name patterns with the input and the output share. Each
 # pair of shares adds up to one cycle, so the two ends of a boundary still meet together.
 set unit_budgets {
@@ -114,12 +120,31 @@ set unit_budgets {
   {umon_read_slot* 0.55 0.45}
   {umon_read_index* 0.55 0.45}
   {umon_read_data* 0.8 0.2}
+  {umon_bind_write* 0.55 0.45}
+  {ctl_* 0.25 0.75}
+  {ctl_lock_cmd* 0.55 0.45}
+  {ctl_lock_part* 0.55 0.45}
+  {ctl_maint_cmd_valid 0.55 0.45}
+  {ctl_maint_op* 0.55 0.45}
+  {ctl_maint_scope* 0.55 0.45}
+  {ctl_maint_part* 0.55 0.45}
+  {ctl_maint_bank* 0.55 0.45}
+  {ctl_maint_set* 0.55 0.45}
+  {ctl_maint_way* 0.55 0.45}
+  {init_done 0.25 0.75}
+  {evt 0.25 0.75}
+  {umon_epoch_len* 0.25 0.75}
 }
-# evt_perf, evt_err and perf: the banks and the master drive their events from registers, so the
-# counters and the error log receive them a clock-to-output and a wire after the edge.
+# evt_perf, evt_err, perf, evt, init_done and umon_epoch_len: the banks, the slices, the master and
+# the register block drive them from registers, so the receiving unit sees them a clock-to-output,
+# a wire and one gate after the edge.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
 # counter by 0.8, and the register block captures it in the rest.
+# umon_bind_write and the engine command fields: the register block forms slot clears and
+# commands from the APB access in the same cycle, by 0.55 of it. The other engine settings and
+# the engines' status are registers, so they take the split of registered events. A later entry
+# overrides an earlier one for the same port.
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share
   set ports [get_ports -quiet $pattern]
