@@ -24,77 +24,94 @@ module sbk_eng_walk
 
   localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
   localparam int unsigned WIDE_W = LINE_ADDR_W + 1;
-  localparam int unsigned LOW_W = WIDE_W / 2;
-  localparam int unsigned HIGH_W = WIDE_W - LOW_W;
   localparam int unsigned GROUP_W = LINE_ADDR_W - BANK_BITS;
-  localparam int unsigned GROUP_LOW_W = GROUP_W / 2;
-  localparam int unsigned GROUP_HIGH_W = GROUP_W - GROUP_LOW_W;
   localparam logic [LINE_ADDR_W-1:0] BANK = LINE_ADDR_W'(BANK_INDEX);
   localparam logic [LINE_ADDR_W-1:0] LOW_MASK = LINE_ADDR_W'(NUM_BANKS - 1);
   localparam int unsigned LAST_SET = (SETS_PER_BANK - 1) * NUM_BANKS + BANK_INDEX;
   localparam logic [LINE_ADDR_W-1:0] LAST_SET_LINE = LINE_ADDR_W'(LAST_SET);
   localparam logic [LINE_ADDR_W-1:0] SECOND_SET_LINE = LINE_ADDR_W'(NUM_BANKS + BANK_INDEX);
 
+  // Synthesis builds every add and compare as a ripple chain, and merges a carry select formed in
+  // one cycle back into one chain, so the arithmetic works on segments of SEGMENT_W bits whose
+  // carries cross a register.
+  localparam int unsigned SEGMENT_W = 12;
+  localparam int unsigned SEGMENTS = (WIDE_W + SEGMENT_W - 1) / SEGMENT_W;
+  localparam int unsigned PADDED_W = SEGMENTS * SEGMENT_W;
+
+  typedef logic [SEGMENTS-1:0][SEGMENT_W-1:0] padded_t;
+  typedef logic [SEGMENTS-1:1][SEGMENT_W-1:0] upper_t;
+
   // Lines are grouped by NUM_BANKS, and each group holds one line of this bank. The range is
   // counted in groups, widened by one bit, so a first line past the top of the address space
-  // lands above every last group, and a last line below zero shows up in the top bit. The bank's
-  // first group, the group after it and its last group are formed over three cycles: the low
-  // halves from the range registers in every cycle, the high halves at start, and the compare of
-  // first and last as the cursor loads. The range registers are written by APB transfers, so
-  // they hold their value in the cycle before any command write.
-  logic                   first_past;
-  logic                   last_short;
-  logic [     WIDE_W-1:0] first_base;
-  logic [     WIDE_W-1:0] last_base;
+  // lands above every last group, and a last line below zero shows up in bit WIDE_W-1. The bank's
+  // first group, the group after it and its last group take three cycles: segment sums from the
+  // range registers in every cycle, the carries between segments and the segment compares at
+  // start, and the whole compare as the cursor loads. The range registers are written by APB
+  // transfers, so they hold their value in the cycle before any command write.
+  logic                                 first_past;
+  logic                                 last_short;
+  padded_t                              first_base;
+  padded_t                              last_base;
 
-  // low halves, every cycle
-  logic [        LOW_W:0] first_low_q;
-  logic [        LOW_W:0] second_low_q;
-  logic [        LOW_W:0] last_low_q;
-  logic [     HIGH_W-1:0] first_high_q;
-  logic [     HIGH_W-1:0] last_high_q;
+  // segment sums, every cycle
+  logic    [         SEGMENT_W:0]       first_low_q;
+  logic    [         SEGMENT_W:0]       second_low_q;
+  logic    [         SEGMENT_W:0]       last_low_q;
+  upper_t                               first_base_q;
+  upper_t                               first_up_q;
+  upper_t                               last_base_q;
+  upper_t                               last_down_q;
+  logic    [          SEGMENTS-2:1]     first_ones_q;
+  logic    [          SEGMENTS-2:1]     last_zeros_q;
 
-  // high halves and the low compare, at start
-  logic                   loading;
-  logic                   load_all_sets;
-  logic [     HIGH_W-1:0] first_group_high_q;
-  logic [     HIGH_W-1:0] second_group_high_q;
-  logic [     HIGH_W-1:0] last_group_high_q;
-  logic [      LOW_W-1:0] first_group_low_q;
-  logic [      LOW_W-1:0] second_group_low_q;
-  logic [      LOW_W-1:0] last_group_low_q;
-  logic                   low_greater_q;
-  logic                   low_equal_q;
+  // carries and segment compares
+  logic    [          SEGMENTS-1:1]     first_carry;
+  logic    [          SEGMENTS-1:1]     second_carry;
+  logic    [          SEGMENTS-1:1]     last_borrow;
+  padded_t                              first_group;
+  padded_t                              second_group;
+  padded_t                              last_group;
 
-  // the compare, as the cursor loads
-  logic                   bank_empty;
-  logic                   bank_single;
-  logic [    GROUP_W-1:0] first_group;
-  logic [    GROUP_W-1:0] second_group;
-  logic [    GROUP_W-1:0] last_group;
-  logic [LINE_ADDR_W-1:0] bank_first;
-  logic [LINE_ADDR_W-1:0] bank_second;
-  logic [LINE_ADDR_W-1:0] bank_last;
+  // at start
+  logic                                 loading;
+  logic                                 load_all_sets;
+  padded_t                              first_group_q;
+  padded_t                              second_group_q;
+  padded_t                              last_group_q;
+  logic    [          SEGMENTS-1:0]     segment_greater_q;
+  logic    [          SEGMENTS-1:0]     segment_equal_q;
+
+  // as the cursor loads
+  logic                                 greater;
+  logic                                 bank_empty;
+  logic    [LINE_ADDR_W-1:0]            bank_first;
+  logic    [LINE_ADDR_W-1:0]            bank_last;
 
   // cursor
-  logic [   GROUP_LOW_W-1:0] next_low_q;
-  logic [  GROUP_HIGH_W-1:0] next_high_q;
-  logic                      next_low_full_q;
-  logic [   LINE_ADDR_W-1:0] line_next;
-  logic [   LINE_ADDR_W-1:0] final_line;
-  logic                      at_final;
+  padded_t                              next_group_q;
+  logic    [          SEGMENTS-2:0]     next_full_q;
+  logic    [          SEGMENTS-1:0]     next_step;
+  logic    [LINE_ADDR_W-1:0]            line_next;
+  logic    [LINE_ADDR_W-1:0]            final_line;
+  logic                                 at_final;
 
-  function automatic logic [GROUP_W-1:0] group_of(input logic [LINE_ADDR_W-1:0] value);
-    return GROUP_W'(value >> BANK_BITS);
+  // the padding above GROUP_W holds no line
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LINE_ADDR_W-1:0] bank_line(input padded_t group);
+    return (LINE_ADDR_W'(GROUP_W'(group)) << BANK_BITS) | BANK;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [LINE_ADDR_W-1:0] bank_line(input logic [GROUP_W-1:0] group);
-    return (LINE_ADDR_W'(group) << BANK_BITS) | BANK;
+  // the top segment needs no flag, because no segment steps after it
+  function automatic logic [SEGMENTS-2:0] full_segments(input padded_t group);
+    logic [SEGMENTS-2:0] full;
+    for (int segment = 0; segment < SEGMENTS - 1; segment++) full[segment] = &group[segment];
+    return full;
   endfunction
 
   assign first_past = (first_line & LOW_MASK) > BANK;
-  assign first_base = WIDE_W'(first_line >> BANK_BITS);
-  assign last_base  = WIDE_W'(last_line >> BANK_BITS);
+  assign first_base = PADDED_W'(first_line >> BANK_BITS);
+  assign last_base  = PADDED_W'(last_line >> BANK_BITS);
 
   if (BANK_INDEX == 0) begin : g_bank_zero
     assign last_short = 1'b0;
@@ -103,11 +120,43 @@ module sbk_eng_walk
   end
 
   always_ff @(posedge clk) begin
-    first_low_q  <= {1'b0, first_base[LOW_W-1:0]} + (LOW_W + 1)'(first_past);
-    second_low_q <= {1'b0, first_base[LOW_W-1:0]} + (LOW_W + 1)'(first_past) + (LOW_W + 1)'(1);
-    last_low_q   <= {1'b0, last_base[LOW_W-1:0]} - (LOW_W + 1)'(last_short);
-    first_high_q <= first_base[WIDE_W-1:LOW_W];
-    last_high_q  <= last_base[WIDE_W-1:LOW_W];
+    first_low_q  <= {1'b0, first_base[0]} + (SEGMENT_W + 1)'(first_past);
+    second_low_q <= {1'b0, first_base[0]} + (first_past ? (SEGMENT_W + 1)'(2) : (SEGMENT_W + 1)'(1));
+    last_low_q   <= {1'b0, last_base[0]} - (SEGMENT_W + 1)'(last_short);
+    for (int segment = 1; segment < SEGMENTS; segment++) begin
+      first_base_q[segment] <= first_base[segment];
+      last_base_q[segment]  <= last_base[segment];
+      first_up_q[segment]   <= first_base[segment] + SEGMENT_W'(1);
+      last_down_q[segment]  <= last_base[segment] - SEGMENT_W'(1);
+    end
+    for (int segment = 1; segment < SEGMENTS - 1; segment++) begin
+      first_ones_q[segment] <= &first_base[segment];
+      last_zeros_q[segment] <= ~|last_base[segment];
+    end
+  end
+
+  // carries between segments
+  always_comb begin
+    first_group[0]  = first_low_q[SEGMENT_W-1:0];
+    second_group[0] = second_low_q[SEGMENT_W-1:0];
+    last_group[0]   = last_low_q[SEGMENT_W-1:0];
+    for (int segment = 1; segment < SEGMENTS; segment++) begin
+      first_group[segment]  = first_base_q[segment];
+      second_group[segment] = first_base_q[segment];
+      last_group[segment]   = last_base_q[segment];
+      if (segment == 1) begin
+        first_carry[segment]  = first_low_q[SEGMENT_W];
+        second_carry[segment] = second_low_q[SEGMENT_W];
+        last_borrow[segment]  = last_low_q[SEGMENT_W];
+      end else begin
+        first_carry[segment]  = first_carry[segment-1] && first_ones_q[segment-1];
+        second_carry[segment] = second_carry[segment-1] && first_ones_q[segment-1];
+        last_borrow[segment]  = last_borrow[segment-1] && last_zeros_q[segment-1];
+      end
+      if (first_carry[segment]) first_group[segment] = first_up_q[segment];
+      if (second_carry[segment]) second_group[segment] = first_up_q[segment];
+      if (last_borrow[segment]) last_group[segment] = last_down_q[segment];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -120,70 +169,86 @@ module sbk_eng_walk
 
   always_ff @(posedge clk) begin
     if (start) begin
-      load_all_sets       <= all_sets;
-      first_group_high_q  <= first_high_q + HIGH_W'(first_low_q[LOW_W]);
-      second_group_high_q <= first_high_q + HIGH_W'(second_low_q[LOW_W]);
-      last_group_high_q   <= last_high_q - HIGH_W'(last_low_q[LOW_W]);
-      first_group_low_q   <= first_low_q[LOW_W-1:0];
-      second_group_low_q  <= second_low_q[LOW_W-1:0];
-      last_group_low_q    <= last_low_q[LOW_W-1:0];
-      low_greater_q       <= first_low_q[LOW_W-1:0] > last_low_q[LOW_W-1:0];
-      low_equal_q         <= first_low_q[LOW_W-1:0] == last_low_q[LOW_W-1:0];
+      load_all_sets  <= all_sets;
+      first_group_q  <= first_group;
+      second_group_q <= second_group;
+      last_group_q   <= last_group;
+      for (int segment = 0; segment < SEGMENTS; segment++) begin
+        segment_greater_q[segment] <= first_group[segment] > last_group[segment];
+        segment_equal_q[segment]   <= first_group[segment] == last_group[segment];
+      end
     end
   end
 
-  assign first_group = GROUP_W'({first_group_high_q, first_group_low_q});
-  assign second_group = GROUP_W'({second_group_high_q, second_group_low_q});
-  assign last_group = GROUP_W'({last_group_high_q, last_group_low_q});
-  assign bank_empty = last_group_high_q[HIGH_W-1] || first_group_high_q > last_group_high_q ||
-      (first_group_high_q == last_group_high_q && low_greater_q);
-  assign bank_single = first_group_high_q == last_group_high_q && low_equal_q;
-  assign bank_first = bank_line(first_group);
-  assign bank_second = bank_line(second_group);
-  assign bank_last = bank_line(last_group);
+  // whole compare, from the top segment down
+  always_comb begin
+    greater = 1'b0;
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      greater = segment_greater_q[segment] || (segment_equal_q[segment] && greater);
+    end
+  end
+
+  assign bank_empty = last_group_q[(WIDE_W-1)/SEGMENT_W][(WIDE_W-1)%SEGMENT_W] || greater;
+  assign bank_first = bank_line(first_group_q);
+  assign bank_last  = bank_line(last_group_q);
 
   // cursor
-  // The line after the current one, split into halves with a registered carry, and its match
-  // with the final line are kept in registers, so a step only moves them along.
-  assign line_next = bank_line({next_high_q, next_low_q});
+  // The line after the current one is a counter of segments, each stepping when every segment
+  // below it is full, and its match with the final line is kept in a register, so a step adds
+  // one to a segment only.
+  assign line_next = bank_line(next_group_q);
+
+  always_comb begin
+    logic carry;
+    carry        = 1'b1;
+    next_step[0] = 1'b1;
+    for (int segment = 1; segment < SEGMENTS; segment++) begin
+      carry              = carry && next_full_q[segment-1];
+      next_step[segment] = carry;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active          <= 1'b0;
-      line            <= '0;
-      next_low_q      <= '0;
-      next_high_q     <= '0;
-      next_low_full_q <= 1'b0;
-      final_line      <= '0;
-      at_final        <= 1'b0;
+      active       <= 1'b0;
+      line         <= '0;
+      next_group_q <= '0;
+      next_full_q  <= '0;
+      final_line   <= '0;
+      at_final     <= 1'b0;
     end else if (stop) begin
       active <= 1'b0;
     end else if (loading) begin
       active <= load_all_sets || !bank_empty;
       if (load_all_sets) begin
-        line            <= BANK;
-        next_low_q      <= GROUP_LOW_W'(group_of(SECOND_SET_LINE));
-        next_high_q     <= GROUP_HIGH_W'(group_of(SECOND_SET_LINE) >> GROUP_LOW_W);
-        next_low_full_q <= &GROUP_LOW_W'(group_of(SECOND_SET_LINE));
-        final_line      <= LAST_SET_LINE;
-        at_final        <= SETS_PER_BANK == 1;
+        line         <= BANK;
+        next_group_q <= PADDED_W'(SECOND_SET_LINE >> BANK_BITS);
+        next_full_q  <= full_segments(PADDED_W'(SECOND_SET_LINE >> BANK_BITS));
+        final_line   <= LAST_SET_LINE;
+        at_final     <= SETS_PER_BANK == 1;
       end else begin
-        line            <= bank_first;
-        next_low_q      <= GROUP_LOW_W'(group_of(bank_second));
-        next_high_q     <= GROUP_HIGH_W'(group_of(bank_second) >> GROUP_LOW_W);
-        next_low_full_q <= &GROUP_LOW_W'(group_of(bank_second));
-        final_line      <= bank_last;
-        at_final        <= bank_single;
+        line         <= bank_first;
+        next_group_q <= second_group_q;
+        next_full_q  <= full_segments(second_group_q);
+        final_line   <= bank_last;
+        at_final     <= &segment_equal_q;
       end
     end else if (advance) begin
       if (at_final) begin
         active <= 1'b0;
       end else begin
-        line            <= line_next;
-        next_low_q      <= next_low_q + GROUP_LOW_W'(1);
-        next_low_full_q <= next_low_q == ~GROUP_LOW_W'(1);
-        if (next_low_full_q) next_high_q <= next_high_q + GROUP_HIGH_W'(1);
+        line     <= line_next;
         at_final <= line_next == final_line;
+        for (int segment = 0; segment < SEGMENTS; segment++) begin
+          if (next_step[segment]) begin
+            next_group_q[segment] <= next_group_q[segment] + SEGMENT_W'(1);
+          end
+        end
+        for (int segment = 0; segment < SEGMENTS - 1; segment++) begin
+          if (next_step[segment]) begin
+            next_full_q[segment] <= next_group_q[segment] == ~SEGMENT_W'(1);
+          end
+        end
       end
     end
   end

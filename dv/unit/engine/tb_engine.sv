@@ -550,6 +550,13 @@ module tb_engine
     run_preload(1, 40'h1ff_ffc0, 40'h200_0000, "preload across 32 MiB");
     run_preload(1, 40'hff_f000, 40'h100_1000, "preload across 16 MiB");
     run_preload(1, 40'h7f_f000, 40'h80_1000, "preload across 8 MiB");
+    run_preload(1, 40'h3_ff00, 40'h4_0100, "preload across 256 KiB");
+    run_preload(1, 40'h7_ff00, 40'h8_0100, "preload across 512 KiB");
+    run_preload(1, 40'hf_ff00, 40'h10_0100, "preload across 1 MiB");
+    run_preload(1, 40'h3f_ffff_ffc0, 40'h40_0000_0000, "preload across 256 GiB");
+    run_preload(1, 40'h3fff_ff00, 40'h4000_0100, "preload across 1 GiB");
+    run_preload(1, 40'h7fff_ff00, 40'h8000_0100, "preload across 2 GiB");
+    run_preload(1, 40'hffff_ff00, 40'h1_0000_0100, "preload across 4 GiB");
     for (int i = 0; i < 12; i++) begin
       longint start_addr, end_addr;
       random_range(i, rnd(1, 200), start_addr, end_addr);
