@@ -946,7 +946,8 @@ Utility monitors
 ~~~~~~~~~~~~~~~~
 
 The slice tests (``umon_atd_``) run at four banks and 32 sampled sets unless the name gives the banks (``b``) and sampled sets (``s``).
-The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's arithmetic functions on edge and random values.
+The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's saturating add on edge and random values.
+The epoch timer's upper half is reached only up to a few epochs of 65,536 cycles, so its compare against large lengths is exercised by random EPOCH_LEN values but not at high timer values.
 
 .. list-table::
    :header-rows: 1
