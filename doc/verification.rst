@@ -279,6 +279,34 @@ Top level
      - b2s4
      - 33
      - ``top_engine_random``
+   * - ``top_banks_interleave``
+     - default
+     - 313
+     - bank interleaving in model order: a run of consecutive lines written in part and read back, one set index in every bank filled past its ways in alternation so that each bank evicts only its own lines, and bursts over 2 to 64 lines (INCR, narrow and unaligned, WRAP windows of two and four lines) written and read by two partitions, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_interleave_min``
+     - min
+     - 314
+     - ``top_banks_interleave``
+   * - ``top_banks_interleave_b2s4``
+     - b2s4
+     - 316
+     - ``top_banks_interleave``
+   * - ``top_banks_random``
+     - default
+     - 315
+     - random traffic of three partitions with different masks over six runs of consecutive lines, with more long INCR bursts and a reordering, interleaving memory, then every line read back, with every fill's ARID[5:4] naming the bank of its line
+   * - ``top_banks_random_b2s4``
+     - b2s4
+     - 317
+     - ``top_banks_random``
+   * - ``top_banks_random_b2s4_2``
+     - b2s4
+     - 318
+     - ``top_banks_random``
+   * - ``top_line_atomic_b2s4``
+     - b2s4
+     - 320
+     - ``top_line_atomic``
 
 Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,6 +456,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 303
      - CLEAN, INVALIDATE and CLEAN_INVALIDATE by set and way while three ports read the target lines through an empty mask and two ports write other lines of the same sets, with the targets' write-backs, their data in memory when DONE is read, and their presence and data afterwards against the model
+   * - ``top_maint_set_way_traffic_2``
+     - default
+     - 321
+     - ``top_maint_set_way_traffic``
    * - ``top_maint_set_way_traffic_min``
      - min
      - 304
@@ -440,6 +472,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - default
      - 306
      - INVALIDATE of clean and dirty lines by range, by set and way and by partition, with the ports idle and under the traffic of ``top_maint_set_way_traffic``: no write-back, and every later read of a dropped line returns what memory holds
+   * - ``top_maint_invalidate_dirty_2``
+     - default
+     - 322
+     - ``top_maint_invalidate_dirty``
    * - ``top_maint_invalidate_dirty_min``
      - min
      - 307
@@ -447,7 +483,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_lock_suspend_walk``
      - default
      - 308
-     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk: the lines that survive pressure are those that the model locks for one prefix of the walk, LOCK_FAIL_CNT and the fills follow that prefix, at most 1 + 4 x ``NUM_BANKS`` lines are fetched more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
+     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk under a miss quota of 1 or 2: the lines that survive pressure are those that the model locks for one prefix of each bank's share of the walk, LOCK_FAIL_CNT and the fills follow those prefixes, each bank fetches at most 5 lines more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
    * - ``top_lock_suspend_walk_2``
      - default
      - 309
@@ -464,6 +500,10 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
      - m4
      - 312
      - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_b2s4``
+     - b2s4
+     - 323
+     - ``top_lock_suspend_walk`` with one-way masks; each bank's share of 4 lines fits its engine queue, so the SUSPEND never cuts the walk and only the outcome of a completed walk is checked
 
 Errors, counters and interrupts at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -669,6 +709,24 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - 222
      - hits behind a fill pass with a dirty victim and behind byte and full-word stores
 
+Cover point tests at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests reach cover points that no other harness test reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_cover_weights``
+     - default
+     - 80
+     - WEIGHT read back after writing every field as 0 and then as 15, and under each setting random traffic on five ports with long bursts and cleans over 1,024-line ranges, checked by the scoreboard, with every line read back at the end
+
 Bank
 ~~~~
 
@@ -712,6 +770,9 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_ecc_data``
      - 1
      - single and double data errors, correction passes, byte writes into corrected and poisoned words, eviction with poison
+   * - ``bank_poison_merge``, ``bank_poison_merge_small``
+     - 1, 2
+     - writes merged into a miss whose fill brings a poisoned word: a partial write before and after a full-word write, two partial writes that cover the word, and the same writes leaving as a bypass write. Expect SLVERR for each partial write into the still poisoned word, the word poisoned or good in merge order, and its strobes clear in the bypass write
    * - ``bank_dr10``
      - 1
      - DR-10 dirty evictions with a slowly draining victim register
@@ -757,6 +818,9 @@ Every test ends by reading back every line it touched and by comparing the bank'
    * - ``bank_preload``, ``bank_preload_small``
      - 1, 2
      - lock in place, owner change, a preload that fails on another partition's lock, relocation with clean and dirty victims and a port read one cycle after it, every way locked, port misses merged into a preload miss, a failed fill, DR-16 preload against a port miss in flight, the quota
+   * - ``bank_preload_mask_change``
+     - 1
+     - a relocating preload while its partition's mask moves to other ways, the change swept over ten cycles from the preload's entry into A. Expect the relocation into a way of the mask in force when the preload is performed
    * - ``bank_release``
      - 1
      - released lines moved to the oldest ranks and evicted oldest first, with the release pass required both before and between the fill passes of its set
@@ -1097,13 +1161,20 @@ Every request an engine sends must be one that its command makes, and only once.
    * - ``engine_all_two_banks``
      - 15
      - every engine test at two banks, 12 ways and 12 partitions
+   * - ``engine_all_proof``
+     - 19
+     - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
 
 Cover points
 ------------
 
 Each cover point below is a situation that the plan requires a test to create.
-A test reaches a point when its sequence builds the situation, and the table says when the test also fails without it.
-No coverage run collects these points yet, so reaching a point has not been measured.
+Every point is written as a cover property, or as the bins of a covergroup, in the checker modules ``rtl/checkers/sbk_cover_*.sv``, which ``rtl/sbk_sva.f`` binds in every simulation.
+A point whose name extends a name of the tables (``cp_write_hit_partial`` extends ``cp_write_hit``) belongs to that row.
+``make coverage`` counts the hits of every point over the harness tests of its builds (see `Coverage`_).
+It fails when a point named here is not written, when a written point is not named here, and when a point has no hit and is not listed under `Cover points not reached`_.
+The tests in the column "Reached by" are those the plan wrote for the situation, and the table says when the test also fails without it.
+``build/coverage/cover_points.txt`` gives the hits of every point and the harness tests that reached it in the last run.
 
 Features
 ~~~~~~~~
@@ -1115,90 +1186,147 @@ Features
    * - Cover point
      - Situation
      - Reached by
-   * - ``cp_read_hit``, ``cp_write_hit``
-     - read and write hits
+   * - ``cp_read_hit``, ``cp_write_hit``, ``cp_write_hit_partial``
+     - read hit, write hit of whole words, write hit with a partial word
      - ``top_directed`` (outcome required)
    * - ``cp_miss_fill``, ``cp_write_miss_full``
-     - partial write miss with a fill, full-line write miss without one
+     - read or partial write miss with a fill, full-line write miss without one
      - ``top_directed`` (outcome required)
+   * - ``cp_merge_read``, ``cp_merge_write_partial``, ``cp_merge_write_full``
+     - secondary read and secondary partial and full-word write merged into a miss entry
+     - ``top_dr4_target_overflow``, ``top_model_cex_6``
    * - ``cp_dirty_eviction``
      - dirty victim written back
      - ``top_directed`` (required)
-   * - ``cp_bypass``
-     - read and write under an empty mask
+   * - ``cp_bypass_read``, ``cp_bypass_write``, ``cp_bypass_merged_write``
+     - read and write under an empty mask, and merged writes leaving as one bypass write
      - ``top_directed`` (outcome required), ``bank_bypass``
+   * - ``cp_bypass_locked_mask``
+     - a fill pass that finds every way of a non-empty mask locked
+     - ``top_lock_all_ways`` (bypassed misses required by the model)
    * - ``cp_hit_other_way``
      - hit in a way outside the requester's mask
      - ``top_directed`` (outcome required)
-   * - ``cp_merge_targets_full``
-     - secondary reads and writes past eight targets
+   * - ``cp_merge_targets_full_read``, ``cp_merge_targets_full_write``
+     - secondary read or write past eight targets
      - ``bank_dr4`` (required), ``top_dr4_target_overflow``
-   * - ``cp_quota_reject``
-     - primary miss at its partition's quota
+   * - ``cp_quota_reject``, ``cp_quota_reject_preload``
+     - primary miss or preload miss at its partition's quota
      - ``bank_dr5`` (required), ``top_dr5_quota_one_random``
-   * - ``cp_mshr_full``
-     - primary miss with every MSHR in use
-     - ``bank_dr6`` (built, not counted), ``top_model_cex_14`` (every MSHR of the bank taken), ``top_dr6_tag_flip_fills_pending``
-   * - ``cp_eb_forward``, ``cp_eb_partial_wait``, ``cp_eb_newest``
-     - forward from a full entry, fill held by a partial entry, lookup of the newest of several entries
+   * - ``cp_mshr_full``, ``cp_mshr_full_preload``
+     - primary miss or preload miss with every miss entry in use
+     - ``bank_dr6`` (built, not counted), ``top_model_cex_14`` (every miss entry of the bank taken), ``top_dr6_tag_flip_fills_pending``
+   * - ``cp_eb_forward``, ``cp_eb_forward_alloc``, ``cp_eb_partial_wait``, ``cp_eb_newest``, ``cp_eb_newest_claimed``
+     - forward from a full entry, miss entry waiting for a partial entry's write response, a second entry of one line, and a claim of the newest of several entries
      - ``evict_forward``, ``evict_partial``, ``evict_newest`` (all required)
    * - ``cp_eb_full``
      - no free eviction buffer entry
      - ``evict_full``, ``bank_dr2`` (required)
-   * - ``cp_fill_error``, ``cp_write_error``
+   * - ``cp_fill_error``, ``cp_write_error_writeback``, ``cp_write_error_bypass``
      - SLVERR or DECERR on a fill, on a write-back and on a bypass write
      - ``top_errors`` (logged values required), ``evict_errors``
-   * - ``cp_exclusive``
-     - exclusive success, failure, pair over two lines, 17 pairs, two-port race
+   * - ``cp_exclusive_success``, ``cp_exclusive_fail``, ``cp_exclusive_replace_oldest``, ``cp_exclusive_two_banks``
+     - exclusive success and failure, a 17th pair replacing the oldest, exclusive writes in two banks in one cycle
      - ``top_exclusive`` (responses required)
-   * - ``cp_partition_error``
-     - partition ID at or above ``NUM_PARTITIONS``
+   * - ``cp_partition_error``, ``cp_partition_error_waits``, ``cp_partition_error_logged``
+     - partition ID at or above ``NUM_PARTITIONS``, its event waiting for the error log, and its interrupt
      - ``top_part_range`` (required), ``frontend_mixed``
-   * - ``cp_mask_commit_traffic``
-     - mask commits under traffic
+   * - ``cp_mask_commit_traffic``, ``cp_mask_commit_software``
+     - mask change while a bank has a request at D, and a software commit
      - ``top_mask_commit`` (at least 5 required)
    * - ``cp_tag_single``, ``cp_tag_double``, ``cp_tag_stuck``
-     - tag errors corrected in flight, invalidated, and stuck
+     - tag errors corrected in flight, invalidated, and found again in a set corrected before
      - ``bank_dr6``, ``bank_tag_uncorrectable`` (required), ``bank_tag_stuck``, ``top_ecc_tag`` (one extra cycle and invalidation required), ``top_tag_stuck`` (required), ``top_dr6_tag_flip_fills_pending``
-   * - ``cp_data_single``, ``cp_data_poison``
-     - data word corrected with a correction pass, data word poisoned
+   * - ``cp_data_single``, ``cp_data_poison``, ``cp_correction_pass``
+     - data word corrected, data word poisoned, correction pass at D
      - ``bank_ecc_data`` (required), ``top_ecc_data`` (required), ``top_dr8_poison_round_trip``
-   * - ``cp_poison_full``
-     - poison table full
-     - ``evict_poison`` (required), ``top_irq_sources`` (FATAL on the ninth line required)
+   * - ``cp_poison_entry_made``, ``cp_poison_entry_updated``, ``cp_poison_entry_cleared``, ``cp_poison_fill_match``, ``cp_poison_full``, ``cp_poison_full_event``
+     - every event of the poison table: an entry made, an entry's mask changed by a write-back, an entry cleared by whole-word writes, a fill read matching an entry, a poisoned write-back meeting a full table, and the fatal error event
+     - ``evict_poison`` (required), ``top_dr8_poison_round_trip``, ``top_irq_sources`` (FATAL on the ninth line required)
+   * - ``cp_irq_ecc_corrected``, ``cp_irq_ecc_uncorrectable``, ``cp_irq_downstream_error``, ``cp_irq_fatal``, ``cp_irq_partition_error``, ``cp_irq_epoch``, ``cp_irq_lock_done``, ``cp_irq_maint_done``
+     - every interrupt cause of IRQ_STATUS set by its event
+     - ``top_irq_sources`` (required, PART_ERR only at builds with fewer than 16 partitions)
+   * - ``cp_error_events_same_cycle``
+     - error events of two sources in one cycle
+     - ``top_ecc_traffic``
    * - ``cp_reset_traffic``
      - reset in mid-traffic
      - ``top_reset_traffic``, ``top_reset_engines``, ``frontend_reset``, ``evict_reset`` (required), ``regs_reset_mid_traffic``, ``engine_reset``
    * - ``cp_reset_first_access``
-     - access in the first cycle after the sweep
+     - address handshake in the first cycle that a ready is high after reset
      - ``top_reset_access`` (required), ``frontend_reset`` (required), ``regs_reset_mid_traffic``
    * - ``cp_rrb_full``
      - read return buffer full with R held
      - ``frontend_rrb_full`` (required)
    * - ``cp_wrr_weights``
-     - grant shares at unequal weights
-     - ``frontend_wrr`` (required)
+     - grant while valid sources have unequal weights
+     - ``frontend_wrr`` (required), ``top_cover_weights``
+   * - ``cp_wrr_port0_min``, ``cp_wrr_port1_min``, ``cp_wrr_port2_min``, ``cp_wrr_port3_min``, ``cp_wrr_port4_min``, ``cp_wrr_engine_min``
+     - grant to a port or the engine input whose weight field is 0
+     - ``top_cover_weights``
+   * - ``cp_wrr_port0_max``, ``cp_wrr_port1_max``, ``cp_wrr_port2_max``, ``cp_wrr_port3_max``, ``cp_wrr_port4_max``, ``cp_wrr_engine_max``
+     - the 15th grant in a row to a port or the engine input whose weight is 15
+     - ``top_cover_weights``
    * - ``cp_engine_request``
-     - lock, maintenance or scrub request in a bank
+     - lock, maintenance or scrub request accepted in a bank
      - ``bank_preload``, ``bank_maint``, ``bank_scrub`` (all required), ``bank_rand_engine``, ``top_engine_random`` (at least 20 commands required)
-   * - ``cp_monitor_update``, ``cp_epoch``
-     - directory update, epoch halving
-     - ``umon_atd_directed``, ``umon_ctr_epoch`` (both required), ``top_umon_counters`` (counters and an epoch end required)
-   * - ``cp_reallocation``
-     - automatic reallocation under traffic
-     - ``top_perf_realloc_stall`` (a mask change under hit traffic required), ``top_alloc_commit_fill`` (an engine commit with a fill in flight required), ``top_alloc_epochs`` (masks predicted over six epochs, with the traffic drained before each epoch end)
-   * - ``cp_preload``, ``cp_release``, ``cp_suspend``
-     - lock engine commands
-     - ``bank_preload``, ``bank_release``, ``engine_lock_suspend`` (all required), ``top_lock_suspend`` (a suspend in the middle of a preload required), ``top_lock_relocate``, ``top_lock_release_race``
+   * - ``cp_monitor_update``, ``cp_monitor_update_banks_together``, ``cp_monitor_rebind``
+     - directory update, updates from two banks in one cycle, a slot bound again
+     - ``umon_atd_directed`` (required), ``top_umon_counters``
+   * - ``cp_epoch``, ``cp_epoch_halving_with_event``
+     - epoch end, and an epoch end that halves the counters in the cycle of a monitor event
+     - ``umon_ctr_epoch`` (required), ``top_umon_counters`` (counters and an epoch end required)
+   * - ``cp_reallocation``, ``cp_alloc_error``, ``cp_alloc_pin``, ``cp_alloc_pin_unheld``, ``cp_alloc_minimum``, ``cp_alloc_tie``
+     - an automatic reallocation committed, and an allocation that fails for minima above the pool, meets a pinned way held by a participant and one held by none, raises a participant to its minimum, and grants between two equal utilities per way
+     - ``top_alloc_epochs`` (masks predicted over six epochs), ``top_perf_realloc_stall`` (a mask change under hit traffic required), ``top_alloc_commit_fill`` (an engine commit with a fill in flight required)
+   * - ``cp_preload``, ``cp_preload_miss``, ``cp_preload_fill``, ``cp_preload_fill_failed``, ``cp_preload_failure_counted``
+     - PRELOAD command, preload miss, its fill pass, a preload whose fill failed, and a failure counted in LOCK_FAIL_CNT
+     - ``bank_preload`` (required), ``top_lock_ranges``, ``top_lock_relocate``
+   * - ``cp_preload_lock_in_place``, ``cp_preload_lock_dirty``, ``cp_preload_relock_own``, ``cp_preload_relocate_clean_victim``, ``cp_preload_relocate_dirty_victim``, ``cp_preload_fail_locked_other``
+     - preload against a clean, a dirty and an own locked line in the mask, a relocation with a clean and with a dirty victim, and a line locked by another partition
+     - ``bank_preload`` (required), ``top_lock_relocate``, ``top_lock_other_partition``
+   * - ``cp_release``, ``cp_release_nothing``, ``cp_release_command``, ``cp_suspend``, ``cp_suspend_idle``
+     - release pass with and without locked lines, RELEASE command, SUSPEND of a running and of an idle engine
+     - ``bank_release``, ``engine_lock_suspend`` (all required), ``top_lock_suspend`` (a suspend in the middle of a preload required), ``top_lock_release_race``
    * - ``cp_maintenance``
-     - clean, invalidate and clean-and-invalidate by range, set and way, partition
+     - every operation (clean, invalidate, clean and invalidate) by every scope (range, set and way, partition) against an absent, clean, dirty and locked line, as the 36 bins of the cross ``operation_scope_line``
      - ``top_maint_ops`` (every operation and scope in model order), ``bank_maint`` (required), ``engine_maint_range``, ``engine_maint_set_way``, ``engine_maint_partition``
-   * - ``cp_scrub``
-     - patrol scrub finding and correcting an error
+   * - ``cp_scrub_valid``, ``cp_scrub_invalid``
+     - scrub request to a valid and to an invalid way
      - ``top_scrub_idle`` (corrections and log required), ``top_scrub_traffic``, ``bank_scrub`` (required), ``engine_scrub``
-   * - ``cp_counters``
-     - OCC, HIT, MISS and WB counts against the model
+   * - ``cp_counters_hit``, ``cp_counters_miss``, ``cp_counters_occupancy``, ``cp_counters_writeback``
+     - hit, miss, occupancy change and write-back events of a bank
      - ``top_counters`` (required), ``regs_counters`` (required), and every bank test through its counter events
+
+Rejects and holds at D
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each reject reason and each hold of stage D is a point of its own, split by the cause the architecture manual gives for it (Bank, Rejects and blocking).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Situation
+   * - ``cp_line_busy_write_after_read``
+     - write to a line whose miss entry holds a read target
+   * - ``cp_line_busy_pass_in_flight``
+     - port request at D to a line whose miss entry has its fill pass in the pipeline
+   * - ``cp_line_busy_preload``, ``cp_line_busy_maint``
+     - preload or line maintenance request to a line with a miss entry
+   * - ``cp_eb_full_bypass_write``, ``cp_eb_full_clean``, ``cp_eb_full_relocation``
+     - bypass write, clean of a dirty line or relocation of a dirty victim without an eviction buffer grant
+   * - ``cp_eb_full_fill_victim``, ``cp_eb_full_fill_bypass``
+     - fill pass with a dirty victim, or with merged writes and no way, without an eviction buffer grant
+   * - ``cp_eb_full_victim_register``
+     - any pass rejected while the victim register is full
+   * - ``cp_reject_tag_ecc``
+     - reject for a tag syndrome
+   * - ``cp_hold_data_booked``, ``cp_hold_set``, ``cp_hold_response_space``, ``cp_hold_fill_reselect``, ``cp_hold_preload_decide``
+     - D held for a booked data array, a set held by a read-modify-write, no response space, a fill pass choosing its victim again, and the first cycle of a preload
+
+MSHR full, quota and target list rejects are the rows ``cp_mshr_full``, ``cp_quota_reject`` and ``cp_merge_targets_full`` above.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1211,36 +1339,84 @@ Corner cases
      - Situation
      - Reached by
    * - ``cc_commit_fill_in_flight``
-     - mask commit while a fill is in flight to a way that changes owner
+     - a fill pass installs into a way of another owner after a mask change made while miss entries were in flight
      - ``top_mask_commit`` (commit before the fill ends required, victim checked by the model), ``top_alloc_commit_fill`` (a software and an engine commit before the fill ends required, victim checked by the model), ``bank_bypass`` (mask emptied before the fill pass)
    * - ``cc_lock_other_way``
-     - lock request for a line held in another partition's way
+     - lock request for a line held outside the requester's mask, relocated
      - ``top_lock_relocate`` (relocation with clean and dirty victims, checked by the model), ``bank_preload`` (relocation required)
    * - ``cc_all_ways_locked``
-     - a partition whose ways are all locked
+     - a preload of a line outside the mask when every way of the mask is locked
      - ``top_lock_all_ways`` (failed preloads and bypassed misses required by the model), ``bank_preload`` (two failed preloads required)
    * - ``cc_release_vs_miss``
-     - release sweep racing with misses to the same sets
-     - ``top_lock_release_race`` (the release is sent under the misses, and the overlap is not measured), ``bank_release`` (the release pass between two fill passes of its set required)
+     - release pass that unlocks lines of a set with a miss entry in flight
+     - ``top_lock_release_race`` (the release is sent under the misses), ``bank_release`` (the release pass between two fill passes of its set required)
    * - ``cc_exclusive_after_eviction``
-     - exclusive write after its line was evicted
+     - successful exclusive write that misses, so its line left the cache after the exclusive read or was never installed
      - ``top_exclusive`` (clean and dirty line, EXOKAY required), ``top_maint_exclusive`` (eviction by maintenance, EXOKAY required), ``bank_maint``
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
-Each case of the design review is a cover point named after its row (``dr1`` to ``dr16``).
-The design review lists the tests that reach each one.
-Every case from ``dr1`` to ``dr16`` is reached.
-Every case except ``dr13`` is also reached at the top level, and ``dr13`` is reached in the eviction buffer tests only.
-``dr6``, ``dr7`` and ``dr8`` are reached at the top level by ``top_dr6_tag_flip_fills_pending``, ``top_dr7_sampling_all_banks`` and ``top_dr8_poison_round_trip``.
-The relocation case of ``dr3`` is reached by ``bank_preload`` and ``top_lock_relocate``.
-The fourth case of the second review (``dr15``) is reached by ``alloc_engine`` and ``top_alloc_epochs``, and the fifth (``dr16``) by ``bank_preload``, ``top_lock_preload_vs_miss`` and ``top_model_cex_10``.
+Each case of the design review is a cover point named after its row.
+The design review lists the tests that reach each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Situation
+   * - ``dr1_second_miss_next_cycle``
+     - a port request to a line whose miss entry was allocated in the cycle before
+   * - ``dr2_victim_read_next_cycle``
+     - a port request to a dirty victim one cycle after the pass that evicts it
+   * - ``dr3_set_held``
+     - a request waiting at D for a set held by a read-modify-write
+   * - ``dr4_target_list_full``
+     - a reject for a full target list
+   * - ``dr5_quota_freed_after_reject``
+     - a quota reject followed in the next cycle by a free quota of that partition
+   * - ``dr6_fill_pass_tag_correction``
+     - a fill pass that corrects a tag entry in flight
+   * - ``dr7_sampled_outside_bank_0``
+     - a monitor event from a bank other than bank 0
+   * - ``dr8_poisoned_refill``
+     - a fill read that matches a poison table entry
+   * - ``dr9_last_miss_entry``
+     - a port miss that takes the last idle miss entry of its bank
+   * - ``dr10_banks_write_victims_together``, ``dr10_victim_register_full``
+     - victim data from two banks for the buffer in one cycle, and a reject for a full victim register
+   * - ``dr11_first_install_of_set``
+     - the first install into a set after reset
+   * - ``dr12_bypass_behind_full_entry``
+     - a bypass write entry made behind a full entry of its line that waits for its write response
+   * - ``dr13_claim_meets_write_response``
+     - a claim pending or made while the entry's write response arrives or has arrived
+   * - ``dr14_stuck_tag_again``
+     - a tag correction in a set corrected before
+   * - ``dr15_members_share_ways``
+     - two participants of an allocation that hold the same pool ways
+   * - ``dr16_preload_meets_miss``
+     - a preload rejected for a miss entry of its line
+
+Cover points not reached
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points below had no hit in the last ``make coverage`` run, for the reason given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Reason
+   * - ``cp_reject_tag_ecc``
+     - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
 
 Invariants
 ~~~~~~~~~~
 
-The four correctness invariants of the block are checked in simulation by assertions and models, and are not proved yet.
+The four correctness invariants of the block are checked in simulation by assertions and models. The first three are also proved in part by ``make formal`` (see Formal proofs), and the fourth is not proved.
 
 .. list-table::
    :header-rows: 1
@@ -1249,13 +1425,190 @@ The four correctness invariants of the block are checked in simulation by assert
    * - Invariant
      - Checked by
    * - a line address is present in at most one way
-     - bank checker (one copy per line in the set row at D, one MSHR per line), bound at the top level and in the bank benches
+     - bank checker (one copy per line in the set row at D, one MSHR per line), ``sbk_tag_array_sva`` (every row as the tag RAM writes it), bound at the top level and in the bank benches, and the ``pipe`` proof
    * - a fill never evicts a locked line or a way outside the requester's mask
-     - bank checker (victim inside the mask and unlocked), and the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``)
+     - bank checker (victim inside the mask and unlocked), ``sbk_tag_array_sva`` (the line that an install overwrites), the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``), and the ``repl`` and ``pipe`` proofs
    * - every accepted transaction gets one response, in order within its ID
-     - harness AXI masters and watchdog, front-end checkers
+     - harness AXI masters and watchdog, front-end checkers, ``sbk_port_order_sva`` (no R or B without an open burst of its ID, R burst length against the oldest open AR of the ID), and the ``port`` proof
    * - data read equals the last data written
      - scoreboard and reference model
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below with SymbiYosys, two at a time (``FORMAL_JOBS``), and passes only when every proof passes.
+A counterexample, an undecided proof, a time-out or a solver error fails the target with the proof's name and status, and the log is kept in ``build/formal``.
+The harnesses are in ``dv/formal``.
+They state their properties as immediate assertions over their own tracking state, because the proof front end (Yosys with ``read_slang``) takes no concurrent assertion of more than one expression.
+The same invariants are written as concurrent assertions in ``sbk_tag_array_sva`` and ``sbk_port_order_sva``, which ``sbk_invariant_bind`` binds into every bank and port in every simulation.
+
+Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 partitions), and ``repl`` is also proved at 8 ways.
+A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
+Reading the whole block into the proof tool was stopped before the solver started, after ten minutes at 256 sets and after several minutes at the proof build, so the top level is not used.
+
+Harnesses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 46 20
+
+   * - Proof
+     - Units
+     - Properties
+     - Method
+   * - ``repl``
+     - ``sbk_repl``
+     - The victim lies in the requester's mask and is never a valid locked line. An invalid way of the mask is taken first, else the unlocked way of highest rank. The request bypasses exactly when the mask holds no invalid and no unlocked way.
+     - abc pdr, unbounded (the unit has no state)
+   * - ``pipe``
+     - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
+     - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
+     - BMC, depth 7 from reset, with the tag and LRU arrays starting from any contents
+   * - ``pipe.relocation``
+     - as ``pipe``
+     - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
+     - BMC, depth 7, as ``pipe``
+   * - ``port``
+     - ``sbk_port`` (one port of two banks) and a bank model
+     - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
+     - BMC, depth 8 from reset
+
+The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
+The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
+Read data and the write buffer are cut from the ``port`` proof (``cutpoint``), because no property reads them.
+Depth 8 lets two bursts of one ID, of one line each, be accepted in consecutive cycles, answered by the bank model in the opposite order and responded to. ``b_order_ignored`` below shows a B response out of its place at step 5. Bursts of more lines, and longer stalls of the bank model, are beyond the bound.
+
+The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
+A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
+The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and 7 cycles let three of them pass D after reset.
+Longer holds at D are not covered.
+``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
+Neither has been run to the end in its present form.
+An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Proof
+     - Assumption and reason
+     - Discharged by
+   * - ``repl``
+     - The ranks of a set are a permutation of the ways, because every rank update keeps them one.
+     - bank checker (``d_valid |-> is_permutation(d_ranks)`` and the same for every LRU write), in every simulation
+   * - ``pipe``
+     - The same, on the ranks at D.
+     - as above
+   * - ``pipe``
+     - A request reaching stage A has a class (source and opcode that decode), its line belongs to the bank, and its way field names a way of the build.
+     - bank checker (class at A). The line's bank and the way field are not asserted by any checker. The front end routes a request by its address, and the engines take the way field from the build's ways.
+   * - ``pipe``
+     - The miss entries, eviction buffer, exclusive monitor and data stages drive their inputs freely.
+     - none needed (no constraint)
+   * - ``pipe``
+     - A fill pass whose line already hits in its row is left out of the one-way step.
+     - bank checker (``d_leave && cls == CLS_FILL |-> !(|d_hit)``), in every simulation
+   * - ``port``
+     - The AXI master keeps VALID and the payload stable until READY, drives no VALID in reset, and sends only bursts that the interface specification allows (AxSIZE at most 4, no AxBURST 3, WRAP of 2, 4, 8 or 16 beats from an aligned address, INCR within 4 KiB).
+     - AXI4 rules as the interface specification states them
+   * - ``port``
+     - The bank answers a request of this port at D in issue order, no earlier than the cycle after issue. A reject drops the requests of the port behind it and the one issued in the same cycle. At most three requests of the port are in stages T to D.
+     - not asserted by any checker. It is the behaviour of ``sbk_bank_pipe`` (three stages, kill of the younger requests of a rejected source), and the front-end bench's bank model makes the same assumption.
+   * - ``port``
+     - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
+     - the ``pipe`` proof does not cover responses, and no assertion checks that a bank answers each accepted request exactly once. ``top_*`` tests end with every burst answered (harness watchdog).
+
+Results
+~~~~~~~
+
+The results below were measured by one run of ``make formal`` at commit 63e2ff9 on a machine shared with other jobs (load average about 40 on 8 cores), and the whole target took 860 s.
+An earlier run without ``pipe.relocation``, at a load average of about 38, took 364 s, of which ``port.ci`` took 323 s.
+The target aims at about eight minutes, and the times on an idle machine have not been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Proof
+     - Result
+     - Time
+     - Note
+   * - ``repl.ways4``
+     - proved
+     - 7 s
+     -
+   * - ``repl.ways8``
+     - proved
+     - 50 s
+     -
+   * - ``pipe.ci``
+     - no counterexample to depth 7
+     - 202 s
+     -
+   * - ``port.ci``
+     - no counterexample to depth 8
+     - 650 s
+     -
+   * - ``pipe.relocation``
+     - no counterexample to depth 7
+     - 194 s
+     - failed at step 5 before the fix below
+
+The ``pipe.relocation`` proof found a fault that has since been fixed.
+A preload that hit its line in a way outside its partition's mask held D for one cycle and chose the relocation way from the mask of that first cycle.
+When MASK_ACTIVE of the partition changed in the next cycle, the line was still moved into the way chosen before, and the valid line there was evicted although that way was no longer in the mask.
+In the counterexample (step 5) the mask of partition 12 was 0xD in the first cycle, way 2 was chosen, and the mask was 0xB when the move was written.
+A preload now chooses again when its mask changes, as a fill pass does, and the proof passes.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof was shown to fail on a copy of the design with one deliberate test bug.
+These are test bugs, applied by ``dv/formal/plant.py`` to a copy of ``rtl/`` under ``build/formal/bugs`` and never to the design, and ``make formal-bugs`` runs them all.
+They are listed in ``dv/formal/bugs.tsv``, and one run of ``make formal-bugs`` at commit 63e2ff9 caught all five in 841 s.
+A step is a clock cycle of the proof, and step 0 is the reset cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Bug
+     - Proof
+     - Change
+     - Counterexample
+   * - ``locked_victim``
+     - ``repl.ways4``
+     - ``sbk_repl`` takes locked ways as candidates
+     - step 0 (the unit has no state)
+   * - ``mask_change_ignored``
+     - ``pipe.ci``
+     - no request at D is re-chosen when its partition's mask changes
+     - step 4
+   * - ``stale_row_at_d``
+     - ``pipe.ci``
+     - the row entering D misses the tag write decided at D in the same cycle
+     - step 5
+   * - ``b_order_ignored``
+     - ``port.ci``
+     - a B response no longer waits for the older burst of its ID
+     - step 5
+   * - ``relocation_mask_change_ignored``
+     - ``pipe.relocation``
+     - a preload is not re-chosen when its partition's mask changes (the fault found above)
+     - step 5
+
+Not proved
+~~~~~~~~~~
+
+* Invariant 4 (data read equals the last data written) has no proof. It is checked by the scoreboard against the reference model in every top-level test.
+* No progress bound is proved. The harness watchdog of every top-level test is the only check that each request is answered.
+* A bank answering each accepted request exactly once, in stage order, is assumed by ``port`` and checked by no proof and no assertion, and neither are the bank field of a request's line and its way field, which ``pipe`` assumes.
+* The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
+
 
 Measurements
 ------------
@@ -1423,12 +1776,12 @@ Not run yet
      - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
      - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
-   * - ``make formal`` (the four invariants at 2 banks, 4 ways and 4 sets, ordering, nothing lost or duplicated, progress)
-     - No properties written yet. The only proof run is ``secded_formal``.
+   * - proofs of invariant 4 and of a progress bound, and a bank answering each accepted request exactly once
+     - Not written (see Formal proofs).
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state`` and ``top_engine_random`` run at two banks, in the b2s4 build. The directed, error, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
@@ -1447,3 +1800,6 @@ Known weaknesses
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
+* The reference model installs a missing line when its line request is performed, while the block installs it at the fill pass, so in model order a burst that touches two lines of one set can see a hit where the model predicts a miss. ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` does not run in the b2s4 build, where its long bursts touch up to five lines of one set.
+* ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
+* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
