@@ -1895,7 +1895,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 
      - 
    * - evict
-     - not finished
+     - stopped in macro placement
      - 
      - 
      - 
@@ -1919,7 +1919,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
 
 The figures of regs are those of its third run, whose constraints still gave the engines' status half of the cycle (see below).
 The first layout of frontend stopped at pin placement, because its 8,109 ports need a die perimeter of 7,785 um and 40% utilization gave 3,836 um. The configuration now gives that unit 9%, which has not been run.
-evict was in layout when these figures were taken, and port and bank have their wrappers and build settings in ``syn/layout`` but have not been laid out, for lack of run time on the shared machine.
+The first layout of evict was stopped in macro placement when the run time ran out, and port and bank have their wrappers and build settings in ``syn/layout`` but have not been laid out, for lack of run time on the shared machine.
 
 The units hold these modules:
 
