@@ -1787,7 +1787,7 @@ The block is laid out unit by unit, because the whole of it is far past the size
 Each unit is synthesized alone from a thin wrapper that gives it flat ports (``syn/layout``), then placed and routed by the open flow on the IHP SG13G2 kit with its SRAM macros.
 Every unit uses one configuration (``syn/layout/config.mk``) and the block's own constraints (``syn/sbk_llc.sdc``).
 The constraints give a port between two units half of the cycle on each side, and another split where a path is known to need one, so that units laid out apart still meet together.
-The routed netlist of each unit is then proved equal to the unit's RTL, with the macros compared at their pins.
+The routed netlist of each unit is then checked against the unit's RTL by the equivalence checker, with the macros compared at their pins.
 
 ``make pnr`` runs every unit and then the netlist test, and ``make pnr UNIT=name`` runs one unit.
 Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one line per unit and corner from the reports.
@@ -1799,7 +1799,7 @@ Reset paths are left untimed in synthesis and in layout until the resizer has bu
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
 The table gives the figures of the last run of each unit.
-Slacks are the worst of the finished layout, in ns, setup and hold at each corner, with hold repaired to 0.2 ns above zero.
+Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
 .. list-table::
