@@ -36,9 +36,11 @@ module sbk_bank_rsp
 
   logic                        pipe_valid;
   logic                        pipe_pop;
+  logic                        pipe_store;
   sbk_rsp_t                    pipe_head;
   logic                        mshr_valid;
   logic                        mshr_pop;
+  logic                        mshr_store;
   sbk_rsp_t                    mshr_head;
   // the response space is read from the FIFO's ready
   /* verilator lint_off UNUSEDSIGNAL */
@@ -51,7 +53,7 @@ module sbk_bank_rsp
   ) u_pipe_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pipe_push),
+      .in_valid (pipe_store),
       .in_ready (pipe_space),
       .in_data  (pipe_rsp),
       .out_valid(pipe_valid),
@@ -66,7 +68,7 @@ module sbk_bank_rsp
   ) u_mshr_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (mshr_push),
+      .in_valid (mshr_store),
       .in_ready (mshr_ready),
       .in_data  (mshr_rsp),
       .out_valid(mshr_valid),
@@ -75,39 +77,51 @@ module sbk_bank_rsp
       .count    (mshr_count)
   );
 
-  // Alternate between the two heads when both wait. A head that is offered stays offered until
-  // the router takes it.
-  logic offer_q;
-  logic offer_mshr_q;
-  logic prefer_mshr_q;
-  logic pick_mshr;
+  // Output register. The router sees only registers, and a response pushed into an empty FIFO
+  // goes straight into the register, so the hit latency is unchanged. The register adds a place
+  // to the FIFO depth, which the space reserved at D does not count.
+  logic     out_valid_q;
+  sbk_rsp_t out_line_q;
+  logic     prefer_mshr_q;
+  logic     out_free;
+  logic     pipe_offer;
+  logic     mshr_offer;
+  sbk_rsp_t pipe_next;
+  sbk_rsp_t mshr_next;
+  logic     pick_mshr;
+  logic     load;
 
-  always_comb begin
-    if (offer_q) begin
-      pick_mshr = offer_mshr_q;
-    end else if (pipe_valid && mshr_valid) begin
-      pick_mshr = prefer_mshr_q;
-    end else begin
-      pick_mshr = mshr_valid;
-    end
-  end
+  assign out_free   = !out_valid_q || rsp_ready;
+  assign pipe_offer = pipe_valid || pipe_push;
+  assign mshr_offer = mshr_valid || mshr_push;
+  assign pipe_next  = pipe_valid ? pipe_head : pipe_rsp;
+  assign mshr_next  = mshr_valid ? mshr_head : mshr_rsp;
 
-  assign rsp_valid = pipe_valid || mshr_valid;
-  assign rsp_line  = pick_mshr ? mshr_head : pipe_head;
-  assign pipe_pop  = rsp_valid && rsp_ready && !pick_mshr;
-  assign mshr_pop  = rsp_valid && rsp_ready && pick_mshr;
+  // alternate between the two sides when both wait
+  assign pick_mshr  = mshr_offer && (!pipe_offer || prefer_mshr_q);
+  assign load       = out_free && (pipe_offer || mshr_offer);
+
+  assign pipe_pop   = load && !pick_mshr && pipe_valid;
+  assign mshr_pop   = load && pick_mshr && mshr_valid;
+  assign pipe_store = pipe_push && !(load && !pick_mshr && !pipe_valid);
+  assign mshr_store = mshr_push && !(load && pick_mshr && !mshr_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      offer_q       <= 1'b0;
-      offer_mshr_q  <= 1'b0;
+      out_valid_q   <= 1'b0;
       prefer_mshr_q <= 1'b0;
     end else begin
-      offer_q      <= rsp_valid && !rsp_ready;
-      offer_mshr_q <= pick_mshr;
-      if (rsp_valid && rsp_ready) prefer_mshr_q <= !pick_mshr;
+      if (out_free) out_valid_q <= pipe_offer || mshr_offer;
+      if (load && pipe_offer && mshr_offer) prefer_mshr_q <= !pick_mshr;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (load) out_line_q <= pick_mshr ? mshr_next : pipe_next;
+  end
+
+  assign rsp_valid = out_valid_q;
+  assign rsp_line  = out_line_q;
 
   // victim register, reserved at D and loaded at E
   logic reserved_q;
