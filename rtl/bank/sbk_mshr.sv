@@ -322,22 +322,46 @@ module sbk_mshr
   end
 
   // fill pass requester
+  // The pass offered to the arbiter sits in a register, so the tag RAM address does not wait for
+  // the entry states. An entry ready for its pass is offered one cycle later.
   entry_vec_t              pass_ready;
-  logic       [MSHR_W-1:0] pass_pick;
+  entry_vec_t              offer_hot;
+  entry_vec_t              offer_next;
+  logic                    offer_q;
+  logic       [MSHR_W-1:0] offer_idx_q;
+  logic                    offer_load;
   logic                    blocked_q;
   logic                    fill_reject;
 
   assign pass_ready  = pass_wait & ~in_flight_q;
-  assign pass_pick   = lowest(pass_ready);
-  assign fill_valid  = |pass_ready && (!blocked_q || eb_free);
+  assign fill_valid  = offer_q && (!blocked_q || eb_free);
   assign fill_reject = dres.valid && dres.src == SRC_FILL && !dres.accept;
+
+  always_comb begin
+    for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+      offer_hot[i] = offer_q && offer_idx_q == MSHR_W'(i);
+    end
+  end
+
+  assign offer_next = pass_ready & ~offer_hot;
+  assign offer_load = !offer_q || fill_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_q     <= 1'b0;
+      offer_idx_q <= '0;
+    end else if (offer_load) begin
+      offer_q     <= |offer_next;
+      offer_idx_q <= lowest(offer_next);
+    end
+  end
 
   always_comb begin
     fill_req      = '0;
     fill_req.op   = OP_FILL;
-    fill_req.line = lines[pass_pick[IDX_W-1:0]];
-    fill_req.part = part[pass_pick[IDX_W-1:0]];
-    fill_req.mshr = pass_pick;
+    fill_req.line = lines[offer_idx_q[IDX_W-1:0]];
+    fill_req.part = part[offer_idx_q[IDX_W-1:0]];
+    fill_req.mshr = offer_idx_q;
   end
 
   // A rejected pass takes every younger pass with it, so all restart.
@@ -350,7 +374,7 @@ module sbk_mshr
         in_flight_q <= '0;
       end else begin
         for (int i = 0; i < MSHRS_PER_BANK; i++) begin
-          if (fill_issue && pass_pick == MSHR_W'(i)) in_flight_q[i] <= 1'b1;
+          if (fill_issue && offer_idx_q == MSHR_W'(i)) in_flight_q[i] <= 1'b1;
           if (pass && pass_idx == MSHR_W'(i)) in_flight_q[i] <= 1'b0;
         end
       end
