@@ -145,6 +145,8 @@ module sbk_bank_pipe
   assign req_ready = init_done && !hold_c && !tag_write_q;
 
   // tag RAM: sweep, then the write decided at D last cycle, then the read at A
+  // The read does not wait for the hold of C, which comes late. A row read while C holds is
+  // never used, because T then keeps its own copy.
   logic [TAG_ROW_W-1:0] tag_ram_wdata;
   logic [TAG_ROW_W-1:0] tag_ram_mask;
   logic [TAG_ROW_W-1:0] tag_ram_rdata;
@@ -155,7 +157,7 @@ module sbk_bank_pipe
   logic [ NUM_WAYS-1:0] tag_ram_write_ways;
 
   assign tag_ram_write      = sweep_valid || tag_write_q;
-  assign tag_ram_req        = tag_ram_write || a_fire;
+  assign tag_ram_req        = tag_ram_write || req_valid;
   assign tag_ram_addr       = sweep_valid ? sweep_set : tag_write_q ? tag_write_set_q : a_set;
   assign tag_ram_write_row  = sweep_valid ? '0 : tag_write_row_q;
   assign tag_ram_write_ways = sweep_valid ? '1 : tag_write_ways_q;
@@ -208,7 +210,7 @@ module sbk_bank_pipe
   // the row comes from the write register instead.
   logic lru_ram_read;
 
-  assign lru_ram_read = a_fire && !(lru_write_q && lru_write_set_q == a_set);
+  assign lru_ram_read = req_valid && !(lru_write_q && lru_write_set_q == a_set);
 
   sbk_sram_2p #(
       .DEPTH(SETS_PER_BANK),
