@@ -232,7 +232,7 @@ module sbk_bank
       .pass_target_valid (pass_target_valid),
       .pass_preload      (pass_preload),
       .pass_failed       (pass_failed),
-      .eb_grant_valid    (eb.grant_valid),
+      .eb_grant_ready    (eb.grant_ready),
       .eb_grant_idx      (eb.grant_idx),
       .eb_lookup_hit     (eb.lookup_hit),
       .eb_lookup_idx     (eb.lookup_idx),
@@ -451,15 +451,36 @@ module sbk_bank
       .lost    (err_lost)
   );
 
-  // broadcast to the sources of this bank
-  assign eb_free                = eb.grant_valid && !victim_busy;
+  // Wake levels are registered, so a source sees a freed resource one cycle later and its
+  // eligibility starts from registers. The buffer's promise is a register already.
+  logic                 mshr_free_q;
+  logic [MAX_PARTS-1:0] quota_free_q;
+  logic [MAX_MSHRS-1:0] mshr_busy_q;
+  logic                 correct_free_q;
 
+  assign eb_free = eb.grant_ready && !victim_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_free_q    <= 1'b0;
+      quota_free_q   <= '0;
+      mshr_busy_q    <= '0;
+      correct_free_q <= 1'b0;
+    end else begin
+      mshr_free_q    <= wake_mshr_free;
+      quota_free_q   <= wake_quota_free;
+      mshr_busy_q    <= wake_mshr_busy;
+      correct_free_q <= !correct_pending;
+    end
+  end
+
+  // broadcast to the sources of this bank
   assign stat.dres              = dres;
   assign stat.init_done         = init_done;
-  assign stat.wake.mshr_free    = wake_mshr_free;
-  assign stat.wake.quota_free   = wake_quota_free;
-  assign stat.wake.mshr_busy    = wake_mshr_busy;
+  assign stat.wake.mshr_free    = mshr_free_q;
+  assign stat.wake.quota_free   = quota_free_q;
+  assign stat.wake.mshr_busy    = mshr_busy_q;
   assign stat.wake.eb_free      = eb_free;
-  assign stat.wake.correct_free = !correct_pending;
+  assign stat.wake.correct_free = correct_free_q;
 
 endmodule

@@ -48,7 +48,7 @@ module sbk_bank_ctl
     input logic                              pass_failed,
 
     // eviction buffer at D
-    input  logic                     eb_grant_valid,
+    input  logic                     eb_grant_ready,
     input  logic          [EB_W-1:0] eb_grant_idx,
     input  logic                     eb_lookup_hit,
     input  logic          [EB_W-1:0] eb_lookup_idx,
@@ -208,7 +208,7 @@ module sbk_bank_ctl
   assign match_has_read = |(match_first & mshr_has_read);
 
   assign partial_write  = |(touched_words(d_wstrb) & ~full_words(d_wstrb));
-  assign eb_ready       = eb_grant_valid && !victim_busy;
+  assign eb_ready       = eb_grant_ready && !victim_busy;
   assign pass_has_write = |pass_wr_bytes;
 
   // hazards that hold D, all from registered state

@@ -2,9 +2,10 @@
 interface sbk_eb_if;
   import sbk_pkg::*;
 
-  // free entry held for this bank
+  // free entry held for this bank, and a registered promise that there is one
   logic                               grant_valid;
   logic          [          EB_W-1:0] grant_idx;
+  logic                               grant_ready;
 
   // reservation at stage D
   logic                               alloc;
@@ -36,7 +37,7 @@ interface sbk_eb_if;
   logic          [    EB_ENTRIES-1:0] busy;
 
   modport bank(
-      input grant_valid, grant_idx,
+      input grant_valid, grant_idx, grant_ready,
       output alloc, alloc_rec,
       output lookup_line,
       input lookup_hit, lookup_idx, lookup_full,
@@ -48,7 +49,7 @@ interface sbk_eb_if;
   );
 
   modport evict(
-      output grant_valid, grant_idx,
+      output grant_valid, grant_idx, grant_ready,
       input alloc, alloc_rec,
       input lookup_line,
       output lookup_hit, lookup_idx, lookup_full,

@@ -116,7 +116,7 @@ module sbk_evict
   entry_vec_t                      clean_q;
   entry_vec_t                      error_q;
   entry_vec_t                      pred_valid_q;
-  logic          [       EB_W-1:0] pred_q          [EB_ENTRIES];
+  entry_vec_t                      pred_hot_q      [EB_ENTRIES];
   entry_vec_t                      claim_q;
   logic          [      SEL_W-1:0] claim_bank_q    [EB_ENTRIES];
   logic          [     MSHR_W-1:0] claim_mshr_q    [EB_ENTRIES];
@@ -269,6 +269,30 @@ module sbk_evict
     end
   end
 
+  // Banks decide at D on a registered promise of their grant, because the grant itself is a
+  // search over the entry states. A bank may allocate only under its promise, so at most as many
+  // entries as promises leave the free set in one cycle, and a bank is promised the next cycle's
+  // grant when the free entries less those promises exceed the slot it will be dealt.
+  logic [NUM_BANKS-1:0] promise_q;
+  logic [       EB_W:0] free_count;
+  logic [       EB_W:0] promised;
+  logic [     EB_W+1:0] free_left;
+
+  assign free_count = count_entries(free_vec);
+  assign promised   = (EB_W + 1)'($countones(promise_q));
+  assign free_left  = (EB_W + 2)'(free_count) - (EB_W + 2)'(promised);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promise_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        promise_q[b] <= !free_left[EB_W+1]
+            && free_left > (EB_W + 2)'((b + NUM_BANKS - int'(rotate_q) - 1) & (NUM_BANKS - 1));
+      end
+    end
+  end
+
   // lookups and reservation matches on registered state
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -285,6 +309,7 @@ module sbk_evict
     assign eb[b].lookup_full = |(lookup_match[b] & full_q);
     assign eb[b].grant_valid = grant_valid[b];
     assign eb[b].grant_idx   = grant_idx[b];
+    assign eb[b].grant_ready = promise_q[b];
     assign eb[b].busy        = active;
   end
 
@@ -349,7 +374,7 @@ module sbk_evict
         if (ack_set[e]) error_q[e] <= wb.b_err;
 
         // the older entry of the line must see its B first
-        if (pred_valid_q[e] && ack_set[pred_q[e]]) pred_valid_q[e] <= 1'b0;
+        if (pred_valid_q[e] && |(ack_set & pred_hot_q[e])) pred_valid_q[e] <= 1'b0;
       end
 
       for (int e = 0; e < EB_ENTRIES; e++) begin
@@ -374,7 +399,7 @@ module sbk_evict
           full_q[e]    <= alloc_rec[b].full;
           clean_q[e]   <= alloc_rec[b].kind == EB_CLEAN;
           targets_q[e] <= alloc_rec[b].targets;
-          pred_q[e]    <= first_entry(alloc_hit[b]);
+          pred_hot_q[e] <= alloc_hit[b];
         end
       end
     end

@@ -222,6 +222,7 @@ module sbk_bank_tb_env
       eb_seq_q[k] <= env.ebs_seq[k];
     end
     eb.grant_valid <= env.out_grant_valid;
+    eb.grant_ready <= env.out_grant_valid;
     eb.grant_idx <= env.out_grant_idx;
     eb.data_ready <= env.out_data_ready;
     eb.fwd_valid <= env.out_fwd_valid;

@@ -326,6 +326,7 @@ module tb_bank_smoke;
         eb.grant_idx   = EB_W'(i);
       end
     end
+    eb.grant_ready = eb.grant_valid;
     eb.lookup_hit  = 1'b0;
     eb.lookup_idx  = '0;
     eb.lookup_full = 1'b0;
