@@ -405,23 +405,33 @@ module sbk_port
   assign axi.bid = b_out.id;
   assign axi.bresp = b_out.resp;
 
-  // Reads and writes meet at the bank queues. On a clash for one queue the two take turns.
-  logic                 write_first;
-  logic                 clash;
-  logic [NUM_BANKS-1:0] space;
-  logic [MAX_BANKS-1:0] space_all;
+  // Reads and writes meet at the bank queues. On a clash for one queue the read goes first, and
+  // a write that lost a clash wins the next cycle on its bank. The read grant therefore depends
+  // on registers of the write side only, which keeps the write collector off the path into
+  // stage A.
+  logic                  write_turn_q;
+  logic [BANK_SEL_W-1:0] write_turn_bank_q;
+  logic                  read_yields;
+  logic                  clash;
+  logic [ NUM_BANKS-1:0] space;
+  logic [ MAX_BANKS-1:0] space_all;
 
   assign space_all = MAX_BANKS'(space);
-  assign clash = rd_want && wr_want && rd_bank == wr_bank;
-  assign rd_grant = rd_want && space_all[rd_bank] && !(clash && write_first);
-  assign wr_grant = wr_want && space_all[wr_bank] && !(clash && !write_first);
+  assign read_yields = write_turn_q && rd_bank == write_turn_bank_q;
+  assign rd_grant = rd_want && space_all[rd_bank] && !read_yields;
+  assign clash = rd_grant && wr_want && rd_bank == wr_bank;
+  assign wr_grant = wr_want && space_all[wr_bank] && !clash;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_first <= 1'b0;
-    end else if (clash) begin
-      write_first <= !write_first;
+      write_turn_q <= 1'b0;
+    end else begin
+      write_turn_q <= clash;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    write_turn_bank_q <= wr_bank;
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue

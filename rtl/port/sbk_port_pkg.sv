@@ -189,11 +189,22 @@ package sbk_port_pkg;
       input logic [LINE_ADDR_W-1:0] line, input logic [3:0] wrap_len, input logic [SIZE_W-1:0] size,
       input logic [1:0] burst);
     logic [LINE_ADDR_W-1:0] window;
+    logic [LINE_ADDR_W-1:0] ones;
+    logic [LINE_ADDR_W-1:0] incr;
     window = LINE_ADDR_W'(wrap_mask(wrap_len, size) >> OFFSET_W);
+
+    // increment with a prefix AND for the carries, as in the beat address
+    ones   = line;
+    for (int distance = 1; distance < LINE_ADDR_W; distance *= 2) begin
+      for (int i = LINE_ADDR_W - 1; i >= distance; i--) ones[i] = ones[i] & ones[i-distance];
+    end
+    incr[0] = !line[0];
+    for (int i = 1; i < LINE_ADDR_W; i++) incr[i] = line[i] ^ ones[i-1];
+
     case (burst)
       BURST_FIXED: return line;
-      BURST_WRAP:  return (line & ~window) | ((line + 1'b1) & window);
-      default:     return line + 1'b1;
+      BURST_WRAP:  return (line & ~window) | (incr & window);
+      default:     return incr;
     endcase
   endfunction
 

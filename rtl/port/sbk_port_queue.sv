@@ -53,7 +53,6 @@ module sbk_port_queue
   logic                    wake_level;
 
   assign count = tail - commit_ptr;
-  assign space = count != PTR_W'(QUEUE_DEPTH);
   assign pending = tail != issue_ptr;
   assign own_result = dres.valid && dres.src == SRC_W'(PORT_INDEX);
   assign accept = own_result && dres.accept;
@@ -129,6 +128,20 @@ module sbk_port_queue
         issue_ptr <= issue_ptr + 1'b1;
         blocked   <= 1'b0;
       end
+    end
+  end
+
+  // Space is kept in a register, so the burst splitter's grant does not wait for the pointer
+  // arithmetic. An accept at D always leaves room.
+  logic space_q;
+
+  assign space = space_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      space_q <= 1'b1;
+    end else begin
+      space_q <= accept || count != PTR_W'(push ? QUEUE_DEPTH - 1 : QUEUE_DEPTH);
     end
   end
 
