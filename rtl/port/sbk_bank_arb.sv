@@ -29,24 +29,23 @@ module sbk_bank_arb
   logic     [     SHARED-1:0][WEIGHT_W-1:0] share;
   logic     [   SHARED_W-1:0]               turn;
   logic     [   WEIGHT_W-1:0]               used;
-  logic     [   SHARED_W-1:0]               next_start;
-  logic                                     next_found;
-  logic     [   SHARED_W-1:0]               next_index;
-  logic                                     stay;
+  logic     [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_span;
+  logic                                     keep;
+  logic     [   SHARED_W-1:0]               first;
+  logic     [     SHARED-1:0][  SHARED-1:0] ahead;
+  logic     [     SHARED-1:0]               grant;
+  logic                                     shared_found;
   logic     [   SHARED_W-1:0]               shared_index;
+  sbk_req_t                                 shared_pick;
+  logic                                     stay;
   logic                                     take;
   logic                                     shared_take;
-  logic     [SHARED_SPAN-1:0]               valid_span;
-  sbk_req_t [SHARED_SPAN-1:0]               req_span;
-  logic     [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_span;
 
   assign shared_valid = {engine_q.valid, port_valid};
-  assign shared_req = {engine_q.req, port_req};
+  assign shared_req   = {engine_q.req, port_req};
 
   // padded to every value of a source index, so a read past the last source gives zero
-  assign valid_span = SHARED_SPAN'(shared_valid);
-  assign req_span = $bits(req_span)'(shared_req);
-  assign share_span = $bits(share_span)'(share);
+  assign share_span   = $bits(share_span)'(share);
 
   // A weight of zero counts as one. The weights are registered here, so a new weight applies
   // one cycle after it is written.
@@ -61,20 +60,40 @@ module sbk_bank_arb
   end
 
   // The source holding the turn keeps it for as many grants as its weight, then the turn moves
-  // to the next valid source in index order.
-  assign stay = valid_span[turn] && used < share_span[turn];
-  assign next_start = (turn == LAST_SHARED) ? '0 : turn + 1'b1;
+  // to the next valid source in index order. The search therefore starts at the turn while it
+  // has grants left and after it otherwise, and that start and the order of the sources behind
+  // it come from registers alone. Only the valids are late, and they meet the order in one step.
+  assign keep  = used < share_span[turn];
+  assign first = (keep || turn == LAST_SHARED) ? (keep ? turn : '0) : turn + 1'b1;
 
-  sbk_port_pick #(
-      .WIDTH(SHARED)
-  ) u_pick (
-      .request(shared_valid),
-      .start  (next_start),
-      .found  (next_found),
-      .index  (next_index)
-  );
+  always_comb begin
+    for (int source = 0; source < SHARED; source++) begin
+      for (int other = 0; other < SHARED; other++) begin
+        ahead[source][other] = (other < source)
+            ? (SHARED_W'(other) >= first || SHARED_W'(source) < first)
+            : (SHARED_W'(other) >= first && SHARED_W'(source) < first && other != source);
+      end
+    end
+  end
 
-  assign shared_index = stay ? turn : next_index;
+  always_comb begin
+    for (int source = 0; source < SHARED; source++) begin
+      grant[source] = shared_valid[source] && !(|(shared_valid & ahead[source]));
+    end
+  end
+
+  assign shared_found = |shared_valid;
+
+  always_comb begin
+    shared_index = '0;
+    shared_pick  = '0;
+    for (int source = 0; source < SHARED; source++) begin
+      if (grant[source]) shared_index = shared_index | SHARED_W'(source);
+      shared_pick = shared_pick | (grant[source] ? shared_req[source] : '0);
+    end
+  end
+
+  assign stay = keep && shared_index == turn;
 
   // correction passes, then fill passes, then the shared sources
   always_comb begin
@@ -86,9 +105,9 @@ module sbk_bank_arb
       bank_req.src = SRC_FILL;
       bank_req.req = fill_q.req;
     end else begin
-      bank_req.valid = next_found;
+      bank_req.valid = shared_found;
       bank_req.src   = SRC_W'(shared_index);
-      bank_req.req   = req_span[shared_index];
+      bank_req.req   = shared_pick;
     end
   end
 
@@ -96,10 +115,10 @@ module sbk_bank_arb
   assign shared_take = take && !correct_q.valid && !fill_q.valid;
   assign correct_q.issue = take && correct_q.valid;
   assign fill_q.issue = take && !correct_q.valid && fill_q.valid;
-  assign engine_q.issue = shared_take && shared_index == SHARED_W'(SRC_ENGINE);
+  assign engine_q.issue = shared_take && grant[SRC_ENGINE];
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      port_issue[port] = shared_take && shared_index == SHARED_W'(port);
+      port_issue[port] = shared_take && grant[port];
     end
   end
 
@@ -111,7 +130,7 @@ module sbk_bank_arb
       if (stay) begin
         used <= used + 1'b1;
       end else begin
-        turn <= next_index;
+        turn <= shared_index;
         used <= WEIGHT_W'(1);
       end
     end
