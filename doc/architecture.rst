@@ -147,8 +147,13 @@ The bank reads the slot through ``sbk_wbuf_if`` at stage C (a combinational mux 
 
 Each port has one queue per bank (20 in all at four banks).
 A queue keeps an issue pointer and a commit pointer, issues at the arbiter's request, and pops only when its request is accepted at D.
+Its space flag is a register, updated from the push and the accept of each cycle.
+Reads and writes of one port meet at its queues, one push per queue and cycle.
+When both want the same queue the read goes first, and the write that lost goes first on that queue in the next cycle.
+The read side therefore never waits for the write collector.
 
 Responses reach the port as whole lines, one per cycle per port from a round-robin over the bank response channels and the eviction buffer's write-done channel.
+Each bank offers its response from an output register, which a line leaving E enters directly when the bank's response FIFOs are empty.
 The RRB hands read lines to R in order within each ID, and a line whose slot is next for its ID goes straight to the R output register.
 The B tracker counts performed line requests per burst and releases B in order within each ID.
 
@@ -181,6 +186,10 @@ The WRR gives each of the six round-robin sources up to its weight in grants per
 A source that is blocked on a reject reason is not eligible.
 No request enters A in a cycle in which D writes the tag array.
 
+The search over the six round-robin sources starts at the turn while the turn has grants left, and after it otherwise.
+That order comes from registers, and the valid flags of the sources meet it in one step, so the winner's set index reaches the tag array address through a short path.
+The fill pass source offers an entry from a register, and the wake levels are registers (see `Rejects and blocking`_), so the only eligibility terms formed within the cycle are the bypasses of an empty port queue and an empty engine queue, which the hit latency and the engine rate need.
+
 Pipeline
 ~~~~~~~~
 
@@ -190,7 +199,7 @@ Pipeline
    * - Stage
      - Work
    * - A
-     - arbitration; the winner's set index goes to the tag, state and directory arrays
+     - arbitration; the winner's set index goes to the tag and state arrays
    * - T
      - arrays read; outputs registered with no logic behind them
    * - C
@@ -203,6 +212,8 @@ Pipeline
      - data SECDED correction; line to the response path or the victim register
 
 Nothing before D has a side effect, so a request killed before D leaves no trace.
+The tag and state arrays are read whenever the arbiter offers a request, even in a cycle in which C holds and nothing enters A, because the hold is decided late.
+The row read in such a cycle is never used, since T keeps its own copy while C holds.
 
 D uses the state as it stands at D.
 The MSHR and eviction buffer compares done at C are corrected at D for whatever the request one cycle ahead allocated, merged, reserved or retired, and quota and free counts are taken at D.
@@ -247,6 +258,7 @@ A request that cannot proceed at D is rejected.
 The bank then kills the younger requests of the same source in A, T and C, and the one entering A in that cycle, and the source rewinds its issue pointer to its commit pointer.
 The source then stays blocked on the reason.
 The reason is a level that the source compares every cycle with the wake levels the bank exports, so a resource freed between the check and the block is never missed.
+The bank exports every level from a register, so a source sees a freed resource one cycle after it is freed.
 A source may be woken one pass early, when the pass that frees its resource enters A, because that pass reaches D first.
 Other sources keep going, so one partition at quota never blocks another partition's queue.
 
@@ -270,7 +282,7 @@ Other sources keep going, so one partition at quota never blocks another partiti
      - ``mshr_busy[m]`` low
    * - ``RSN_EB_FULL``
      - a write-back, clean or bypass write with no eviction buffer grant, or a fill pass whose victim register is still full
-     - ``eb_free``
+     - ``eb_free`` (the buffer's promise of a grant, and the victim register empty)
 
 Fill passes that are rejected keep their request and follow the same rule.
 A correction pass needs no MSHR, victim or eviction buffer entry, so it is never rejected, and the correction slot is freed when the pass leaves D (a bound assertion checks that no correction pass is rejected).
@@ -333,6 +345,7 @@ Otherwise the write is rejected until the entry retires.
 Fill data fills the bytes that no write has covered.
 
 When the line is complete the entry asks for a fill pass.
+The pass is offered to the arbiter from a register that holds the lowest ready entry, so it is offered one cycle after the entry becomes ready, and the register loads the next one as the arbiter takes it.
 The pass reads the set, takes the victim from the replacement logic at C, reserves an eviction buffer entry at D for a dirty victim, and writes the tag row and the line.
 It installs the line dirty if any write merged.
 After the pass the entry stays valid in a respond state and emits one read response or write completion per cycle from its line buffer.
@@ -349,6 +362,11 @@ The eviction buffer (``EB_ENTRIES`` = 16) is shared by the banks.
 An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, its kind (victim, clean or bypass) and, for bypass writes, the port targets to complete.
 
 * Every cycle each bank is granted a free entry in advance, and the bank allocates it at D, so the address is known one cycle after the evicting pass's D, before the data exists.
+  The free entries are dealt to the banks in an order that rotates every cycle.
+* D does not wait for the grant search.
+  It decides on a registered promise that the bank's grant will be valid, and allocates the entry granted in that cycle.
+  A bank is promised a grant when the free entries, less the promises of the current cycle, exceed the slot that the bank will be dealt in the next cycle.
+  Every bank is promised a grant while at least 2 x ``NUM_BANKS`` entries are free, and nearer a full buffer a bank can go without a promise for a cycle in which it holds a grant.
 * Each bank has a one-line victim register between E and the buffer.
   The buffer takes one line write per cycle, granted round-robin over the banks.
   A pass that needs the victim register while it is full is rejected.
