@@ -78,6 +78,11 @@ A cycle watchdog fails the run after 20,000 cycles without a response while tran
      - ``NUM_BANKS`` = 1, ``UMON_SAMPLED_SETS`` = 64
    * - ``umon_s16``
      - ``NUM_WAYS`` = 8, ``UMON_SAMPLED_SETS`` = 16
+   * - ``b2s4``
+     - ``NUM_BANKS`` = 2, ``NUM_WAYS`` = 4, ``SETS_PER_BANK`` = 4, ``MSHRS_PER_BANK`` = 4, ``UMON_SAMPLED_SETS`` = 16, ``NUM_PARTITIONS`` = 8 (the proof build)
+
+Tests written for 256 sets name sets by index, and in a build with fewer sets the harness carries the index bits above ``SETS_PER_BANK`` into the tag.
+Lines with one set index then still share a set, and lines with distinct (set, tag) pairs stay distinct.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -258,6 +263,22 @@ Top level
      - max
      - 29
      - ``top_smoke``
+   * - ``top_smoke_b2s4``
+     - b2s4
+     - 30
+     - ``top_smoke``
+   * - ``top_random_b2s4``
+     - b2s4
+     - 31
+     - ``top_random``
+   * - ``top_dr11_random_initial_state_b2s4``
+     - b2s4
+     - 32
+     - ``top_dr11_random_initial_state``
+   * - ``top_engine_random_b2s4``
+     - b2s4
+     - 33
+     - ``top_engine_random``
 
 Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -332,6 +353,9 @@ Requests to one sampled set are issued one at a time, so that the model sees the
 Engines at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+In the maintenance tests with traffic, the target lines sit in ways that only the target partitions allocate, and the ports read them through a partition with an empty mask, so that no target is evicted by traffic and the model follows every target exactly.
+An INVALIDATE under traffic is given to the scoreboard as a write of the memory content of each line it drops, open from the command write until DONE is read.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 8 6 52
@@ -400,6 +424,46 @@ Engines at the top level
      - default
      - 56
      - three resets while the scrubber, the lock and maintenance engines and the ports are busy, then reset values, the counters, an empty cache and an access in the first cycle after the sweep
+   * - ``top_maint_set_way_traffic``
+     - default
+     - 303
+     - CLEAN, INVALIDATE and CLEAN_INVALIDATE by set and way while three ports read the target lines through an empty mask and two ports write other lines of the same sets, with the targets' write-backs, their data in memory when DONE is read, and their presence and data afterwards against the model
+   * - ``top_maint_set_way_traffic_min``
+     - min
+     - 304
+     - ``top_maint_set_way_traffic``
+   * - ``top_maint_set_way_traffic_m4``
+     - m4
+     - 305
+     - ``top_maint_set_way_traffic``
+   * - ``top_maint_invalidate_dirty``
+     - default
+     - 306
+     - INVALIDATE of clean and dirty lines by range, by set and way and by partition, with the ports idle and under the traffic of ``top_maint_set_way_traffic``: no write-back, and every later read of a dropped line returns what memory holds
+   * - ``top_maint_invalidate_dirty_min``
+     - min
+     - 307
+     - ``top_maint_invalidate_dirty``
+   * - ``top_lock_suspend_walk``
+     - default
+     - 308
+     - SUSPEND of a preload over misses, hits, relocations and lines locked by another partition, at a random point of its walk: the lines that survive pressure are those that the model locks for one prefix of the walk, LOCK_FAIL_CNT and the fills follow that prefix, at most 1 + 4 x ``NUM_BANKS`` lines are fetched more than 16 cycles after the SUSPEND and none after DONE, and the locked lines give way to pressure after a RELEASE
+   * - ``top_lock_suspend_walk_2``
+     - default
+     - 309
+     - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_3``
+     - default
+     - 310
+     - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_min``
+     - min
+     - 311
+     - ``top_lock_suspend_walk``
+   * - ``top_lock_suspend_walk_m4``
+     - m4
+     - 312
+     - ``top_lock_suspend_walk``
 
 Errors, counters and interrupts at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -462,6 +526,14 @@ These tests inject errors through the array access of the harness, whose bit pla
      - m4
      - 67
      - DR-6 a tag bit flipped in a set with four fills pending at 4 MSHRs per bank, with the set drained, the entry rewritten and the error logged
+   * - ``top_poison_merge``
+     - default
+     - 301
+     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write; the error log is not compared for the merge itself, which the specification leaves open
+   * - ``top_poison_merge_min``
+     - min
+     - 302
+     - ``top_poison_merge``
    * - ``top_counters``
      - default
      - 70
@@ -901,6 +973,9 @@ The counter tests (``umon_ctr_``) run at four banks unless the name gives the ba
    * - ``umon_atd_reset_b1_s64``
      - 21
      - ``umon_atd_reset``
+   * - ``umon_atd_random_proof``, ``umon_atd_directed_proof``
+     - 22, 23
+     - ``umon_atd_random`` and ``umon_atd_directed`` at two banks of 4 sets, 16 sampled sets and 8 partitions, where every set is sampled and the partial tags are 31 bits wide (the worked partial tags of the specification apply to 256 sets only and are skipped)
    * - ``umon_ctr_random``
      - 31
      - random events from every bank on a few counters, bind writes and EPOCH_LEN writes, some below the running count, with at least three epochs, events in an epoch end cycle and in a bind write cycle, and every bank on one counter required
@@ -1352,7 +1427,9 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - No harness build has two banks. Two banks run in the front-end and evict benches and in lint.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state`` and ``top_engine_random`` run at two banks, in the b2s4 build. The directed, error, monitor and allocation tests run at one and four banks only.
+   * - error injection in the b2s4 build
+     - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
      - The target passes its 90% figures but is not yet run by ``.ci/run``.
    * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
