@@ -31,7 +31,6 @@ module sbk_bank_arb
   logic     [   WEIGHT_W-1:0]               used;
   logic     [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_span;
   logic                                     keep;
-  logic     [   SHARED_W-1:0]               first;
   logic     [     SHARED-1:0][  SHARED-1:0] ahead;
   logic     [     SHARED-1:0]               grant;
   logic                                     shared_found;
@@ -47,32 +46,84 @@ module sbk_bank_arb
   // padded to every value of a source index, so a read past the last source gives zero
   assign share_span   = $bits(share_span)'(share);
 
+  // sources ahead of each source in a search that starts at first
+  function automatic logic [SHARED-1:0][SHARED-1:0] order_from(input logic [SHARED_W-1:0] first);
+    logic [SHARED-1:0][SHARED-1:0] order;
+    for (int source = 0; source < SHARED; source++) begin
+      for (int other = 0; other < SHARED; other++) begin
+        order[source][other] = (other < source)
+            ? (SHARED_W'(other) >= first || SHARED_W'(source) < first)
+            : (SHARED_W'(other) >= first && SHARED_W'(source) < first && other != source);
+      end
+    end
+    return order;
+  endfunction
+
   // A weight of zero counts as one. The weights are registered here, so a new weight applies
   // one cycle after it is written.
-  always_ff @(posedge clk) begin
+  logic [SHARED-1:0][WEIGHT_W-1:0] share_next;
+
+  always_comb begin
     for (int source = 0; source < SHARED; source++) begin
-      if (!rst_n) begin
-        share[source] <= WEIGHT_W'(1);
-      end else begin
-        share[source] <= (weight[source] == '0) ? WEIGHT_W'(1) : weight[source];
-      end
+      share_next[source] = (weight[source] == '0) ? WEIGHT_W'(1) : weight[source];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      share <= {SHARED{WEIGHT_W'(1)}};
+    end else begin
+      share <= share_next;
     end
   end
 
   // The source holding the turn keeps it for as many grants as its weight, then the turn moves
   // to the next valid source in index order. The search therefore starts at the turn while it
-  // has grants left and after it otherwise, and that start and the order of the sources behind
-  // it come from registers alone. Only the valids are late, and they meet the order in one step.
-  assign keep  = used < share_span[turn];
-  assign first = (keep || turn == LAST_SHARED) ? (keep ? turn : '0) : turn + 1'b1;
+  // has grants left and after it otherwise. That order is worked out for the next cycle and
+  // registered, so only the valids are late, and they meet the order in one step.
+  logic [   SHARED_W-1:0]               turn_next;
+  logic [   WEIGHT_W-1:0]               used_next;
+  logic [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_next_span;
+  logic [     SHARED-1:0][  SHARED-1:0] ahead_idle;
+  logic [     SHARED-1:0][  SHARED-1:0] ahead_take;
+
+  // search start for a turn and its grants so far
+  function automatic logic [SHARED_W-1:0] start_of(input logic [SHARED_W-1:0] holder,
+                                                   input logic [WEIGHT_W-1:0] granted,
+                                                   input logic [WEIGHT_W-1:0] limit);
+    if (granted < limit) return holder;
+    return (holder == LAST_SHARED) ? '0 : holder + 1'b1;
+  endfunction
+
+  assign keep = used < share_span[turn];
 
   always_comb begin
-    for (int source = 0; source < SHARED; source++) begin
-      for (int other = 0; other < SHARED; other++) begin
-        ahead[source][other] = (other < source)
-            ? (SHARED_W'(other) >= first || SHARED_W'(source) < first)
-            : (SHARED_W'(other) >= first && SHARED_W'(source) < first && other != source);
+    turn_next = turn;
+    used_next = used;
+    if (shared_take) begin
+      if (stay) begin
+        used_next = used + 1'b1;
+      end else begin
+        turn_next = shared_index;
+        used_next = WEIGHT_W'(1);
       end
+    end
+  end
+
+  // The order after a grant is formed beside the order without one, and the late grant picks.
+  assign share_next_span = $bits(share_next_span)'(share_next);
+  assign ahead_idle = order_from(start_of(turn, used, share_next_span[turn]));
+  assign ahead_take = stay ? order_from(
+      start_of(turn, used + 1'b1, share_next_span[turn])
+  ) : order_from(
+      start_of(shared_index, WEIGHT_W'(1), share_next_span[shared_index])
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead <= order_from('0);
+    end else begin
+      ahead <= shared_take ? ahead_take : ahead_idle;
     end
   end
 
@@ -126,13 +177,9 @@ module sbk_bank_arb
     if (!rst_n) begin
       turn <= '0;
       used <= '0;
-    end else if (shared_take) begin
-      if (stay) begin
-        used <= used + 1'b1;
-      end else begin
-        turn <= shared_index;
-        used <= WEIGHT_W'(1);
-      end
+    end else begin
+      turn <= turn_next;
+      used <= used_next;
     end
   end
 
