@@ -3,7 +3,10 @@ interface sbk_eb_if;
   import sbk_pkg::*;
 
   // free entry held for this bank, and a registered promise that there is one
+  // The bank decides on the promise, so only checkers and benches read the valid flag.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               grant_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [          EB_W-1:0] grant_idx;
   logic                               grant_ready;
 
