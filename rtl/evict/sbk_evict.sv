@@ -235,19 +235,48 @@ module sbk_evict
   end
 
   // free entries in index order, dealt to banks in rotating order
-  // Slot k is the free entry with exactly k free entries below it, so the slots are found side by
-  // side instead of one priority search after another.
-  always_comb begin
-    logic [EB_ENTRIES-1:0][EB_W:0] free_below;
-    for (int e = 0; e < EB_ENTRIES; e++) begin
-      free_below[e] = count_entries(free_vec & ((entry_vec_t'(1) << e) - entry_vec_t'(1)));
+  // Slot k is the free entry with exactly k free entries below it. The free entries below each
+  // entry are counted up to NUM_BANKS only, as thermometer codes in a prefix tree, so the slots
+  // are found side by side in a depth of log2 EB_ENTRIES small steps.
+  typedef logic [NUM_BANKS:0] level_t;
+
+  // thermometer sum of two counts, bit j set for a sum of at least j, bit 0 always set
+  function automatic level_t level_sum(input level_t left, input level_t right);
+    level_t sum;
+    sum = '0;
+    for (int j = 0; j <= NUM_BANKS; j++) begin
+      for (int i = 0; i <= j; i++) sum[j] = sum[j] | (left[i] & right[j-i]);
     end
+    return sum;
+  endfunction
+
+  // one-hot vector to its index
+  function automatic logic [EB_W-1:0] hot_index(input entry_vec_t hot);
+    logic [EB_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < EB_ENTRIES; i++) begin
+      if (hot[i]) index = index | EB_W'(i);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    level_t [EB_ENTRIES-1:0] upto;
+    level_t [EB_ENTRIES-1:0] below;
+    for (int e = 0; e < EB_ENTRIES; e++) upto[e] = level_t'({free_vec[e], 1'b1});
+    for (int distance = 1; distance < EB_ENTRIES; distance *= 2) begin
+      for (int e = EB_ENTRIES - 1; e >= distance; e--) begin
+        upto[e] = level_sum(upto[e], upto[e-distance]);
+      end
+    end
+    below[0] = level_t'(1);
+    for (int e = 1; e < EB_ENTRIES; e++) below[e] = upto[e-1];
     for (int k = 0; k < NUM_BANKS; k++) begin
       for (int e = 0; e < EB_ENTRIES; e++) begin
-        slot_hot[k][e] = free_vec[e] && free_below[e] == (EB_W + 1)'(k);
+        slot_hot[k][e] = free_vec[e] && below[e][k] && !below[e][k+1];
       end
-      slot_valid[k] = |slot_hot[k];
-      slot_idx[k]   = first_entry(slot_hot[k]);
+      slot_valid[k] = upto[EB_ENTRIES-1][k+1];
+      slot_idx[k]   = hot_index(slot_hot[k]);
     end
   end
 
