@@ -72,7 +72,7 @@ module sbk_bank_layout
     input  logic [            1:0] fill_r_poison,
 
     // eviction buffer
-    input  logic                               eb_grant_valid,
+    input  logic                               eb_grant_ready,
     input  logic          [          EB_W-1:0] eb_grant_idx,
     output logic                               eb_alloc,
     output sbk_eb_alloc_t                      eb_alloc_rec,
@@ -156,7 +156,9 @@ module sbk_bank_layout
   assign fill.r_err      = fill_r_err;
   assign fill.r_poison   = fill_r_poison;
 
-  assign eb.grant_valid  = eb_grant_valid;
+  // the bank decides on the promise alone
+  assign eb.grant_valid  = eb_grant_ready;
+  assign eb.grant_ready  = eb_grant_ready;
   assign eb.grant_idx    = eb_grant_idx;
   assign eb_alloc        = eb.alloc;
   assign eb_alloc_rec    = eb.alloc_rec;

@@ -11,6 +11,7 @@ module sbk_evict_layout
     // eviction buffer, one view per bank
     output logic          [NUM_BANKS-1:0]                     eb_grant_valid,
     output logic          [NUM_BANKS-1:0][          EB_W-1:0] eb_grant_idx,
+    output logic          [NUM_BANKS-1:0]                     eb_grant_ready,
     input  logic          [NUM_BANKS-1:0]                     eb_alloc,
     input  sbk_eb_alloc_t [NUM_BANKS-1:0]                     eb_alloc_rec,
     input  logic          [NUM_BANKS-1:0][   LINE_ADDR_W-1:0] eb_lookup_line,
@@ -103,6 +104,7 @@ module sbk_evict_layout
   for (genvar i = 0; i < NUM_BANKS; i++) begin : g_eb_view
     assign eb_grant_valid[i] = eb[i].grant_valid;
     assign eb_grant_idx[i]   = eb[i].grant_idx;
+    assign eb_grant_ready[i] = eb[i].grant_ready;
     assign eb[i].alloc       = eb_alloc[i];
     assign eb[i].alloc_rec   = eb_alloc_rec[i];
     assign eb[i].lookup_line = eb_lookup_line[i];
