@@ -574,6 +574,15 @@ module sbk_bank_pipe
     end
   end
 
+  // The write data waits only for the hold of D, not for the tag check of C. When C alone holds,
+  // D is empty in the next cycle and loads the same slot again one cycle later.
+  always_ff @(posedge clk) begin
+    if (!hold_d) begin
+      d_wdata <= wbuf_data;
+      d_wstrb <= wbuf_strb;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!hold_c) begin
       d_row   <= dec_tag_c ? tag_write_row : c_row_q;
@@ -581,8 +590,6 @@ module sbk_bank_pipe
       d_corr  <= dec_tag_c ? '0 : c_corr_q;
       d_ranks <= dec_lru_c ? lru_write_ranks : c_ranks_q;
       d_match <= c_match | alloc_match;
-      d_wdata <= wbuf_data;
-      d_wstrb <= wbuf_strb;
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (dec_tag_c) begin
           d_hit[way] <= tag_write_row[way].valid
