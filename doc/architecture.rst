@@ -139,7 +139,6 @@ Port front end
 ~~~~~~~~~~~~~~
 
 The splitter turns each accepted burst into line requests, one per line touched for INCR, one per run within a line for WRAP and one per beat for FIXED.
-The number of lines of a read burst, and whether an exclusive read stays within one line, are worked out from the AR channel before the AR register, so the splitter starts from registered values.
 A request carries the line address, partition, port, AXI ID, return tag, exclusive flag and, for writes, a write buffer slot.
 A read takes a slot in the port's RRB (``RRB_LINES`` = 24 lines) before it is queued, so a bank never waits for return space.
 A write collects its beats for one line in one of the port's 8 write buffer slots, built from flops.

@@ -42,24 +42,22 @@ module sbk_port
   assign accept_enable = rst_n && init_done;
 
   // address and data registers
-  axi_addr_t                    aw_in;
-  axi_addr_t                    aw;
-  logic                         aw_valid;
-  logic                         aw_pop;
-  logic                         aw_skid_ready;
-  axi_addr_t                    ar_in;
-  axi_addr_t                    ar;
-  logic                         ar_in_excl;
-  logic      [LINE_COUNT_W-1:0] ar_in_left;
-  logic                         ar_excl;
-  logic      [LINE_COUNT_W-1:0] ar_left;
-  logic                         ar_valid;
-  logic                         ar_pop;
-  logic                         ar_skid_ready;
-  logic                         w_valid;
-  logic                         w_pop;
-  logic                         w_skid_ready;
-  logic      [    W_BEAT_W-1:0] w_beat;
+  axi_addr_t                aw_in;
+  axi_addr_t                aw;
+  logic                     aw_valid;
+  logic                     aw_pop;
+  logic                     aw_skid_ready;
+  axi_addr_t                ar_in;
+  axi_addr_t                ar;
+  logic                     ar_in_excl;
+  logic                     ar_excl;
+  logic                     ar_valid;
+  logic                     ar_pop;
+  logic                     ar_skid_ready;
+  logic                     w_valid;
+  logic                     w_pop;
+  logic                     w_skid_ready;
+  logic      [W_BEAT_W-1:0] w_beat;
 
   assign aw_in = '{
           id: axi.awid,
@@ -84,11 +82,6 @@ module sbk_port
   assign ar_in_excl = axi.arlock && within_one_line(
       axi.araddr[OFFSET_W-1:0], axi.arlen, axi.arsize, axi.arburst
   );
-  // The count of lines after the first is worked out there too, so that the splitter's pop of
-  // the AR register does not wait for it.
-  assign ar_in_left = line_count(
-      axi.araddr[OFFSET_W-1:0], axi.arlen, axi.arsize, axi.arburst
-  ) - 1'b1;
   assign axi.awready = aw_skid_ready && accept_enable;
   assign axi.wready = w_skid_ready && accept_enable;
   assign axi.arready = ar_skid_ready && accept_enable;
@@ -120,16 +113,16 @@ module sbk_port
   );
 
   sbk_port_skid #(
-      .WIDTH($bits(axi_addr_t) + LINE_COUNT_W + 1)
+      .WIDTH($bits(axi_addr_t) + 1)
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (axi.arvalid && accept_enable),
       .in_ready (ar_skid_ready),
-      .in_data  ({ar_in_excl, ar_in_left, ar_in}),
+      .in_data  ({ar_in_excl, ar_in}),
       .out_valid(ar_valid),
       .out_ready(ar_pop),
-      .out_data ({ar_excl, ar_left, ar})
+      .out_data ({ar_excl, ar})
   );
 
   // read burst splitter and return buffer
@@ -191,7 +184,6 @@ module sbk_port
       .ar_valid        (ar_valid),
       .ar              (ar),
       .ar_excl         (ar_excl),
-      .ar_left         (ar_left),
       .ar_pop          (ar_pop),
       .slot_avail      (slot_avail),
       .slot_index      (slot_index),

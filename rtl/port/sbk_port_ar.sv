@@ -9,11 +9,10 @@ module sbk_port_ar
     input logic rst_n,
 
     // burst in the AR register
-    input  logic                         ar_valid,
-    input  axi_addr_t                    ar,
-    input  logic                         ar_excl,
-    input  logic      [LINE_COUNT_W-1:0] ar_left,
-    output logic                         ar_pop,
+    input  logic      ar_valid,
+    input  axi_addr_t ar,
+    input  logic      ar_excl,
+    output logic      ar_pop,
 
     // read return buffer slot
     input  logic                    slot_avail,
@@ -55,7 +54,9 @@ module sbk_port_ar
 
   // current line of the burst
   assign line = started ? line_q : ar.addr[ADDR_W-1:OFFSET_W];
-  assign left = started ? left_q : ar_left;
+  assign left = started ? left_q : line_count(
+      ar.addr[OFFSET_W-1:0], ar.len, ar.size, ar.burst
+  ) - 1'b1;
   assign last = left == '0;
   assign part_err = {1'b0, ar.user} >= (USER_W + 1)'(NUM_PARTITIONS);
 
