@@ -259,7 +259,7 @@ The bank then kills the younger requests of the same source in A, T and C, and t
 The source then stays blocked on the reason.
 The reason is a level that the source compares every cycle with the wake levels the bank exports, so a resource freed between the check and the block is never missed.
 The bank exports every level from a register, so a source sees a freed resource one cycle after it is freed.
-A source may be woken one pass early, when the pass that frees its resource enters A, because that pass reaches D first.
+A source may be woken early, one cycle after the pass that frees its resource enters A, because that pass reaches D first.
 Other sources keep going, so one partition at quota never blocks another partition's queue.
 
 .. list-table::
