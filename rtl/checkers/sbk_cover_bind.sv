@@ -43,7 +43,7 @@ bind sbk_bank sbk_cover_bank #(
     .d_row            (u_ctl.d_row),
     .row_valid        (u_ctl.row_valid),
     .row_lock         (u_ctl.row_lock),
-    .eb_grant_valid   (u_ctl.eb_grant_valid),
+    .eb_grant_valid   (u_ctl.eb_grant_ready),
     .victim_busy      (u_ctl.victim_busy),
     .victim_line      (u_ctl.data_line),
     .eng_lock_hit     (u_ctl.u_eng.lock_q),
