@@ -1687,7 +1687,7 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
    * - miss bandwidth at 4 MSHRs per bank
      - ``top_dr9_miss_bandwidth_m4``
      - as above at the ``m4`` build
-     - 90.2%, reported
+     - 87.7%, reported
      - none (the target is the default build's)
    * - isolation
      - ``top_isolation``
