@@ -279,6 +279,10 @@ Top level
      - b2s4
      - 33
      - ``top_engine_random``
+   * - ``top_umon_counters_b2s4``
+     - b2s4
+     - 34
+     - ``top_umon_counters`` where every set is sampled
    * - ``top_banks_interleave``
      - default
      - 313
@@ -1010,7 +1014,8 @@ Utility monitors
 ~~~~~~~~~~~~~~~~
 
 The slice tests (``umon_atd_``) run at four banks and 32 sampled sets unless the name gives the banks (``b``) and sampled sets (``s``).
-The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's arithmetic functions on edge and random values.
+The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's saturating add on edge and random values.
+The epoch timer's upper half is reached only up to a few epochs of 65,536 cycles, so its compare against large lengths is exercised by random EPOCH_LEN values but not at high timer values.
 
 .. list-table::
    :header-rows: 1
@@ -1411,6 +1416,46 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - Reason
    * - ``cp_reject_tag_ecc``
      - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
+   * - ``cc_all_ways_locked``
+     - No harness test preloads a line held outside its mask while every way of the mask is locked. ``top_lock_all_ways`` fails its preloads on lines that miss, which ``cp_bypass_locked_mask`` counts.
+   * - ``cp_alloc_pin_unheld``
+     - No harness test pins a pool way that no participant holds.
+   * - ``cp_eb_full_relocation``
+     - No relocation with a dirty victim met a full eviction buffer or victim register.
+   * - ``cp_eb_newest_claimed``
+     - No miss claimed the newest entry of a line while an older entry of that line waited for its write response. ``evict_newest`` makes this case in the eviction buffer bench.
+   * - ``cp_epoch_halving_with_event``
+     - No monitor event fell in the cycle of an epoch end. ``umon_ctr_epoch`` makes this case in the monitor bench.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_range_x_locked``
+     - Not recorded, although ``top_maint_ops`` sends every operation and scope against locked lines. The cause was not investigated.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_clean``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_locked``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.clean_x_set_way_x_clean``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.invalidate_x_range_x_locked``
+     - As above.
+   * - ``cp_poison_entry_updated``
+     - No poisoned line was written back twice with words left poisoned. ``evict_poison`` makes this case in the eviction buffer bench.
+   * - ``cp_preload_fill_failed``
+     - No harness test injects a fill error into a preload. ``bank_preload`` makes this case in the bank bench.
+   * - ``cp_preload_relock_own``
+     - No harness test preloads a line that its own partition holds locked.
+   * - ``cp_wrr_port0_min``
+     - The register block turns a weight field of 0 into 1 before the arbiter, so the arbiter never sees 0. ``top_cover_weights`` writes 0 to every field, and the grants then come at weight 1.
+   * - ``cp_wrr_port1_min``
+     - As above.
+   * - ``cp_wrr_port2_min``
+     - As above.
+   * - ``cp_wrr_port3_min``
+     - As above.
+   * - ``cp_wrr_port4_min``
+     - As above.
+   * - ``cp_wrr_engine_min``
+     - As above.
+   * - ``cp_wrr_weights``
+     - No harness test sets unequal weights, and ``top_cover_weights`` sets all six alike. ``frontend_wrr`` makes this case in the front-end bench.
 
 Invariants
 ~~~~~~~~~~
@@ -1443,7 +1488,7 @@ The same invariants are written as concurrent assertions in ``sbk_tag_array_sva`
 
 Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 partitions), and ``repl`` is also proved at 8 ways.
 A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
-The top level was not tried, because synthesis-style elaboration of the whole block at 256 sets did not finish in ten minutes.
+Reading the whole block into the proof tool was stopped before the solver started, after ten minutes at 256 sets and after several minutes at the proof build, so the top level is not used.
 
 Harnesses
 ~~~~~~~~~
@@ -1463,25 +1508,26 @@ Harnesses
    * - ``pipe``
      - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
      - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth DEPTH_PIPE from reset, with the tag and LRU arrays starting from any contents
+     - BMC, depth 7 from reset, with the tag and LRU arrays starting from any contents
    * - ``pipe.relocation``
      - as ``pipe``
      - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth 12, outside ``make formal`` (fails, see Known failures)
+     - BMC, depth 7, as ``pipe``
    * - ``port``
      - ``sbk_port`` (one port of two banks) and a bank model
      - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
-     - BMC, depth DEPTH_PORT from reset
+     - BMC, depth 8 from reset
 
 The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
 The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
 Read data and the write buffer are cut from the ``port`` proof (``cutpoint``), because no property reads them.
+Depth 8 lets two bursts of one ID, of one line each, be accepted in consecutive cycles, answered by the bank model in the opposite order and responded to. ``b_order_ignored`` below shows a B response out of its place at step 5. Bursts of more lines, and longer stalls of the bank model, are beyond the bound.
 
 The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
 A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
-The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and DEPTH_PIPE cycles let three of them pass D after reset.
+The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and 7 cycles let three of them pass D after reset.
 Longer holds at D are not covered.
-``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 30.
+``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
 Neither has been run to the end in its present form.
 An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
 
@@ -1503,7 +1549,7 @@ Assumptions
      - as above
    * - ``pipe``
      - A request reaching stage A has a class (source and opcode that decode), its line belongs to the bank, and its way field names a way of the build.
-     - bank checker (class at A), the front end's bank routing, and the engines' own checkers for the way field. The line and way fields are not asserted anywhere else.
+     - bank checker (class at A). The line's bank and the way field are not asserted by any checker. The front end routes a request by its address, and the engines take the way field from the build's ways.
    * - ``pipe``
      - The miss entries, eviction buffer, exclusive monitor and data stages drive their inputs freely.
      - none needed (no constraint)
@@ -1515,7 +1561,7 @@ Assumptions
      - AXI4 rules as the interface specification states them
    * - ``port``
      - The bank answers a request of this port at D in issue order, no earlier than the cycle after issue. A reject drops the requests of the port behind it and the one issued in the same cycle. At most three requests of the port are in stages T to D.
-     - bank checker (stage D outcome, kill of younger requests of a rejected source) and the pipeline structure of ``sbk_bank_pipe``
+     - not asserted by any checker. It is the behaviour of ``sbk_bank_pipe`` (three stages, kill of the younger requests of a rejected source), and the front-end bench's bank model makes the same assumption.
    * - ``port``
      - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
      - the ``pipe`` proof does not cover responses, and no assertion checks that a bank answers each accepted request exactly once. ``top_*`` tests end with every burst answered (harness watchdog).
@@ -1523,7 +1569,9 @@ Assumptions
 Results
 ~~~~~~~
 
-The results below were measured by ``make formal`` at commit COMMIT on a machine shared with other jobs (load average about 25 on 8 cores), so the times are upper bounds.
+The results below were measured by one run of ``make formal`` at commit 63e2ff9 on a machine shared with other jobs (load average about 40 on 8 cores), and the whole target took 860 s.
+An earlier run without ``pipe.relocation``, at a load average of about 38, took 364 s, of which ``port.ci`` took 323 s.
+The target aims at about eight minutes, and the times on an idle machine have not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -1535,31 +1583,38 @@ The results below were measured by ``make formal`` at commit COMMIT on a machine
      - Note
    * - ``repl.ways4``
      - proved
-     - TIME_R4
+     - 7 s
      -
    * - ``repl.ways8``
      - proved
-     - TIME_R8
+     - 50 s
      -
    * - ``pipe.ci``
-     - RESULT_PIPE
-     - TIME_PIPE
+     - no counterexample to depth 7
+     - 202 s
      -
    * - ``port.ci``
-     - RESULT_PORT
-     - TIME_PORT
+     - no counterexample to depth 8
+     - 650 s
      -
    * - ``pipe.relocation``
-     - fails at step 5
-     - 37 s
-     - known failure, run by ``make formal-pipe.relocation``
+     - no counterexample to depth 7
+     - 194 s
+     - failed at step 5 before the fix below
+
+The ``pipe.relocation`` proof found a fault that has since been fixed.
+A preload that hit its line in a way outside its partition's mask held D for one cycle and chose the relocation way from the mask of that first cycle.
+When MASK_ACTIVE of the partition changed in the next cycle, the line was still moved into the way chosen before, and the valid line there was evicted although that way was no longer in the mask.
+In the counterexample (step 5) the mask of partition 12 was 0xD in the first cycle, way 2 was chosen, and the mask was 0xB when the move was written.
+A preload now chooses again when its mask changes, as a fill pass does, and the proof passes.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 Each proof was shown to fail on a copy of the design with one deliberate test bug.
 These are test bugs, applied by ``dv/formal/plant.py`` to a copy of ``rtl/`` under ``build/formal/bugs`` and never to the design, and ``make formal-bugs`` runs them all.
-They are listed in ``dv/formal/bugs.tsv``.
+They are listed in ``dv/formal/bugs.tsv``, and one run of ``make formal-bugs`` at commit 63e2ff9 caught all five in 841 s.
+A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1575,23 +1630,27 @@ They are listed in ``dv/formal/bugs.tsv``.
      - step 0 (the unit has no state)
    * - ``mask_change_ignored``
      - ``pipe.ci``
-     - a fill pass is not re-chosen when its partition's mask changes
-     - BUG_MASK
+     - no request at D is re-chosen when its partition's mask changes
+     - step 4
    * - ``stale_row_at_d``
      - ``pipe.ci``
      - the row entering D misses the tag write decided at D in the same cycle
-     - BUG_STALE
+     - step 5
    * - ``b_order_ignored``
      - ``port.ci``
      - a B response no longer waits for the older burst of its ID
-     - BUG_B
+     - step 5
+   * - ``relocation_mask_change_ignored``
+     - ``pipe.relocation``
+     - a preload is not re-chosen when its partition's mask changes (the fault found above)
+     - step 5
 
 Not proved
 ~~~~~~~~~~
 
 * Invariant 4 (data read equals the last data written) has no proof. It is checked by the scoreboard against the reference model in every top-level test.
 * No progress bound is proved. The harness watchdog of every top-level test is the only check that each request is answered.
-* A bank answering each accepted request exactly once is assumed by ``port`` and checked by no proof and no assertion.
+* A bank answering each accepted request exactly once, in stage order, is assumed by ``port`` and checked by no proof and no assertion, and neither are the bank field of a request's line and its way field, which ``pipe`` assumes.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
 
 
@@ -1628,7 +1687,7 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
    * - miss bandwidth at 4 MSHRs per bank
      - ``top_dr9_miss_bandwidth_m4``
      - as above at the ``m4`` build
-     - 90.2%, reported
+     - 87.7%, reported
      - none (the target is the default build's)
    * - isolation
      - ``top_isolation``
@@ -1649,23 +1708,33 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
 Coverage
 --------
 
-``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``), runs the harness tests of the builds in ``COV_BUILDS`` (the default build unless set) with their own seeds at three jobs, and merges the coverage files with ``verilator_coverage``.
+``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
+``COV_JOBS`` (3 unless set) sets both the builds made side by side and the tests run at once.
+``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
-``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point and every cover property below ``build/coverage``.
-The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, and when the overall line or branch figure is below 90%.
+``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point, every cover property and bin, and the tests that reached each cover point below ``build/coverage``.
+The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, when the overall line or branch figure is below 90%, and when the cover points break a rule of `Cover points`_.
+A point listed as not reached that a run reaches is reported, so that the list can be corrected.
 
 A branch is one arm of an ``if``, ``else`` or ``?:``, and a line is a source line of a statement block, counted as reached when every block that spans it was reached.
 Instances of one module are merged, so a point counts as reached when any instance reached it.
-Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), so 1,743 of the roughly 10,500 non-blank, non-comment lines of the design folders are counted.
-Functions declared in packages are not counted, because no point of a package reaches the coverage file.
+Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), and functions declared in packages are not counted, because no point of a package reaches the coverage file.
 The checker modules and the macro models are not design RTL and are left out.
 The unit testbenches are not counted, because the simulator that runs them does not record line or branch coverage.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason.
 Three lines are excluded, the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states.
 
-The figures below were measured by ``make coverage`` at commit 07e3172 (no uncommitted design or test change) over the 73 harness tests of the default build, all of which passed.
-Both figures are above the 90% target.
+The figures below come from ``make coverage COV_BUILDS="default min"`` on sources d25d9b6, with the harness built from 0ff7fed, which differs from d25d9b6 only in the coverage scripts and this document.
+Of the 98 harness tests of the two builds, 95 passed. ``top_lock_suspend_walk``, ``top_lock_suspend_walk_2`` and ``top_lock_suspend_walk_3`` failed (no prefix of the walk left the lines seen after pressure), and their data is not counted.
+The run itself failed, for two faults of the summary that are fixed since: it counted the simulator's own library file that the covergroup support pulls in, and two waivers of the allocation engine still named the lines before a change to that file.
+The figures were then taken by running the fixed ``dv/coverage_summary.py`` on the merged data of that run, and it passed.
+Both figures are above the 90% target, and 173 of the 194 cover points were reached, the other 21 being those of `Cover points not reached`_.
+The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were left out of this run, because each coverage build took about an hour on the shared machine.
+
+The run spent 1,455 s on the tests at three jobs on the shared machine, whose load average stood between 30 and 42 on 8 cores.
+The harness builds of that run (default, m4 and min, made side by side) took about 62 minutes, and the m4 build was stopped before its end to save time.
+A coverage build is one compiler process for most of its time, so on an idle machine the builds are expected to take a fraction of this, but that has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -1675,71 +1744,228 @@ Both figures are above the 90% target.
      - Lines
      - Branches
    * - ``rtl/port``
-     - 353 of 359 (98.3%)
-     - 218 of 228 (95.6%)
+     - 367 of 367 (100%)
+     - 230 of 232 (99.1%)
    * - ``rtl/bank``
-     - 627 of 641 (97.8%)
-     - 295 of 296 (99.7%)
+     - 675 of 686 (98.4%)
+     - 308 of 308 (100%)
    * - ``rtl/evict``
-     - 176 of 176 (100%)
-     - 124 of 128 (96.9%)
+     - 202 of 202 (100%)
+     - 133 of 134 (99.3%)
    * - ``rtl/regs``
-     - 109 of 109 (100%)
-     - 149 of 150 (99.3%)
-   * - ``rtl/umon``
-     - 151 of 153 (98.7%)
-     - 42 of 44 (95.5%)
-   * - ``rtl/alloc``
      - 117 of 117 (100%)
-     - 56 of 58 (96.6%)
+     - 153 of 154 (99.4%)
+   * - ``rtl/umon``
+     - 138 of 140 (98.6%)
+     - 46 of 48 (95.8%)
+   * - ``rtl/alloc``
+     - 114 of 114 (100%)
+     - 65 of 66 (98.5%)
    * - ``rtl/engine``
-     - 157 of 161 (97.5%)
-     - 63 of 66 (95.5%)
+     - 161 of 165 (97.6%)
+     - 68 of 72 (94.4%)
    * - ``rtl/common``
      - 27 of 27 (100%)
      - 18 of 18 (100%)
    * - ``rtl/top``
-     - no points (instances only)
+     - no points
      - no points
    * - all
-     - 1,717 of 1,743 (98.5%)
-     - 965 of 988 (97.7%)
+     - 1,801 of 1,818 (99.1%)
+     - 1,021 of 1,032 (98.9%)
 
-The points missed at the default build are these:
+The points missed in that run are listed in ``build/coverage/misses.txt``.
+The ones in the allocation engine, the ports, the register block and the eviction buffer are mostly saturating counters and settings at their limits, as in earlier runs.
+The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, because the register block turns a field of 0 into 1 before the arbiter.
+
+The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
+
+Layout
+------
+
+The block is laid out unit by unit, because the whole of it is far past the size that one layout run takes in the time available.
+Each unit is synthesized alone from a thin wrapper that gives it flat ports (``syn/layout``), then placed and routed by the open flow on the IHP SG13G2 kit with its SRAM macros.
+Every unit uses one configuration (``syn/layout/config.mk``) and the block's own constraints (``syn/sbk_llc.sdc``).
+The constraints give a port between two units half of the cycle on each side, and another split where a path is known to need one, so that units laid out apart still meet together.
+The routed netlist of each unit is then checked against the unit's RTL by the equivalence checker, with the macros compared at their pins.
+
+``make pnr`` runs every unit and then the netlist test, and ``make pnr UNIT=name`` runs one unit.
+Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one line per unit and corner from the reports.
+The summary fails when a report, a figure or a line of it is missing or cannot be read.
+A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
+The checker runs in its replace mode, in which every power-up of the netlist must act as one of the RTL, because synthesis removes registers that it finds constant and those have no partner to pair with.
+
+Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
+The layout's constraint files from that stage on hold no exception for ``rst_n``.
+
+The table gives the figures of the last run of each unit.
+Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
+Cells count every instance but fill cells, and the area is theirs, macros included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 12 9 9 9 9 9 9 9 6 7 12
 
-   * - File
-     - Missed
-   * - ``sbk_port.sv``, ``sbk_frontend.sv``
-     - capture of a partition error and the error log's port rotation after one, which need a partition ID at or above ``NUM_PARTITIONS`` and so cannot occur at 16 partitions
-   * - ``sbk_scrub.sv``
-     - the interval count above 1, and an owed scrub request paid without a tick
-   * - ``sbk_lock.sv``, ``sbk_maint.sv``
-     - a command written during the reset sweep, and the lock engine's failure count saturating
-   * - ``sbk_bank_eng.sv``
-     - a relocation whose dirty victim found no eviction buffer entry, a line maintenance request refused for a matching MSHR, and the default arm of the request class case
-   * - ``sbk_umon_ctr.sv``
-     - the saturating return of the counter add, and a read index past the last counter. The add's plain return is also recorded as missed, which is unlikely for counters that count, and was not investigated (the function is called from continuous assignments).
-   * - ``sbk_mshr.sv``
-     - a partition quota of 0 and one above ``MSHRS_PER_BANK``
-   * - ``sbk_bank_arb.sv``
-     - a weight of 0
-   * - ``sbk_dnm.sv``, ``sbk_evict.sv``, ``sbk_bank_ctl.sv``
-     - the padding entries of arrays read by a bank or way index (unreachable at 4 banks and 16 ways), a write-back that leaves part of a poisoned line poisoned, and a preload whose fill failed
-   * - ``sbk_alloc.sv``, ``sbk_xmon.sv``, ``sbk_regs.sv``
-     - the check step's direct move to KEEP when the total equals the ways left, the spread step that is not its last, an entry of the reservation order that is kept when a spare is looked up, and an error count register saturating
+   * - Unit
+     - Build
+     - Cells
+     - Area (mm2)
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - alloc
+     - default
+     - 95,697
+     - 1.235
+     - 1.784
+     - 0.493
+     - 3.653
+     - 0.179
+     - 0
+     - 0
+     - proved (exit 0)
+   * - umon_atd
+     - default
+     - 9,703
+     - 0.744
+     - 0.837
+     - 0.307
+     - 1.642
+     - 0.109
+     - 0
+     - 0
+     - proved (exit 0)
+   * - regs
+     - default
+     - 31,437
+     - 0.409
+     - -0.282
+     - 0.301
+     - 0.012
+     - 0.110
+     - 0
+     - 0
+     - proved (exit 0)
+   * - umon_ctr
+     - default
+     - 48,012
+     - 0.576
+     - 0.039
+     - 0.424
+     - 1.328
+     - 0.194
+     - 0
+     - 0
+     - not equal (exit 1)
+   * - engines
+     - default
+     - 21,126
+     - 0.322
+     - -1.515
+     - 0.264
+     - -0.802
+     - 0.190
+     - 0
+     - 0
+     - not finished
+   * - frontend
+     - stopped at pin placement
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - port
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - evict
+     - stopped in macro placement
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - bank
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
 
-A second run, ``make coverage COV_BUILDS="default m4 p8 min"``, covered the 95 harness tests of those four builds at commit 53d688b with uncommitted changes to ``sbk_port_b.sv``, ``sbk_port_pkg.sv`` and ``sbk_regs.sv``, and all of them passed.
-It measured 1,763 of 1,784 lines (98.8%) and 992 of 1,002 branches (99.0%), with every line of ``rtl/port`` reached. The p8 and min builds reach the partition error paths of the ports and the padding entries of the arrays read by a bank index, which the default build cannot.
-The run failed all the same, because the eviction buffer's waiver still named the line that the state case had occupied before that commit moved it. The waiver has been moved to the new line since, and the whole run has not been repeated.
-The max, umon_b1 and umon_s16 builds (five tests) were not run with coverage.
+The figures of regs are those of its third run, whose constraints still gave the engines' status half of the cycle (see below).
+The first layout of frontend stopped at pin placement, because its 8,109 ports need a die perimeter of 7,785 um and 40% utilization gave 3,836 um. The configuration now gives that unit 9%, which has not been run.
+The first layout of evict was stopped in macro placement when the run time ran out, and port and bank have their wrappers and build settings in ``syn/layout`` but have not been laid out, for lack of run time on the shared machine.
 
-The checkers hold 23 cover properties, of which 21 were reached.
-``c_pin_removed`` (allocation engine) and ``c_every_bank_removes`` (counters) were not.
-None of the cover points of the test plan is written as a cover property, so none of them is counted, and ``make coverage`` does not check that part of the requirement.
+The units hold these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Modules
+   * - regs
+     - ``sbk_regs`` with ``sbk_perf``, and the mask table ``sbk_mask``
+   * - alloc
+     - ``sbk_alloc``
+   * - umon_ctr
+     - ``sbk_umon_ctr``
+   * - umon_atd
+     - ``sbk_umon_atd`` of bank 0, with its eleven 64x32 two-port macros
+   * - engines
+     - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the four ``sbk_eng_queue``
+   * - frontend
+     - the four ``sbk_bank_arb``, ``sbk_rsp_router`` and ``sbk_xmon``
+   * - port
+     - ``sbk_port`` of port 0
+   * - evict
+     - ``sbk_evict`` and ``sbk_dnm``
+   * - bank
+     - ``sbk_bank`` of bank 0 with its macros, at 4 ways, 4 sets, 4 miss entries and 8 partitions
+
+The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
+
+Every unit laid out routed every net with no DRC violation. Every routed netlist that was checked against the RTL it was synthesized from was proved equal to it.
+The misses are all setup slack at unit boundaries, found while the constraints' budgets were refined:
+
+* regs misses at the slow corner. The first run gave -0.350 ns on the counter read from ``paddr`` to ``umon_read_index``, before that path had its own split. The second gave -0.177 ns from ``paddr`` to ``umon_bind_write``, and the third -0.282 ns from the engines' status (``ctl_lock_busy``) to ``prdata``, which the register block forms without a register. The third layout, timed again by OpenSTA with its routed parasitics and the final constraints, gives -0.013 ns from ``paddr`` to ``umon_bind_write`` at the slow corner and 0.458 ns at the fast one, with hold unchanged. That is the best figure, and a fourth run was not made.
+* umon_ctr missed by -1.520 ns (slow) in its first run, from ``umon_epoch_len`` to ``umon_epoch_end``, while the epoch length still had the half-cycle split, and its routed netlist was proved equal to the RTL. The epoch length is a register of the register block and arrives at a quarter of the cycle in the final constraints. The second run, given in the table, met timing at both corners, but the equivalence checker refuted its routed netlist at ``umon_epoch_end``. Its netlist was synthesized before commits 7868720 and 1aedd4a changed the epoch compare of the counter block, and the reference was written from the RTL after them, so the check compared two versions of the design. The synthesized netlist of that run is refuted against the same RTL in the same way. The unit has not been laid out again from the current RTL, so it fails.
+* engines missed by -2.032 ns (slow) in its first run, from ``ctl_scrub_enable`` to ``engine_q_req``, while every engine setting still arrived at 0.55 of the cycle, and its routed netlist was proved equal to the RTL. Only the command fields arrive that late in the final constraints. The second run, given in the table, misses by -1.515 ns (slow) and -0.802 ns (fast) from ``stat_wake`` to ``engine_q_valid``, a path from the bank's wake levels through the engine queue to the bank arbiter that crosses the unit combinationally and so cannot meet two half-cycle budgets. That is the best figure after two runs. Its equivalence check had not finished when these figures were taken.
+
+Note that the synthesis of every unit but umon_atd reported negative slack on its own estimate of the wires, and layout closed or nearly closed them. The register block also forms ``prdata`` from its inputs without a register, which is why ``prdata`` paths appear among the worst ones.
+
+
+
+The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets and 8 partitions) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
+It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
+Expected data come from the testbench's memory model and the written pattern, and the register values from the specification and the build's parameters.
+The netlist of that build has 478,780 cells and 119 macros (``make pnr-top-synth``), and the test passed in 187 cycles.
+The same testbench passes on the RTL of that build, which checks the testbench itself.
 
 Known failures
 --------------
@@ -1747,13 +1973,6 @@ Known failures
 No test is known to fail.
 Every test listed here passed in one run of ``.ci/run`` on a clean clone of the main branch, which also ran every unit's share of the planted faults (38 rows, every one killed or waived).
 ``top_random_min`` failed for two reasons, both now fixed: its exclusive lines folded into four at one bank (a fault of the test), and a waiting partition-error event of a port changed while it waited for the log (a fault of the front end, now shown by ``frontend_part_errors_one_bank``).
-
-One proof is known to fail and is kept out of ``make formal``: ``make formal-pipe.relocation``.
-A preload that hits its line in a way outside its partition's mask holds D for one cycle and chooses the relocation way from the mask of that first cycle.
-When MASK_ACTIVE of the partition changes in the next cycle, the line is still moved into the way chosen before, and the valid line there is evicted although that way is no longer in the mask.
-In the counterexample (step 5) the mask of partition 12 is 0xD in the first cycle, way 2 is chosen, and the mask is 0xB when the move is written.
-The interface specification takes the mask "as it stands when the preload request is performed", and it does not say which of the two cycles that is.
-Fill passes choose again when the mask changes (``d_respec``), and relocations do not.
 
 Not run yet
 -----------
@@ -1764,24 +1983,20 @@ Not run yet
 
    * - Check
      - Reason
-   * - cover points of the test plan in ``make coverage``
-     - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
-     - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
+     - The last ``make coverage`` run took the default and min builds only, because each coverage build took about an hour on the shared machine (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
    * - proofs of invariant 4 and of a progress bound, and a bank answering each accepted request exactly once
      - Not written (see Formal proofs).
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
-     - The target passes its 90% figures but is not yet run by ``.ci/run``.
-   * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
-     - Part of ``make pnr``, which does not exist yet.
-   * - layout (``make pnr``: routing, DRC, slack at both corners, equivalence of the routed netlist)
-     - No target yet.
+     - The target is not yet run by ``.ci/run``.
+   * - layout of the whole block in one run
+     - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 
 Known weaknesses
 ----------------

@@ -148,6 +148,8 @@ module sbk_bank_pipe
   assign req_ready = init_done && !hold_c && !tag_write_q;
 
   // tag RAM: sweep, then the write decided at D last cycle, then the read at A
+  // The read does not wait for the hold of C, which comes late. A row read while C holds is
+  // never used, because T then keeps its own copy.
   logic [TAG_ROW_W-1:0] tag_ram_wdata;
   logic [TAG_ROW_W-1:0] tag_ram_mask;
   logic [TAG_ROW_W-1:0] tag_ram_rdata;
@@ -158,7 +160,7 @@ module sbk_bank_pipe
   logic [ NUM_WAYS-1:0] tag_ram_write_ways;
 
   assign tag_ram_write      = sweep_valid || tag_write_q;
-  assign tag_ram_req        = tag_ram_write || a_fire;
+  assign tag_ram_req        = tag_ram_write || req_valid;
   assign tag_ram_addr       = sweep_valid ? sweep_set : tag_write_q ? tag_write_set_q : a_set;
   assign tag_ram_write_row  = sweep_valid ? '0 : tag_write_row_q;
   assign tag_ram_write_ways = sweep_valid ? '1 : tag_write_ways_q;
@@ -217,7 +219,7 @@ module sbk_bank_pipe
   // the row comes from the write register instead.
   logic lru_ram_read;
 
-  assign lru_ram_read = a_fire && !(lru_write_q && lru_write_set_q == a_set);
+  assign lru_ram_read = req_valid && !(lru_write_q && lru_write_set_q == a_set);
 
   sbk_sram_2p #(
       .DEPTH(SETS_PER_BANK),
@@ -577,6 +579,15 @@ module sbk_bank_pipe
     end
   end
 
+  // The write data waits only for the hold of D, not for the tag check of C. When C alone holds,
+  // D is empty in the next cycle and loads the same slot again one cycle later.
+  always_ff @(posedge clk) begin
+    if (!hold_d) begin
+      d_wdata <= wbuf_data;
+      d_wstrb <= wbuf_strb;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!hold_c) begin
       d_row   <= dec_tag_c ? tag_write_row : c_row_q;
@@ -584,8 +595,6 @@ module sbk_bank_pipe
       d_corr  <= dec_tag_c ? '0 : c_corr_q;
       d_ranks <= dec_lru_c ? lru_write_ranks : c_ranks_q;
       d_match <= c_match | alloc_match;
-      d_wdata <= wbuf_data;
-      d_wstrb <= wbuf_strb;
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (dec_tag_c) begin
           d_hit[way] <= tag_write_row[way].valid
