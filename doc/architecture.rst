@@ -512,7 +512,7 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 Area by unit
 ------------
 
-The default build synthesizes at the slow corner to 1,220,704 cells, of which 171,625 are register bits and 335 are macros, in 68.19 mm2 of cell area (``make synth``).
+The default build synthesizes at the slow corner to 1,230,059 cells, of which 176,415 are register bits and 335 are macros, in 68.44 mm2 of cell area (``make synth``).
 The netlist is flat, so combinational cells carry no unit name and are counted only in total.
 Register bits and macros are counted by unit from the instance names (``make census``).
 
@@ -525,7 +525,7 @@ Register bits and macros are counted by unit from the instance names (``make cen
      - Macros
    * - Bank (pipeline, MSHRs, data path, responses)
      - 4
-     - 87,140
+     - 91,780
      - 192
    * - Port front end (write collector, queues, RRB, B and R paths, skids), arbiters and exclusive monitor
      - 5 ports
@@ -549,7 +549,7 @@ Register bits and macros are counted by unit from the instance names (``make cen
      - 0
    * - Engines and engine queues
      - 1
-     - 3,249
+     - 3,263
      - 0
    * - Downstream master
      - 1
@@ -557,7 +557,7 @@ Register bits and macros are counted by unit from the instance names (``make cen
      - 0
    * - Eviction buffer
      - 1
-     - 2,240
+     - 2,376
      - 19
 
 The largest register arrays are listed below with the reason each stays in flops.
@@ -575,8 +575,8 @@ No array above 4,096 bits is read and written as a memory, so none moved to the 
    * - Write collector lines (``sbk_port_wcol.slot_data``), 8 x 512 per port
      - 4,096
      - Every bank can read any slot of the port in the same cycle through the write buffer multiplexer, and a beat merges its bytes into the slot by strobe.
-   * - MSHR write masks and targets, per bank
-     - 1,024 and 1,280
+   * - MSHR write and partial-word masks and targets, per bank
+     - 1,024, 1,024 and 1,280
      - Below 4,096 bits, and written beside the line data.
    * - Monitor counters (``sbk_umon_ctr.count_q``)
      - 3,264
