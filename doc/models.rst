@@ -108,7 +108,9 @@ D, where the data RAM is read.
    * - D + 1 (M)
      - write of a full-word write hit, line write of a fill pass
    * - D + 2 (E)
-     - write of a partial-word merge, and victim data in the victim register
+     - write of a partial-word merge
+   * - D + 3
+     - victim data in the victim register
 
 .. list-table:: Pipeline model sizes
    :header-rows: 1
@@ -214,11 +216,22 @@ The committed sizes must also reach these scenarios, written as cover properties
        the fill bypasses the cache.
    * - pipeline
      - A queue blocked on a line is eligible while the fill pass that releases the line is in flight.
+   * - pipeline
+     - A hit reaches D while the write of a full-word write hit or a fill is due at M.
+   * - pipeline
+     - A preload holds D for its deciding cycle with a younger request behind it.
+   * - pipeline
+     - A port request reaches D matching the entry of a preload miss.
 
 Results
 -------
 
-Measured by ``make model`` with two checker threads.
+Each row is one run of the checker with two threads, as ``make model`` runs it (``dv/murphi/check.sh``). The
+pipeline rows are from the model as it stands, run with the time limit raised (``MODEL_TIMEOUT=1200``). The
+message rows are from an earlier run of ``make model`` on an idle machine, and the message model has not
+changed since. The pipeline runs shared the machine with other jobs (load average about 12 on 8 cores for the
+committed size), so the CPU time of both threads is given as well. Earlier, at a load average of about 35,
+``make model`` stopped the message model at its 300 s limit, after 2.45 million states.
 
 .. list-table::
    :header-rows: 1
@@ -240,17 +253,17 @@ Measured by ``make model`` with two checker threads.
      - 62
    * - pipeline
      - committed
-     - 1,693,561
-     - 4,264,246
-     - 58
+     - 4,108,754
+     - 10,524,246
+     - 152 wall, 313 CPU
    * - pipeline
      - wide
-     - 3,598,417
-     - 8,431,850
-     - 129
+     - 3,581,502
+     - 8,401,235
+     - 148 wall, 319 CPU
 
 No error, deadlock or unreached scenario was found in the committed models. Generating and compiling the
-four checkers adds about a minute and a half.
+four checkers adds about a minute and a half on an idle machine.
 
 Rules for the bank
 ------------------
@@ -326,8 +339,20 @@ Deliberate test bugs
 --------------------
 
 The bugs below are deliberate test bugs. Each is applied by ``make model-bugs`` to a copy of its model and
-never to the committed model. The table gives one run of ``make model-bugs``. With two checker threads a
-rerun may report a different trace of the same fault.
+never to the committed model. The table gives one run of ``make model-bugs`` on the pipeline model as it was
+before the bank's M and E writes and the preload were added. With two checker threads a rerun may report a
+different trace of the same fault.
+
+After that update, the pipeline bugs were applied again one at a time with ``dv/murphi/plant.sh``, which
+``make model-bugs`` runs for each bug. These were caught by the property in the table:
+``pipe_allocation_not_corrected`` (6 rules), ``pipe_booked_ram_used`` (10), ``pipe_entering_request_not_killed``
+(10), ``pipe_no_tag_write_bubble`` (13), ``pipe_row_not_forwarded_to_d`` (12), ``pipe_reserved_entry_hidden`` (21)
+and ``pipe_no_set_hold`` (14, whose pattern now names the hold through the cycle of the merge's write).
+``pipe_victim_register_reservation_ignored`` survived a first run in which the victim data reached the
+register one cycle too early (at D + 2). With the register filled at D + 3, as in the bank, it was caught by
+deadlock after 24 rules, and the other six were not run again on that version. ``pipe_free_ignores_same_cycle_match``,
+``pipe_wake_on_release_event`` and ``pipe_ranks_not_forwarded`` were not run again, nor were the message
+model's bugs.
 
 .. list-table::
    :header-rows: 1
