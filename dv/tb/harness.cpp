@@ -194,6 +194,7 @@ void Harness::tick() {
     sbk_macro_force(s.cell.row, s.cell.bit, s.value);
   }
   if (on_cycle) on_cycle();
+  if (progress_interval && env.cycle % progress_interval == 0) printf("cycle %" PRIu64 "\n", env.cycle);
   if (env.cycle >= cycle_limit && !hung_) {
     hung_ = true;
     env.fail("cycle limit: the run reached %" PRIu64 " cycles", cycle_limit);

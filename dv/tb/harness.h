@@ -169,6 +169,8 @@ class Harness {
   std::function<void()> on_cycle;
   // a run that reaches this cycle count fails, whatever it is waiting for
   uint64_t cycle_limit = 20000000;
+  // a line with the cycle count every this many cycles, none when 0
+  uint64_t progress_interval = 0;
 
  private:
   struct Macro {

@@ -58,6 +58,7 @@ int main(int argc, char** argv) {
   if (const char* m = plusarg(argc, argv, "stop_after")) h.env.stop_after = std::max(1, atoi(m));
   if (const char* m = plusarg(argc, argv, "cycle_limit")) h.cycle_limit = strtoull(m, nullptr, 0);
   if (const char* c = plusarg(argc, argv, "coverage")) h.coverage_file = c;
+  if (const char* m = plusarg(argc, argv, "progress")) h.progress_interval = strtoull(m, nullptr, 0);
   h.check_first_reset_cycle = strstr(name, "reset") != nullptr;
   printf("test %s, seed %" PRIu64 ", build: %s\n", name, seed, h.build.name().c_str());
   try {
