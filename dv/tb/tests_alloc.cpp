@@ -127,10 +127,15 @@ static void test_alloc_epochs(Harness& h) {
   set_auto(h, true);
   const std::vector<int> parts{1, 2, 3, 4, 6};
   const uint32_t start_masks = h.model->active_mask(1);
+  const int last_pool = std::min(7, ways);
+  const int last_left = last_pool >= 6 ? last_pool - 6 : last_pool - 3;
+  const int last_first = 3 + (last_left >= 1 ? 1 : 0);
+  const int last_second = (last_pool >= 6 ? 3 : 0) + (last_left >= 2 ? 1 : 0);
 
   // reuse depths per epoch and partition 1 to 4; the last epoch starts from cleared counters with
-  // no minimum and no pin, so its equal curves tie, and with a pool of 7 ways the lower slots win
-  // 3 ways each and the last way goes to slot 0
+  // no minimum and no pin, so its equal curves tie, and the pool of min(7, NUM_WAYS) ways goes out
+  // 3 ways at a time to the lowest slot with none, until fewer than 3 are left, which are handed
+  // out from slot 0: 4 and 3 ways from 7, 4 and 0 from 4
   const int depth[6][4] = {{2, 5, 9, 14}, {12, 3, 3, 6}, {1, 16, 7, 4}, {4, 4, 4, 4}, {6, 2, 11, 1}, {3, 3, 3, 3}};
   bool changed = false;
   for (int e = 0; e < 6 && !h.hung(); e++) {
@@ -184,8 +189,9 @@ static void test_alloc_epochs(Harness& h) {
            e, st.issued, st.cycles, seen - end_due, h.model->alloc_err(), mask_text(h, parts).c_str());
     changed = changed || h.model->active_mask(1) != start_masks;
     if (e == 3 && !h.model->alloc_err()) h.env.fail("epoch 3: the model did not raise ALLOC_ERR");
-    if (e == 5 && (popcount(h.model->active_mask(1) & 0x7F) != 4 || popcount(h.model->active_mask(2) & 0x7F) != 3))
-      h.env.fail("epoch 5: the model did not give 4 and 3 pool ways to slots 0 and 1");
+    if (e == 5 && (popcount(h.model->active_mask(1) & 0x7F) != last_first ||
+                   popcount(h.model->active_mask(2) & 0x7F) != last_second))
+      h.env.fail("epoch 5: the model did not give %d and %d pool ways to slots 0 and 1", last_first, last_second);
   }
   if (!changed) h.env.fail("no epoch changed a mask, so the test shows nothing");
   h.quiesce();

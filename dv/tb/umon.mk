@@ -17,6 +17,7 @@ UMON_TESTS := \
   top_dr7_sampling_all_banks_max:max:48:top_dr7_sampling_all_banks \
   top_alloc_epochs:default:49 \
   top_alloc_epochs_min:min:50:top_alloc_epochs \
+  top_alloc_epochs_b2s4:b2s4:58:top_alloc_epochs \
   top_alloc_commit_fill:default:51 \
   top_alloc_commit_fill_min:min:52:top_alloc_commit_fill \
   top_perf_realloc_stall:default:53 \
