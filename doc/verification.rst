@@ -365,6 +365,10 @@ Requests to one sampled set are issued one at a time, so that the model sees the
      - min
      - 50
      - ``top_alloc_epochs``
+   * - ``top_alloc_epochs_b2s4``
+     - b2s4
+     - 58
+     - ``top_alloc_epochs``, where the last epoch's pool holds only 4 ways, so slot 0 gets all of them and slot 1 none
    * - ``top_alloc_commit_fill``
      - default
      - 51
@@ -1076,6 +1080,7 @@ Allocation engine
 ~~~~~~~~~~~~~~~~~
 
 The allocation tests run at 16 ways and 16 partitions unless the name gives 8 ways (``w8``), 8 partitions (``p8``) or both (``small``).
+``alloc_engine_w4`` runs at 4 ways and 8 partitions, the widths of the proof build.
 
 .. list-table::
    :header-rows: 1
@@ -1087,8 +1092,8 @@ The allocation tests run at 16 ways and 16 partitions unless the name gives 8 wa
    * - ``alloc_engine``
      - 1
      - directed snapshots (the specification's example, DR-15, ties, all-zero utility, minima above the pool, repeated slots, pool and pin limits) and 3,000 random snapshots against the reference model's allocation, with the inputs changed after each epoch end and a commit within 2,000 cycles
-   * - ``alloc_engine_w8``, ``alloc_engine_p8``, ``alloc_engine_w8_p8``
-     - 2, 3, 4
+   * - ``alloc_engine_w8``, ``alloc_engine_p8``, ``alloc_engine_w8_p8``, ``alloc_engine_w4``
+     - 2, 3, 4, 5
      - ``alloc_engine``
    * - ``alloc_smoke``
      - 41
@@ -1784,7 +1789,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
