@@ -1018,7 +1018,8 @@ Utility monitors
 ~~~~~~~~~~~~~~~~
 
 The slice tests (``umon_atd_``) run at four banks and 32 sampled sets unless the name gives the banks (``b``) and sampled sets (``s``).
-The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's arithmetic functions on edge and random values.
+The counter tests (``umon_ctr_``) run at four banks unless the name gives the banks, and every one of them first checks the block's saturating add on edge and random values.
+The epoch timer's upper half is reached only up to a few epochs of 65,536 cycles, so its compare against large lengths is exercised by random EPOCH_LEN values but not at high timer values.
 
 .. list-table::
    :header-rows: 1
@@ -1420,6 +1421,46 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - Reason
    * - ``cp_reject_tag_ecc``
      - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
+   * - ``cc_all_ways_locked``
+     - No harness test preloads a line held outside its mask while every way of the mask is locked. ``top_lock_all_ways`` fails its preloads on lines that miss, which ``cp_bypass_locked_mask`` counts.
+   * - ``cp_alloc_pin_unheld``
+     - No harness test pins a pool way that no participant holds.
+   * - ``cp_eb_full_relocation``
+     - No relocation with a dirty victim met a full eviction buffer or victim register.
+   * - ``cp_eb_newest_claimed``
+     - No miss claimed the newest entry of a line while an older entry of that line waited for its write response. ``evict_newest`` makes this case in the eviction buffer bench.
+   * - ``cp_epoch_halving_with_event``
+     - No monitor event fell in the cycle of an epoch end. ``umon_ctr_epoch`` makes this case in the monitor bench.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_range_x_locked``
+     - Not recorded, although ``top_maint_ops`` sends every operation and scope against locked lines. The cause was not investigated.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_clean``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_locked``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.clean_x_set_way_x_clean``
+     - As above.
+   * - ``cp_maintenance.operation_scope_line.invalidate_x_range_x_locked``
+     - As above.
+   * - ``cp_poison_entry_updated``
+     - No poisoned line was written back twice with words left poisoned. ``evict_poison`` makes this case in the eviction buffer bench.
+   * - ``cp_preload_fill_failed``
+     - No harness test injects a fill error into a preload. ``bank_preload`` makes this case in the bank bench.
+   * - ``cp_preload_relock_own``
+     - No harness test preloads a line that its own partition holds locked.
+   * - ``cp_wrr_port0_min``
+     - The register block turns a weight field of 0 into 1 before the arbiter, so the arbiter never sees 0. ``top_cover_weights`` writes 0 to every field, and the grants then come at weight 1.
+   * - ``cp_wrr_port1_min``
+     - As above.
+   * - ``cp_wrr_port2_min``
+     - As above.
+   * - ``cp_wrr_port3_min``
+     - As above.
+   * - ``cp_wrr_port4_min``
+     - As above.
+   * - ``cp_wrr_engine_min``
+     - As above.
+   * - ``cp_wrr_weights``
+     - No harness test sets unequal weights, and ``top_cover_weights`` sets all six alike. ``frontend_wrr`` makes this case in the front-end bench.
 
 Invariants
 ~~~~~~~~~~
@@ -1651,7 +1692,7 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
    * - miss bandwidth at 4 MSHRs per bank
      - ``top_dr9_miss_bandwidth_m4``
      - as above at the ``m4`` build
-     - 90.2%, reported
+     - 87.7%, reported
      - none (the target is the default build's)
    * - isolation
      - ``top_isolation``
@@ -1672,23 +1713,33 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
 Coverage
 --------
 
-``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``), runs the harness tests of the builds in ``COV_BUILDS`` (the default build unless set) with their own seeds at three jobs, and merges the coverage files with ``verilator_coverage``.
+``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
+``COV_JOBS`` (3 unless set) sets both the builds made side by side and the tests run at once.
+``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
-``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point and every cover property below ``build/coverage``.
-The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, and when the overall line or branch figure is below 90%.
+``dv/coverage_summary.py`` sums the counts per design folder and writes the figures, the least covered files, every missed point, every cover property and bin, and the tests that reached each cover point below ``build/coverage``.
+The target fails when a run fails, when a passing run writes no coverage file, when a waiver is stale or its point was reached, when the overall line or branch figure is below 90%, and when the cover points break a rule of `Cover points`_.
+A point listed as not reached that a run reaches is reported, so that the list can be corrected.
 
 A branch is one arm of an ``if``, ``else`` or ``?:``, and a line is a source line of a statement block, counted as reached when every block that spans it was reached.
 Instances of one module are merged, so a point counts as reached when any instance reached it.
-Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), so 1,743 of the roughly 10,500 non-blank, non-comment lines of the design folders are counted.
-Functions declared in packages are not counted, because no point of a package reaches the coverage file.
+Continuous assignments and declarations carry no line points (their ``?:`` arms are counted as branches), and functions declared in packages are not counted, because no point of a package reaches the coverage file.
 The checker modules and the macro models are not design RTL and are left out.
 The unit testbenches are not counted, because the simulator that runs them does not record line or branch coverage.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason.
 Three lines are excluded, the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states.
 
-The figures below were measured by ``make coverage`` at commit 07e3172 (no uncommitted design or test change) over the 73 harness tests of the default build, all of which passed.
-Both figures are above the 90% target.
+The figures below come from ``make coverage COV_BUILDS="default min"`` on sources d25d9b6, with the harness built from 0ff7fed, which differs from d25d9b6 only in the coverage scripts and this document.
+Of the 98 harness tests of the two builds, 95 passed. ``top_lock_suspend_walk``, ``top_lock_suspend_walk_2`` and ``top_lock_suspend_walk_3`` failed (no prefix of the walk left the lines seen after pressure), and their data is not counted.
+The run itself failed, for two faults of the summary that are fixed since: it counted the simulator's own library file that the covergroup support pulls in, and two waivers of the allocation engine still named the lines before a change to that file.
+The figures were then taken by running the fixed ``dv/coverage_summary.py`` on the merged data of that run, and it passed.
+Both figures are above the 90% target, and 173 of the 194 cover points were reached, the other 21 being those of `Cover points not reached`_.
+The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were left out of this run, because each coverage build took about an hour on the shared machine.
+
+The run spent 1,455 s on the tests at three jobs on the shared machine, whose load average stood between 30 and 42 on 8 cores.
+The harness builds of that run (default, m4 and min, made side by side) took about 62 minutes, and the m4 build was stopped before its end to save time.
+A coverage build is one compiler process for most of its time, so on an idle machine the builds are expected to take a fraction of this, but that has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -1698,71 +1749,228 @@ Both figures are above the 90% target.
      - Lines
      - Branches
    * - ``rtl/port``
-     - 353 of 359 (98.3%)
-     - 218 of 228 (95.6%)
+     - 367 of 367 (100%)
+     - 230 of 232 (99.1%)
    * - ``rtl/bank``
-     - 627 of 641 (97.8%)
-     - 295 of 296 (99.7%)
+     - 675 of 686 (98.4%)
+     - 308 of 308 (100%)
    * - ``rtl/evict``
-     - 176 of 176 (100%)
-     - 124 of 128 (96.9%)
+     - 202 of 202 (100%)
+     - 133 of 134 (99.3%)
    * - ``rtl/regs``
-     - 109 of 109 (100%)
-     - 149 of 150 (99.3%)
-   * - ``rtl/umon``
-     - 151 of 153 (98.7%)
-     - 42 of 44 (95.5%)
-   * - ``rtl/alloc``
      - 117 of 117 (100%)
-     - 56 of 58 (96.6%)
+     - 153 of 154 (99.4%)
+   * - ``rtl/umon``
+     - 138 of 140 (98.6%)
+     - 46 of 48 (95.8%)
+   * - ``rtl/alloc``
+     - 114 of 114 (100%)
+     - 65 of 66 (98.5%)
    * - ``rtl/engine``
-     - 157 of 161 (97.5%)
-     - 63 of 66 (95.5%)
+     - 161 of 165 (97.6%)
+     - 68 of 72 (94.4%)
    * - ``rtl/common``
      - 27 of 27 (100%)
      - 18 of 18 (100%)
    * - ``rtl/top``
-     - no points (instances only)
+     - no points
      - no points
    * - all
-     - 1,717 of 1,743 (98.5%)
-     - 965 of 988 (97.7%)
+     - 1,801 of 1,818 (99.1%)
+     - 1,021 of 1,032 (98.9%)
 
-The points missed at the default build are these:
+The points missed in that run are listed in ``build/coverage/misses.txt``.
+The ones in the allocation engine, the ports, the register block and the eviction buffer are mostly saturating counters and settings at their limits, as in earlier runs.
+The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, because the register block turns a field of 0 into 1 before the arbiter.
+
+The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
+
+Layout
+------
+
+The block is laid out unit by unit, because the whole of it is far past the size that one layout run takes in the time available.
+Each unit is synthesized alone from a thin wrapper that gives it flat ports (``syn/layout``), then placed and routed by the open flow on the IHP SG13G2 kit with its SRAM macros.
+Every unit uses one configuration (``syn/layout/config.mk``) and the block's own constraints (``syn/sbk_llc.sdc``).
+The constraints give a port between two units half of the cycle on each side, and another split where a path is known to need one, so that units laid out apart still meet together.
+The routed netlist of each unit is then checked against the unit's RTL by the equivalence checker, with the macros compared at their pins.
+
+``make pnr`` runs every unit and then the netlist test, and ``make pnr UNIT=name`` runs one unit.
+Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one line per unit and corner from the reports.
+The summary fails when a report, a figure or a line of it is missing or cannot be read.
+A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
+The checker runs in its replace mode, in which every power-up of the netlist must act as one of the RTL, because synthesis removes registers that it finds constant and those have no partner to pair with.
+
+Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
+The layout's constraint files from that stage on hold no exception for ``rst_n``.
+
+The table gives the figures of the last run of each unit.
+Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
+Cells count every instance but fill cells, and the area is theirs, macros included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 12 9 9 9 9 9 9 9 6 7 12
 
-   * - File
-     - Missed
-   * - ``sbk_port.sv``, ``sbk_frontend.sv``
-     - capture of a partition error and the error log's port rotation after one, which need a partition ID at or above ``NUM_PARTITIONS`` and so cannot occur at 16 partitions
-   * - ``sbk_scrub.sv``
-     - the interval count above 1, and an owed scrub request paid without a tick
-   * - ``sbk_lock.sv``, ``sbk_maint.sv``
-     - a command written during the reset sweep, and the lock engine's failure count saturating
-   * - ``sbk_bank_eng.sv``
-     - a relocation whose dirty victim found no eviction buffer entry, a line maintenance request refused for a matching MSHR, and the default arm of the request class case
-   * - ``sbk_umon_ctr.sv``
-     - the saturating return of the counter add, and a read index past the last counter. The add's plain return is also recorded as missed, which is unlikely for counters that count, and was not investigated (the function is called from continuous assignments).
-   * - ``sbk_mshr.sv``
-     - a partition quota of 0 and one above ``MSHRS_PER_BANK``
-   * - ``sbk_bank_arb.sv``
-     - a weight of 0
-   * - ``sbk_dnm.sv``, ``sbk_evict.sv``, ``sbk_bank_ctl.sv``
-     - the padding entries of arrays read by a bank or way index (unreachable at 4 banks and 16 ways), a write-back that leaves part of a poisoned line poisoned, and a preload whose fill failed
-   * - ``sbk_alloc.sv``, ``sbk_xmon.sv``, ``sbk_regs.sv``
-     - the check step's direct move to KEEP when the total equals the ways left, the spread step that is not its last, an entry of the reservation order that is kept when a spare is looked up, and an error count register saturating
+   * - Unit
+     - Build
+     - Cells
+     - Area (mm2)
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - alloc
+     - default
+     - 95,697
+     - 1.235
+     - 1.784
+     - 0.493
+     - 3.653
+     - 0.179
+     - 0
+     - 0
+     - proved (exit 0)
+   * - umon_atd
+     - default
+     - 9,703
+     - 0.744
+     - 0.837
+     - 0.307
+     - 1.642
+     - 0.109
+     - 0
+     - 0
+     - proved (exit 0)
+   * - regs
+     - default
+     - 31,437
+     - 0.409
+     - -0.282
+     - 0.301
+     - 0.012
+     - 0.110
+     - 0
+     - 0
+     - proved (exit 0)
+   * - umon_ctr
+     - default
+     - 48,012
+     - 0.576
+     - 0.039
+     - 0.424
+     - 1.328
+     - 0.194
+     - 0
+     - 0
+     - not equal (exit 1)
+   * - engines
+     - default
+     - 21,126
+     - 0.322
+     - -1.515
+     - 0.264
+     - -0.802
+     - 0.190
+     - 0
+     - 0
+     - not finished
+   * - frontend
+     - stopped at pin placement
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - port
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - evict
+     - stopped in macro placement
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - bank
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
 
-A second run, ``make coverage COV_BUILDS="default m4 p8 min"``, covered the 95 harness tests of those four builds at commit 53d688b with uncommitted changes to ``sbk_port_b.sv``, ``sbk_port_pkg.sv`` and ``sbk_regs.sv``, and all of them passed.
-It measured 1,763 of 1,784 lines (98.8%) and 992 of 1,002 branches (99.0%), with every line of ``rtl/port`` reached. The p8 and min builds reach the partition error paths of the ports and the padding entries of the arrays read by a bank index, which the default build cannot.
-The run failed all the same, because the eviction buffer's waiver still named the line that the state case had occupied before that commit moved it. The waiver has been moved to the new line since, and the whole run has not been repeated.
-The max, umon_b1 and umon_s16 builds (five tests) were not run with coverage.
+The figures of regs are those of its third run, whose constraints still gave the engines' status half of the cycle (see below).
+The first layout of frontend stopped at pin placement, because its 8,109 ports need a die perimeter of 7,785 um and 40% utilization gave 3,836 um. The configuration now gives that unit 9%, which has not been run.
+The first layout of evict was stopped in macro placement when the run time ran out, and port and bank have their wrappers and build settings in ``syn/layout`` but have not been laid out, for lack of run time on the shared machine.
 
-The checkers hold 23 cover properties, of which 21 were reached.
-``c_pin_removed`` (allocation engine) and ``c_every_bank_removes`` (counters) were not.
-None of the cover points of the test plan is written as a cover property, so none of them is counted, and ``make coverage`` does not check that part of the requirement.
+The units hold these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Modules
+   * - regs
+     - ``sbk_regs`` with ``sbk_perf``, and the mask table ``sbk_mask``
+   * - alloc
+     - ``sbk_alloc``
+   * - umon_ctr
+     - ``sbk_umon_ctr``
+   * - umon_atd
+     - ``sbk_umon_atd`` of bank 0, with its eleven 64x32 two-port macros
+   * - engines
+     - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the four ``sbk_eng_queue``
+   * - frontend
+     - the four ``sbk_bank_arb``, ``sbk_rsp_router`` and ``sbk_xmon``
+   * - port
+     - ``sbk_port`` of port 0
+   * - evict
+     - ``sbk_evict`` and ``sbk_dnm``
+   * - bank
+     - ``sbk_bank`` of bank 0 with its macros, at 4 ways, 4 sets, 4 miss entries and 8 partitions
+
+The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
+
+Every unit laid out routed every net with no DRC violation. Every routed netlist that was checked against the RTL it was synthesized from was proved equal to it.
+The misses are all setup slack at unit boundaries, found while the constraints' budgets were refined:
+
+* regs misses at the slow corner. The first run gave -0.350 ns on the counter read from ``paddr`` to ``umon_read_index``, before that path had its own split. The second gave -0.177 ns from ``paddr`` to ``umon_bind_write``, and the third -0.282 ns from the engines' status (``ctl_lock_busy``) to ``prdata``, which the register block forms without a register. The third layout, timed again by OpenSTA with its routed parasitics and the final constraints, gives -0.013 ns from ``paddr`` to ``umon_bind_write`` at the slow corner and 0.458 ns at the fast one, with hold unchanged. That is the best figure, and a fourth run was not made.
+* umon_ctr missed by -1.520 ns (slow) in its first run, from ``umon_epoch_len`` to ``umon_epoch_end``, while the epoch length still had the half-cycle split, and its routed netlist was proved equal to the RTL. The epoch length is a register of the register block and arrives at a quarter of the cycle in the final constraints. The second run, given in the table, met timing at both corners, but the equivalence checker refuted its routed netlist at ``umon_epoch_end``. Its netlist was synthesized before commits 7868720 and 1aedd4a changed the epoch compare of the counter block, and the reference was written from the RTL after them, so the check compared two versions of the design. The synthesized netlist of that run is refuted against the same RTL in the same way. The unit has not been laid out again from the current RTL, so it fails.
+* engines missed by -2.032 ns (slow) in its first run, from ``ctl_scrub_enable`` to ``engine_q_req``, while every engine setting still arrived at 0.55 of the cycle, and its routed netlist was proved equal to the RTL. Only the command fields arrive that late in the final constraints. The second run, given in the table, misses by -1.515 ns (slow) and -0.802 ns (fast) from ``stat_wake`` to ``engine_q_valid``, a path from the bank's wake levels through the engine queue to the bank arbiter that crosses the unit combinationally and so cannot meet two half-cycle budgets. That is the best figure after two runs. Its equivalence check had not finished when these figures were taken.
+
+Note that the synthesis of every unit but umon_atd reported negative slack on its own estimate of the wires, and layout closed or nearly closed them. The register block also forms ``prdata`` from its inputs without a register, which is why ``prdata`` paths appear among the worst ones.
+
+
+
+The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets and 8 partitions) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
+It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
+Expected data come from the testbench's memory model and the written pattern, and the register values from the specification and the build's parameters.
+The netlist of that build has 478,780 cells and 119 macros (``make pnr-top-synth``), and the test passed in 187 cycles.
+The same testbench passes on the RTL of that build, which checks the testbench itself.
 
 Known failures
 --------------
@@ -1780,10 +1988,8 @@ Not run yet
 
    * - Check
      - Reason
-   * - cover points of the test plan in ``make coverage``
-     - None of them is written as a cover property in the checkers, so the coverage run cannot count them. Line and branch coverage is measured (see Coverage).
    * - coverage of the other harness builds and of the unit testbenches
-     - The max, umon_b1 and umon_s16 builds have not been run with coverage. The unit testbenches run in a simulator that records no line or branch coverage.
+     - The last ``make coverage`` run took the default and min builds only, because each coverage build took about an hour on the shared machine (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
    * - proofs of invariant 4 and of a progress bound, and a bank answering each accepted request exactly once
      - Not written (see Formal proofs).
    * - top-level write during a data correction pass
@@ -1793,11 +1999,9 @@ Not run yet
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
    * - ``make coverage`` in CI
-     - The target passes its 90% figures but is not yet run by ``.ci/run``.
-   * - netlist simulation (one top-level test on the synthesized netlist, and control outputs known after reset from X)
-     - Part of ``make pnr``, which does not exist yet.
-   * - layout (``make pnr``: routing, DRC, slack at both corners, equivalence of the routed netlist)
-     - No target yet.
+     - The target is not yet run by ``.ci/run``.
+   * - layout of the whole block in one run
+     - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 
 Known weaknesses
 ----------------

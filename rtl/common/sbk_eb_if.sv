@@ -2,9 +2,13 @@
 interface sbk_eb_if;
   import sbk_pkg::*;
 
-  // free entry held for this bank
+  // free entry held for this bank, and a registered promise that there is one
+  // The bank decides on the promise, so only checkers and benches read the valid flag.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               grant_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [          EB_W-1:0] grant_idx;
+  logic                               grant_ready;
 
   // reservation at stage D
   logic                               alloc;
@@ -36,7 +40,7 @@ interface sbk_eb_if;
   logic          [    EB_ENTRIES-1:0] busy;
 
   modport bank(
-      input grant_valid, grant_idx,
+      input grant_valid, grant_idx, grant_ready,
       output alloc, alloc_rec,
       output lookup_line,
       input lookup_hit, lookup_idx, lookup_full,
@@ -48,7 +52,7 @@ interface sbk_eb_if;
   );
 
   modport evict(
-      output grant_valid, grant_idx,
+      output grant_valid, grant_idx, grant_ready,
       input alloc, alloc_rec,
       input lookup_line,
       output lookup_hit, lookup_idx, lookup_full,

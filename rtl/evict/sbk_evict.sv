@@ -116,7 +116,7 @@ module sbk_evict
   entry_vec_t                      clean_q;
   entry_vec_t                      error_q;
   entry_vec_t                      pred_valid_q;
-  logic          [       EB_W-1:0] pred_q          [EB_ENTRIES];
+  entry_vec_t                      pred_hot_q      [EB_ENTRIES];
   entry_vec_t                      claim_q;
   logic          [      SEL_W-1:0] claim_bank_q    [EB_ENTRIES];
   logic          [     MSHR_W-1:0] claim_mshr_q    [EB_ENTRIES];
@@ -235,19 +235,48 @@ module sbk_evict
   end
 
   // free entries in index order, dealt to banks in rotating order
-  // Slot k is the free entry with exactly k free entries below it, so the slots are found side by
-  // side instead of one priority search after another.
-  always_comb begin
-    logic [EB_ENTRIES-1:0][EB_W:0] free_below;
-    for (int e = 0; e < EB_ENTRIES; e++) begin
-      free_below[e] = count_entries(free_vec & ((entry_vec_t'(1) << e) - entry_vec_t'(1)));
+  // Slot k is the free entry with exactly k free entries below it. The free entries below each
+  // entry are counted up to NUM_BANKS only, as thermometer codes in a prefix tree, so the slots
+  // are found side by side in a depth of log2 EB_ENTRIES small steps.
+  typedef logic [NUM_BANKS:0] level_t;
+
+  // thermometer sum of two counts, bit j set for a sum of at least j, bit 0 always set
+  function automatic level_t level_sum(input level_t left, input level_t right);
+    level_t sum;
+    sum = '0;
+    for (int j = 0; j <= NUM_BANKS; j++) begin
+      for (int i = 0; i <= j; i++) sum[j] = sum[j] | (left[i] & right[j-i]);
     end
+    return sum;
+  endfunction
+
+  // one-hot vector to its index
+  function automatic logic [EB_W-1:0] hot_index(input entry_vec_t hot);
+    logic [EB_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < EB_ENTRIES; i++) begin
+      if (hot[i]) index = index | EB_W'(i);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    level_t [EB_ENTRIES-1:0] upto;
+    level_t [EB_ENTRIES-1:0] below;
+    for (int e = 0; e < EB_ENTRIES; e++) upto[e] = level_t'({free_vec[e], 1'b1});
+    for (int distance = 1; distance < EB_ENTRIES; distance *= 2) begin
+      for (int e = EB_ENTRIES - 1; e >= distance; e--) begin
+        upto[e] = level_sum(upto[e], upto[e-distance]);
+      end
+    end
+    below[0] = level_t'(1);
+    for (int e = 1; e < EB_ENTRIES; e++) below[e] = upto[e-1];
     for (int k = 0; k < NUM_BANKS; k++) begin
       for (int e = 0; e < EB_ENTRIES; e++) begin
-        slot_hot[k][e] = free_vec[e] && free_below[e] == (EB_W + 1)'(k);
+        slot_hot[k][e] = free_vec[e] && below[e][k] && !below[e][k+1];
       end
-      slot_valid[k] = |slot_hot[k];
-      slot_idx[k]   = first_entry(slot_hot[k]);
+      slot_valid[k] = upto[EB_ENTRIES-1][k+1];
+      slot_idx[k]   = hot_index(slot_hot[k]);
     end
   end
 
@@ -269,6 +298,30 @@ module sbk_evict
     end
   end
 
+  // Banks decide at D on a registered promise of their grant, because the grant itself is a
+  // search over the entry states. A bank may allocate only under its promise, so at most as many
+  // entries as promises leave the free set in one cycle, and a bank is promised the next cycle's
+  // grant when the free entries less those promises exceed the slot it will be dealt.
+  logic [NUM_BANKS-1:0] promise_q;
+  logic [       EB_W:0] free_count;
+  logic [       EB_W:0] promised;
+  logic [     EB_W+1:0] free_left;
+
+  assign free_count = count_entries(free_vec);
+  assign promised   = (EB_W + 1)'($countones(promise_q));
+  assign free_left  = (EB_W + 2)'(free_count) - (EB_W + 2)'(promised);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promise_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        promise_q[b] <= !free_left[EB_W+1]
+            && free_left > (EB_W + 2)'((b + NUM_BANKS - int'(rotate_q) - 1) & (NUM_BANKS - 1));
+      end
+    end
+  end
+
   // lookups and reservation matches on registered state
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -285,6 +338,7 @@ module sbk_evict
     assign eb[b].lookup_full = |(lookup_match[b] & full_q);
     assign eb[b].grant_valid = grant_valid[b];
     assign eb[b].grant_idx   = grant_idx[b];
+    assign eb[b].grant_ready = promise_q[b];
     assign eb[b].busy        = active;
   end
 
@@ -349,7 +403,7 @@ module sbk_evict
         if (ack_set[e]) error_q[e] <= wb.b_err;
 
         // the older entry of the line must see its B first
-        if (pred_valid_q[e] && ack_set[pred_q[e]]) pred_valid_q[e] <= 1'b0;
+        if (pred_valid_q[e] && |(ack_set & pred_hot_q[e])) pred_valid_q[e] <= 1'b0;
       end
 
       for (int e = 0; e < EB_ENTRIES; e++) begin
@@ -374,7 +428,7 @@ module sbk_evict
           full_q[e]    <= alloc_rec[b].full;
           clean_q[e]   <= alloc_rec[b].kind == EB_CLEAN;
           targets_q[e] <= alloc_rec[b].targets;
-          pred_q[e]    <= first_entry(alloc_hit[b]);
+          pred_hot_q[e] <= alloc_hit[b];
         end
       end
     end
