@@ -26,31 +26,6 @@ Place place_of(Harness& h, uint64_t line) {
 // the address that a tag error is logged with: the set, tag bits 0
 uint64_t set_line(Harness& h, const Place& p) { return h.line_in(p.bank, p.set, 0); }
 
-// a whole-line read in model order in which the words marked in poisoned answer SLVERR; the
-// model still performs the read, because a poisoned hit is performed
-bool read_poisoned(Harness& h, int port, int id, int part, uint64_t line, uint8_t poisoned, const char* what) {
-  if (!h.quiesce()) return false;
-  h.model->take_down_ops();
-  const size_t mark = h.mem->log.size();
-  const ReadResult want = h.model->read(port, id, part, line_burst(line), false);
-  TxnPtr t = h.make_read(port, id, part, line_burst(line));
-  h.issue(t);
-  if (!h.run_until([&] { return t->done; }, 100000, what)) return false;
-  bool ok = true;
-  for (int n = 0; n < 4 && ok; n++) {
-    const bool bad = (poisoned >> (2 * n)) & 3;
-    const int resp = bad ? kSlvErr : want.beat_resp[size_t(n)];
-    if (t->rresp[size_t(n)] != resp) {
-      h.env.fail("%s beat %d: RRESP %d, expected %d", what, n, t->rresp[size_t(n)], resp);
-      ok = false;
-    } else if (!bad && t->rdata[size_t(n)] != want.beat_data[size_t(n)]) {
-      h.env.fail("%s beat %d: data differs from the model", what, n);
-      ok = false;
-    }
-  }
-  return settle_and_compare(h, mark, what) && ok;
-}
-
 // a write of bytes [lo, hi] of a line in model order, with its BRESP given by the test
 bool write_bytes(Harness& h, int port, int id, int part, uint64_t line, int lo, int hi, int bresp, const char* what) {
   uint64_t strobe = 0;

@@ -41,30 +41,6 @@ void model_write(Harness& h, const TxnPtr& t) {
   h.model->write(t->port, t->id, t->user, t->burst, t->lock, t->wdata, t->wstrb);
 }
 
-// a whole-line read in model order whose beats that hold a word of poisoned answer SLVERR
-bool read_poisoned(Harness& h, int port, int id, int part, uint64_t line, uint8_t poisoned, const char* what) {
-  if (!h.quiesce()) return false;
-  h.model->take_down_ops();
-  const size_t mark = h.mem->log.size();
-  const ReadResult want = h.model->read(port, id, part, line_burst(line), false);
-  TxnPtr t = h.make_read(port, id, part, line_burst(line));
-  h.issue(t);
-  if (!h.run_until([&] { return t->done; }, 100000, what)) return false;
-  bool ok = true;
-  for (int n = 0; n < 4 && ok; n++) {
-    const bool bad = (poisoned >> (2 * n)) & 3;
-    const int resp = bad ? kSlvErr : want.beat_resp[size_t(n)];
-    if (t->rresp[size_t(n)] != resp) {
-      h.env.fail("%s beat %d: RRESP %d, expected %d", what, n, t->rresp[size_t(n)], resp);
-      ok = false;
-    } else if (!bad && t->rdata[size_t(n)] != want.beat_data[size_t(n)]) {
-      h.env.fail("%s beat %d: data differs from the model", what, n);
-      ok = false;
-    }
-  }
-  return settle_and_compare(h, mark, what) && ok;
-}
-
 // a write in model order with its BRESP given by the test
 bool write_expect(Harness& h, int port, int id, int part, uint64_t line, uint64_t strobe, int bresp, const char* what) {
   if (!h.quiesce()) return false;
