@@ -1,8 +1,11 @@
 module sbk_port_order_sva
   import sbk_pkg::*;
 #(
-    // bursts of one ID tracked at once, more than a port can hold
-    parameter int unsigned DEPTH = 32
+    // read bursts of one ID tracked at once, more than a port can hold
+    parameter int unsigned DEPTH = 32,
+    // A port frees a write tag when its B enters the output register, so AWs accepted and not
+    // yet answered can exceed the 32 write tags by the B responses held there.
+    parameter int unsigned WRITE_LIMIT = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +27,7 @@ module sbk_port_order_sva
   localparam int unsigned NUM_IDS = 2 ** S_ID_W;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = INDEX_W + 1;
+  localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_LIMIT) + 1;
 
   // burst lengths of each ID in AR order
   logic [NUM_IDS-1:0][  DEPTH-1:0][7:0] read_len;
@@ -31,7 +35,7 @@ module sbk_port_order_sva
   logic [NUM_IDS-1:0][INDEX_W-1:0]      read_tail;
   logic [NUM_IDS-1:0][COUNT_W-1:0]      read_open;
   logic [        7:0]                   r_beat;
-  logic [NUM_IDS-1:0][COUNT_W-1:0]      write_open;
+  logic [NUM_IDS-1:0][WRITE_COUNT_W-1:0] write_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,8 +54,8 @@ module sbk_port_order_sva
       for (int id = 0; id < NUM_IDS; id++) begin
         read_open[id] <= read_open[id] + COUNT_W'(ar_take && ar_id == S_ID_W'(id))
             - COUNT_W'(r_take && r_last && r_id == S_ID_W'(id));
-        write_open[id] <= write_open[id] + COUNT_W'(aw_take && aw_id == S_ID_W'(id))
-            - COUNT_W'(b_take && b_id == S_ID_W'(id));
+        write_open[id] <= write_open[id] + WRITE_COUNT_W'(aw_take && aw_id == S_ID_W'(id))
+            - WRITE_COUNT_W'(b_take && b_id == S_ID_W'(id));
       end
     end
   end
@@ -61,7 +65,7 @@ module sbk_port_order_sva
   assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> 32'(read_open[ar_id]) < DEPTH);
 
   write_tracking_room :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> 32'(write_open[aw_id]) < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> 32'(write_open[aw_id]) < WRITE_LIMIT);
 
   // one response per burst, in AR and AW order within an ID
   read_response_has_request :
