@@ -1433,11 +1433,7 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - No monitor event fell in the cycle of an epoch end. ``umon_ctr_epoch`` makes this case in the monitor bench.
    * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_range_x_locked``
      - Not recorded, although ``top_maint_ops`` sends every operation and scope against locked lines. The cause was not investigated.
-   * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_clean``
-     - As above.
    * - ``cp_maintenance.operation_scope_line.clean_invalidate_x_set_way_x_locked``
-     - As above.
-   * - ``cp_maintenance.operation_scope_line.clean_x_set_way_x_clean``
      - As above.
    * - ``cp_maintenance.operation_scope_line.invalidate_x_range_x_locked``
      - As above.
@@ -1445,8 +1441,6 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - No poisoned line was written back twice with words left poisoned. ``evict_poison`` makes this case in the eviction buffer bench.
    * - ``cp_preload_fill_failed``
      - No harness test injects a fill error into a preload. ``bank_preload`` makes this case in the bank bench.
-   * - ``cp_preload_relock_own``
-     - No harness test preloads a line that its own partition holds locked.
    * - ``cp_wrr_port0_min``
      - The register block turns a weight field of 0 into 1 before the arbiter, so the arbiter never sees 0. ``top_cover_weights`` writes 0 to every field, and the grants then come at weight 1.
    * - ``cp_wrr_port1_min``
