@@ -57,46 +57,56 @@ the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the desig
 | Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
 | Patrol scrubber | built, tested |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
+| Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
 
 ## Running
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-This is the test command that `.ci/run` runs after installing what it needs.
+These are the checks that `.ci/run` runs after installing what it needs, with the job count taken from the machine's cores, coverage limited to the default and minimum builds, and the planted faults unit by unit.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and the parameter extremes |
+| `make lint` | Verilator `-Wall` and slang on the default build, the parameter extremes and the proof build |
 | `make test` | every self-checking test, ending with `N passed, N failed` |
-| `make elab` | synthesis lint: no unintended latch, combinational loop, undriven or multiply driven net |
+| `make elab` | synthesis lint of the default and proof builds: no unintended latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Verilator line, branch and cover-point coverage of the top-level tests, against the 90% target and the test plan's list of unreached points |
+| `make formal` | SymbiYosys proofs of the invariants at the proof build (`make formal-full` for the longer runs, `make formal-bugs` for the deliberate test bugs of each proof) |
+| `make mutants` | planted faults against their tests (`UNIT=name` for one unit) |
 | `make synth` | synthesis of the default build at the slow corner, reports in `build/synth/` (outside CI) |
+| `make census` | register bits and macros of the synthesized netlist by unit (outside CI) |
+| `make pnr` | synthesis, layout at both corners and equivalence of each unit, then the netlist test of the top level (`UNIT=name` for one unit, outside CI) |
 | `make model` | the protocol models, outside CI (installs Debian's `rumur` when it is missing) |
 | `make model-cex-faults` | each counterexample test on a copy of the design with a fault of its trace, outside CI |
-| `make mutants` | planted faults against their tests (`UNIT=name` for one unit) |
-| `make coverage` | Verilator line and branch coverage of the top-level tests, against the 90% target (outside CI) |
 
 The tools and the step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-All 257 tests of `make test` passed in `.ci/run` on a clean clone of the main branch, together with lint, the synthesis lint and every planted-fault share (557 s on 8 cores).
+In the last `.ci/run` on a clean clone of the main branch (2,240 s on 8 cores), 292 of the 293 tests of `make test` passed, together with lint, the synthesis lint and every planted-fault share (38 rows, 37 killed and 1 waived). Three checks failed in that run and were mended after it: `top_maint_partition_mask` tripped a bound checker whose count of open writes per ID was too small, `make coverage` held a waiver at a line that had moved, and the two pipeline proofs no longer elaborated after a port of the bank control was renamed. The mended test, the coverage summary on that run's data and the two proofs were then run alone and pass.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Hit latency, AR handshake to first R beat | at most 8 cycles | 8 cycles | `make test` (`top_perf_hit_latency`) |
 | Hit bandwidth, five ports, random 64-byte reads of resident lines | at least 3.2 beats per cycle | 5.0 beats per cycle | `make test` (`top_perf_hit_bw`) |
 | Miss bandwidth, one port streaming misses, memory latency 60 cycles | downstream R busy at least 90% | 100% | `make test` (`top_dr9_miss_bandwidth`) |
-| Miss bandwidth at 4 MSHRs per bank | reported | 90.2% | `make test` (`top_dr9_miss_bandwidth_m4`) |
+| Miss bandwidth at 4 MSHRs per bank | reported | 87.7% | `make test` (`top_dr9_miss_bandwidth_m4`) |
 | Isolation, disjoint masks, four partitions streaming | zero extra misses | 0 | `make test` (`top_isolation`) |
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test` (`top_isolation_umon`) |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test` (`top_perf_realloc_stall`) |
-| Allocation engine run | well inside the shortest epoch (65,536 cycles) | 302 cycles for the longest case built (301 for the specification's example) | `make test` (`alloc_smoke`) |
-| Clock, slow corner | 96 MHz (10.4 ns) | not met: worst slack -4.37 ns in the synthesis timing report, +0.16 ns register to register and -0.30 ns from `rst_n` to the handshake outputs in its layout estimate | `make synth` |
-| Line and branch coverage of the design, top-level tests of the default build | at least 90% each | 98.5% of lines, 97.7% of branches (line points only in procedural blocks) | `make coverage` |
+| Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met: +0.028 ns register to register, +0.079 ns through the ports | `make synth` |
+| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.31 ns (see Known issues) | `make synth` |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | allocation engine, monitor directory slice: met; registers -0.28 ns setup (slow); engines -1.52 ns (slow) and -0.80 ns (fast); counter block: stale netlist; front end, eviction buffer, port and bank: not laid out (see Known issues) | `make pnr` |
+| Equivalence of each routed unit with its RTL | proved | allocation engine, monitor slice, registers, engines: proved; counter block: refuted against newer RTL | `make pnr` |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 187 cycles from unknown register contents | `make pnr` (`pnr-top-sim`) |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.1% of lines, 98.9% of branches | `make coverage` |
+| Cover points of the test plan | every point reached or listed with its reason | 173 of 194 reached, the other 21 listed in the test plan | `make coverage` |
+| Proofs at 2 banks, 4 ways, 4 sets | the four invariants | victim choice proved unbounded; invariants 1 to 3 and word 0 of invariant 4 without counterexample to depths 7 to 9; every proof's deliberate test bug caught | `make formal`, `make formal-bugs` |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
-| Size, default build | | 1.21 million cells (167,349 registers, 335 SRAM macros), 67.9 mm2 of which 50.0 mm2 macros | `make synth` |
+| Size, default build | | 1.24 million cells (179,037 registers, 335 SRAM macros), 68.6 mm2 of which 50.0 mm2 macros | `make synth` |
 
 ## Known issues
 
@@ -105,16 +115,21 @@ No test of `make test` is known to fail.
 
 | Item | State and reason |
 | --- | --- |
-| Clock | 96 MHz is not met after two restructuring attempts, the second on the new units, the bank, the front end, the eviction buffer and the register block. In the synthesis timing report at the slow corner (wires estimated by fan-out, before repair) the worst slack is -4.37 ns, in the lock walker's range arithmetic behind the LOCK_START registers, and the front end into stage A, the response router into the read return buffer, the monitor counters, the allocation engine's way assignment and the eviction buffer's reservation logic lie between -2 and -4 ns (`make synth`, per-stage table in `build/synth/summary.txt`). The layout estimate of the same run meets the clock register to register (+0.16 ns) and misses it by 0.30 ns only from `rst_n` to the ready and valid outputs, which the specification holds at 0 in every cycle of reset, so that gate sits behind the reset buffer tree. Hold, the fast corner and layout were not run. |
-| Formal proofs | the four invariants are not yet proved with SymbiYosys at 2 banks, 4 ways and 4 sets, because the set count is fixed at 256 in the package and the proofs need a smaller build of it; only the SECDED codes are proved (`secded_formal`) |
-| Netlist simulation, place and route, equivalence of the whole block | not run. `make pnr` does not exist yet |
-| Coverage in CI | `make coverage` passes its 90% target but is not yet part of `.ci/run`. None of the test plan's cover points is written as a cover property yet, so they are not counted, and continuous assignments and package functions carry no line points |
+| Clock before repair | After the restructuring of the front end, bank, eviction buffer, walkers, monitor counters, allocation engine and registers, the layout estimate of `make synth` meets 96 MHz, but the synthesis timing report (wires estimated by fan-out, before repair) still misses it by up to 3.31 ns. The worst stages are the engine request decision into the lock engine's failure count (-3.31 ns), the registers' error counters (-2.75 ns), the port's R path and AR skid buffer (-2.71 ns), the allocation search accumulator (-2.20 ns) and the APB inputs (-1.99 ns). Synthesis rebuilds carry-select and prefix adders as ripple chains, so long additions must be split across registers (`make synth`, per-stage table in `build/synth/summary.txt`). |
+| Layout | `make pnr` meets every criterion for the allocation engine and the monitor directory slice. The register block misses setup at the slow corner by 0.28 ns (0.013 ns when its routed layout is timed again with the final constraints), and the engines by 1.52 ns (slow) and 0.80 ns (fast) on a path that crosses the unit without a register. The counter block's only layout that met timing was built from RTL older than the current counter block, so its equivalence check fails and it must be laid out again. The front end's shared logic has too many ports for its die at 40% utilization (a lower utilization is set but not run), the eviction buffer's first layout was stopped during macro placement, and the port and the bank were not laid out. Paths between units are covered only by the unit budgets of the constraints |
+| Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
+| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs: the bank pipeline from any array contents to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), one port with a bank model to depth 8 (one response per transaction in order within its ID), and the data unit to depth 9 for word 0 of one row (data read equals data written, no error injected, not across a relocation). Words 1 to 7, a progress bound, and a bank answering each accepted request exactly once are not proved. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
+| CI time | CI aims at half an hour and took 2,240 s (37 minutes) on 8 cores, of which `make test` took 18 minutes and `make coverage` 15 (10 of them compiling its two builds). On 2 cores it would take well over an hour |
+| Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
+| Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
+| Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
 | Protocol models on a loaded machine | `make model` stops a checker at 300 s of wall clock. On the shared machine (load average about 35 on 8 cores) it stopped the unchanged message model after 2.45 million states, and its new figures were not taken. The updated pipeline model took 152 s (313 s of CPU on two threads) for 4,108,754 states, and 148 s for 3,581,502 at the wide size, at a load average of about 12 and with a raised limit, so only the pipeline is shown under five minutes (Protocol models, section Results) |
-| Counterexample tests against faulted designs | `top_model_cex_1` and `top_model_cex_16` pass on a copy of the design that carries the fault of their trace (victim register checked for data only, no set hold after a partial-word write), and so do `top_model_cex_7` and `top_model_cex_22` with those faults, so no top-level test is shown to catch them (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
+| Counterexample tests against faulted designs | `top_model_cex_1` and `top_model_cex_16` pass on a copy of the design that carries the fault of their trace (victim register checked for data only, no set hold after a partial-word write), and so do `top_model_cex_7` and `top_model_cex_22` with those faults, so no top-level test is shown to catch them. In 17 of the 20 runs that failed, a bound checker fired before the test's own check (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
 | Direct bypass write into a marked word | a write that goes downstream directly (its partition's mask is empty and no miss entry holds the line) and sets only some bytes of a word marked in the poison table is answered OKAY, because the bank never holds the word. The mark stays, so the word still reads as SLVERR after the next fill |
+| Model order at small builds | the reference model installs a missing line when its request is performed, where the block installs it at the fill pass, so a burst that touches two lines of one set can differ in model order. `top_bursts` does not run in the b2s4 build for that reason |
+| Proof build in simulation | in the b2s4 build the tag and LRU arrays are flops, which the harness's array access does not reach, so the ECC and array-injection tests do not run there. Tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag. BUILD0 and BUILD1 do not report SETS_PER_BANK |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
-| CI time | CI aims at ten minutes and took 557 s on 8 cores. On 2 cores `make test` alone would take about 23 minutes |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
 
 ## Layout
@@ -126,8 +141,8 @@ No test of `make test` is known to fail.
 | `rtl/port/`, `rtl/bank/`, `rtl/evict/`, `rtl/regs/`, `rtl/umon/`, `rtl/alloc/`, `rtl/engine/`, `rtl/top/` | the units and the top level `sbk_llc` |
 | `rtl/macros/` | simulation models of the IHP SG13G2 SRAM macros that the wrappers use |
 | `rtl/checkers/` | checker modules with concurrent assertions, and their bind files |
-| `dv/` | testbenches, reference model, protocol models, test runner and mutants; see [dv/README.rst](dv/README.rst) |
+| `dv/` | testbenches, reference model, formal harnesses, protocol models, test runner and mutants; see [dv/README.rst](dv/README.rst) |
 | `doc/` | specification, architecture, design review, test plan |
 | `sw/` | register table, its generator and the generated C header |
-| `syn/` | constraints and the stage list of the synthesis reports |
+| `syn/` | constraints, the stage list of the synthesis reports, the register census and the layout configuration, unit wrappers and summary (`syn/layout/`) |
 | `tools/` | tool commands and versions |
