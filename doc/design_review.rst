@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it.
 Each row below is a fault shown with a failing case, the fix now in the plan, and the tests that cover it.
-Rows DR-12 to DR-16 come from a second review of the plan.
+Rows DR-12 to DR-16 come from a second review of the plan, and DR-17 from the proofs of the invariants.
 
 The status is the result of one run of every test of ``make test`` on a clean clone of the main branch.
 
@@ -113,3 +113,9 @@ The status is the result of one run of every test of ``make test`` on a clean cl
      - A preload request that meets an MSHR for its line is rejected and retried after the fill pass.
      - ``bank_preload`` sends a preload into a port miss in flight and requires a reject until the fill pass, then the lock in the preloading partition's way. ``top_lock_preload_vs_miss`` and ``top_model_cex_10`` do the same at the top level.
      - passes in make test
+   * - DR-17
+     - A preload hits its line in a way outside its partition's mask and holds D for one cycle to decide. Its partition's mask changes in the next cycle, and the relocation still installs into the way chosen under the old mask, evicting a line outside the new mask.
+     - wrong behaviour
+     - A preload whose mask changes while it sits at D chooses its relocation way again and decides again, as a fill pass does.
+     - The proof ``pipe.relocation`` (``make formal``) found the case at step 5 and passes after the fix. ``bank_preload_mask_change`` fails on the design before the fix and passes after it.
+     - passes in make test and make formal
