@@ -1781,16 +1781,13 @@ The unit testbenches are not counted, because the simulator that runs them does 
 Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason.
 Three lines are excluded, the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states.
 
-The figures below come from ``make coverage COV_BUILDS="default min"`` on sources d25d9b6, with the harness built from 0ff7fed, which differs from d25d9b6 only in the coverage scripts and this document.
-Of the 98 harness tests of the two builds, 95 passed. ``top_lock_suspend_walk``, ``top_lock_suspend_walk_2`` and ``top_lock_suspend_walk_3`` failed (no prefix of the walk left the lines seen after pressure), and their data is not counted.
-The run itself failed, for two faults of the summary that are fixed since: it counted the simulator's own library file that the covergroup support pulls in, and two waivers of the allocation engine still named the lines before a change to that file.
-The figures were then taken by running the fixed ``dv/coverage_summary.py`` on the merged data of that run, and it passed.
-Both figures are above the 90% target, and 173 of the 194 cover points were reached, the other 21 being those of `Cover points not reached`_.
-The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were left out of this run, because each coverage build took about an hour on the shared machine.
-
-The run spent 1,455 s on the tests at three jobs on the shared machine, whose load average stood between 30 and 42 on 8 cores.
-The harness builds of that run (default, m4 and min, made side by side) took about 62 minutes, and the m4 build was stopped before its end to save time.
-A coverage build is one compiler process for most of its time, so on an idle machine the builds are expected to take a fraction of this, but that has not been measured.
+The figures below come from the ``make coverage COV_BUILDS="default min"`` step of one ``.ci/run`` on a clean clone of sources ffd9390, at eight jobs on an otherwise idle 8-core machine.
+Of the 103 harness tests of the two builds, 102 passed. ``top_maint_partition_mask`` stopped on a bound checker whose count of open writes per ID was too small (mended in the checker since), and its data is not counted.
+The run itself failed on one waiver that still named the line of the eviction buffer's state case before a change to that file.
+The figures were then taken by running ``dv/coverage_summary.py`` with the mended waiver file on the merged data of that run, and it passed.
+Both figures are above the 90% target, and 176 of the 194 cover points were reached, the other 18 being those of `Cover points not reached`_.
+The two coverage builds took 590 s side by side and the tests 276 s, 878 s in all with the summary.
+The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their compile time and were not run with coverage.
 
 .. list-table::
    :header-rows: 1
@@ -1800,16 +1797,16 @@ A coverage build is one compiler process for most of its time, so on an idle mac
      - Lines
      - Branches
    * - ``rtl/port``
-     - 367 of 367 (100%)
-     - 230 of 232 (99.1%)
+     - 387 of 387 (100%)
+     - 243 of 246 (98.8%)
    * - ``rtl/bank``
-     - 675 of 686 (98.4%)
-     - 308 of 308 (100%)
+     - 678 of 689 (98.4%)
+     - 322 of 322 (100%)
    * - ``rtl/evict``
-     - 202 of 202 (100%)
-     - 133 of 134 (99.3%)
+     - 222 of 222 (100%)
+     - 137 of 138 (99.3%)
    * - ``rtl/regs``
-     - 117 of 117 (100%)
+     - 116 of 116 (100%)
      - 153 of 154 (99.4%)
    * - ``rtl/umon``
      - 138 of 140 (98.6%)
@@ -1818,8 +1815,8 @@ A coverage build is one compiler process for most of its time, so on an idle mac
      - 114 of 114 (100%)
      - 65 of 66 (98.5%)
    * - ``rtl/engine``
-     - 161 of 165 (97.6%)
-     - 68 of 72 (94.4%)
+     - 192 of 196 (98.0%)
+     - 79 of 82 (96.3%)
    * - ``rtl/common``
      - 27 of 27 (100%)
      - 18 of 18 (100%)
@@ -1827,8 +1824,8 @@ A coverage build is one compiler process for most of its time, so on an idle mac
      - no points
      - no points
    * - all
-     - 1,801 of 1,818 (99.1%)
-     - 1,021 of 1,032 (98.9%)
+     - 1,874 of 1,891 (99.1%)
+     - 1,063 of 1,074 (99.0%)
 
 The points missed in that run are listed in ``build/coverage/misses.txt``.
 The ones in the allocation engine, the ports, the register block and the eviction buffer are mostly saturating counters and settings at their limits, as in earlier runs.
@@ -2027,8 +2024,9 @@ Known failures
 --------------
 
 No test is known to fail.
-Every test listed here passed in one run of ``.ci/run`` on a clean clone of the main branch, which also ran every unit's share of the planted faults (38 rows, every one killed or waived).
-``top_random_min`` failed for two reasons, both now fixed: its exclusive lines folded into four at one bank (a fault of the test), and a waiting partition-error event of a port changed while it waited for the log (a fault of the front end, now shown by ``frontend_part_errors_one_bank``).
+In the last run of ``.ci/run`` on a clean clone of the main branch, 292 of the 293 tests passed, and every unit's share of the planted faults was killed or waived (38 rows).
+``top_maint_partition_mask`` failed there on the port order checker, whose count of open writes per ID stopped at the 32 write tags although a port frees a tag when its B enters the output register; the checker is mended and the test passes when run alone.
+That run was not repeated on the mended sources.
 
 Not run yet
 -----------
@@ -2040,7 +2038,7 @@ Not run yet
    * - Check
      - Reason
    * - coverage of the other harness builds and of the unit testbenches
-     - The last ``make coverage`` run took the default and min builds only, because each coverage build took about an hour on the shared machine (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
+     - ``make coverage`` in CI takes the default and min builds only, because each coverage build takes minutes of compiling (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
    * - invariant 4 on the whole line, on relocated data and beyond one merge
      - The ``data`` proof tracks word 0 of one row, stops at a relocation into the row and ends at depth 9 (see Formal proofs).
    * - proofs of a progress bound, and a bank answering each accepted request exactly once
@@ -2051,8 +2049,6 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. The other directed, error, monitor and allocation tests run at one and four banks only, and ``top_bursts`` cannot run there in model order (see `Known weaknesses`_).
    * - error injection in the b2s4 build
      - Its tag and LRU arrays are built from flops, which the harness's array access does not reach, so the ECC and array tests do not run there.
-   * - ``make coverage`` in CI
-     - The target is not yet run by ``.ci/run``.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 

@@ -102,8 +102,8 @@ In the last `.ci/run` on a clean clone of the main branch (2,240 s on 8 cores), 
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | allocation engine, monitor directory slice: met; registers -0.28 ns setup (slow); engines -1.52 ns (slow) and -0.80 ns (fast); counter block: stale netlist; front end, eviction buffer, port and bank: not laid out (see Known issues) | `make pnr` |
 | Equivalence of each routed unit with its RTL | proved | allocation engine, monitor slice, registers, engines: proved; counter block: refuted against newer RTL | `make pnr` |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 187 cycles from unknown register contents | `make pnr` (`pnr-top-sim`) |
-| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.1% of lines, 98.9% of branches | `make coverage` |
-| Cover points of the test plan | every point reached or listed with its reason | 173 of 194 reached, the other 21 listed in the test plan | `make coverage` |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.1% of lines, 99.0% of branches | `make coverage` |
+| Cover points of the test plan | every point reached or listed with its reason | 176 of 194 reached, the other 18 listed in the test plan | `make coverage` |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants | victim choice proved unbounded; invariants 1 to 3 and word 0 of invariant 4 without counterexample to depths 7 to 9; every proof's deliberate test bug caught | `make formal`, `make formal-bugs` |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
 | Size, default build | | 1.24 million cells (179,037 registers, 335 SRAM macros), 68.6 mm2 of which 50.0 mm2 macros | `make synth` |
