@@ -146,6 +146,9 @@ module pipe_formal
   logic xmon_write;
   logic xmon_excl;
   logic xmon_commit;
+  logic [PORT_W-1:0] xmon_c_port;
+  logic [S_ID_W-1:0] xmon_c_axi_id;
+  logic [LINE_ADDR_W-1:0] xmon_c_line;
   sbk_perf_evt_t perf;
   sbk_eng_rsp_t eng;
 
@@ -172,6 +175,9 @@ module pipe_formal
       .wbuf_slot        (wbuf_slot),
       .wbuf_data        (wbuf_data),
       .wbuf_strb        (wbuf_strb),
+      .c_port           (xmon_c_port),
+      .c_axi_id         (xmon_c_axi_id),
+      .c_line           (xmon_c_line),
       .d_valid          (d_valid),
       .d_req            (d_req),
       .d_row            (d_row),

@@ -171,6 +171,9 @@ module sbk_bank
       .wbuf_slot        (wbuf.rd_slot),
       .wbuf_data        (wbuf.rd_data),
       .wbuf_strb        (wbuf.rd_strb),
+      .c_port           (xmon.c_port),
+      .c_axi_id         (xmon.c_axi_id),
+      .c_line           (xmon.c_line),
       .d_valid          (d_valid),
       .d_req            (d_req),
       .d_row            (d_row),
@@ -305,6 +308,7 @@ module sbk_bank
   assign xmon.port      = d_req.req.port;
   assign xmon.axi_id    = d_req.req.axi_id;
   assign xmon.line      = d_req.req.line;
+  assign xmon.hold      = hold_d;
 
   sbk_mshr #(
       .BANK_INDEX    (BANK_INDEX),

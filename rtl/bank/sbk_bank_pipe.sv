@@ -35,6 +35,11 @@ module sbk_bank_pipe
     input  logic [    LINE_W-1:0] wbuf_data,
     input  logic [LINE_BYTES-1:0] wbuf_strb,
 
+    // request at C, looked up in the exclusive monitor one cycle ahead of D
+    output logic [     PORT_W-1:0] c_port,
+    output logic [     S_ID_W-1:0] c_axi_id,
+    output logic [LINE_ADDR_W-1:0] c_line,
+
     // stage D contents
     output logic                                        d_valid,
     output stage_req_t                                  d_req,
@@ -328,6 +333,10 @@ module sbk_bank_pipe
 
   assign wbuf_port = c_req_q.req.port;
   assign wbuf_slot = c_req_q.req.wslot;
+
+  assign c_port    = c_req_q.req.port;
+  assign c_axi_id  = c_req_q.req.axi_id;
+  assign c_line    = c_req_q.req.line;
 
   // stage A to T
   always_ff @(posedge clk) begin

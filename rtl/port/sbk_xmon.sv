@@ -34,6 +34,13 @@ module sbk_xmon
   logic         [NUM_BANKS-1:0]                  commit;
   logic         [NUM_BANKS-1:0]                  hit;
 
+  // lookups one cycle ahead, for the request at C or the one held at D
+  logic         [NUM_BANKS-1:0]                  hold;
+  logic         [NUM_BANKS-1:0][     PORT_W-1:0] c_port;
+  logic         [NUM_BANKS-1:0][     S_ID_W-1:0] c_id;
+  logic         [NUM_BANKS-1:0][LINE_ADDR_W-1:0] c_line;
+  logic         [NUM_BANKS-1:0]                  hit_q;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign check[bank] = xmon[bank].valid;
     assign write[bank] = xmon[bank].write;
@@ -42,7 +49,11 @@ module sbk_xmon
     assign id[bank] = xmon[bank].axi_id;
     assign line[bank] = xmon[bank].line;
     assign commit[bank] = xmon[bank].commit;
-    assign xmon[bank].hit = hit[bank];
+    assign hold[bank] = xmon[bank].hold;
+    assign c_port[bank] = xmon[bank].c_port;
+    assign c_id[bank] = xmon[bank].c_axi_id;
+    assign c_line[bank] = xmon[bank].c_line;
+    assign xmon[bank].hit = hit_q[bank];
   end
 
   // Every check sees the reservations as they stood at the start of the cycle, and the updates of
@@ -209,6 +220,64 @@ module sbk_xmon
     end else begin
       entry_q <= entry_d;
       older_q <= older_d;
+    end
+  end
+
+  // The bank takes the answer for its request at D from hit_q, so that the decision at D does not
+  // wait for the monitor. The answer is looked up one cycle ahead, for the request at C or, while D
+  // holds, for the one at D, and the updates of the cycle are applied to the matches exactly as
+  // they are applied to the entries: a clear drops the match, and an entry set in the cycle matches
+  // when the request that sets it has the pair and line looked up.
+  logic [NUM_BANKS-1:0][  ENTRIES-1:0] c_match;
+  logic [NUM_BANKS-1:0][  ENTRIES-1:0] d_match;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] sets_c;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] sets_d;
+  logic [NUM_BANKS-1:0][  ENTRIES-1:0] c_match_d;
+  logic [NUM_BANKS-1:0][  ENTRIES-1:0] d_match_d;
+  logic [NUM_BANKS-1:0]                hit_d;
+
+  // early: matches of the registered entries and of the requests at D
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        c_match[bank][entry] = entry_q[entry].valid && entry_q[entry].port == c_port[bank]
+            && entry_q[entry].id == c_id[bank] && entry_q[entry].line == c_line[bank];
+      end
+      d_match[bank] = pair[bank] & same_line[bank];
+      for (int setter = 0; setter < NUM_BANKS; setter++) begin
+        sets_c[bank][setter] = port[setter] == c_port[bank] && id[setter] == c_id[bank]
+            && line[setter] == c_line[bank];
+        sets_d[bank][setter] = same_pair[setter][bank] && line[setter] == line[bank];
+      end
+    end
+  end
+
+  // late: the updates of the cycle in bank index order, as for entry_d
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      c_match_d[bank] = c_match[bank];
+      d_match_d[bank] = d_match[bank];
+      for (int setter = 0; setter < NUM_BANKS; setter++) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (clear[setter][entry]) begin
+            c_match_d[bank][entry] = 1'b0;
+            d_match_d[bank][entry] = 1'b0;
+          end
+          if (reserve[setter] && target[setter][entry]) begin
+            c_match_d[bank][entry] = sets_c[bank][setter];
+            d_match_d[bank][entry] = sets_d[bank][setter];
+          end
+        end
+      end
+      hit_d[bank] = hold[bank] ? |d_match_d[bank] : |c_match_d[bank];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_q <= '0;
+    end else begin
+      hit_q <= hit_d;
     end
   end
 

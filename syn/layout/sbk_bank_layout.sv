@@ -52,6 +52,10 @@ module sbk_bank_layout
     output logic [     S_ID_W-1:0] xmon_axi_id,
     output logic [LINE_ADDR_W-1:0] xmon_line,
     output logic                   xmon_commit,
+    output logic                   xmon_hold,
+    output logic [     PORT_W-1:0] xmon_c_port,
+    output logic [     S_ID_W-1:0] xmon_c_axi_id,
+    output logic [LINE_ADDR_W-1:0] xmon_c_line,
     input  logic                   xmon_hit,
 
     // responses toward the ports
@@ -139,6 +143,10 @@ module sbk_bank_layout
   assign xmon_axi_id     = xmon.axi_id;
   assign xmon_line       = xmon.line;
   assign xmon_commit     = xmon.commit;
+  assign xmon_hold       = xmon.hold;
+  assign xmon_c_port     = xmon.c_port;
+  assign xmon_c_axi_id   = xmon.c_axi_id;
+  assign xmon_c_line     = xmon.c_line;
   assign xmon.hit        = xmon_hit;
 
   assign rsp_valid       = rsp.valid;

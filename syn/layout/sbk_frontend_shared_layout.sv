@@ -47,6 +47,10 @@ module sbk_frontend_shared_layout
     input  logic [NUM_BANKS-1:0][     S_ID_W-1:0] xmon_axi_id,
     input  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] xmon_line,
     input  logic [NUM_BANKS-1:0]                  xmon_commit,
+    input  logic [NUM_BANKS-1:0]                  xmon_hold,
+    input  logic [NUM_BANKS-1:0][     PORT_W-1:0] xmon_c_port,
+    input  logic [NUM_BANKS-1:0][     S_ID_W-1:0] xmon_c_axi_id,
+    input  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] xmon_c_line,
     output logic [NUM_BANKS-1:0]                  xmon_hit
 );
 
@@ -86,6 +90,10 @@ module sbk_frontend_shared_layout
     assign xmon[b].axi_id     = xmon_axi_id[b];
     assign xmon[b].line       = xmon_line[b];
     assign xmon[b].commit     = xmon_commit[b];
+    assign xmon[b].hold       = xmon_hold[b];
+    assign xmon[b].c_port     = xmon_c_port[b];
+    assign xmon[b].c_axi_id   = xmon_c_axi_id[b];
+    assign xmon[b].c_line     = xmon_c_line[b];
     assign xmon_hit[b]        = xmon[b].hit;
 
     sbk_bank_arb u_arb (

@@ -58,13 +58,21 @@ module sbk_bank_tb_env
   end
 
   // exclusive monitor check
+  // The answer at D is a register loaded one cycle ahead, for the request at C or, while D holds,
+  // for the one at D. It must equal the lookup of the request at D in the reservations as they
+  // stand, which is checked at every sample.
+  logic xm_hit_q;
+  logic xm_hit_now;
+
   always_comb begin
-    xmon.hit = 1'b0;
+    xm_hit_now = 1'b0;
     for (int k = 0; k < XMON_ENTRIES; k++) begin
       if (xm_valid_q[k] && xm_port_q[k] == xmon.port && xm_id_q[k] == xmon.axi_id && xm_line_q[k] == xmon.line)
-        xmon.hit = 1'b1;
+        xm_hit_now = 1'b1;
     end
   end
+
+  assign xmon.hit = xm_hit_q;
 
   // eviction buffer lookup, newest entry of the line
   always_comb begin
@@ -154,6 +162,9 @@ module sbk_bank_tb_env
     pin.xmon_line = xmon.line;
     pin.xmon_commit = xmon.commit;
     pin.xmon_hit = xmon.hit;
+    if (xmon.valid && xmon.hit !== xm_hit_now)
+      fail($sformatf("monitor answer %0d looked up one cycle ahead, %0d for port %0d id %0d line %h at D",
+                     xmon.hit, xm_hit_now, xmon.port, xmon.axi_id, xmon.line));
     pin.rsp_valid = rsp.valid;
     pin.rsp_ready = rsp.ready;
     pin.rsp = rsp.rsp;
@@ -243,9 +254,12 @@ module sbk_bank_tb_env
     if (env != null) begin
       if (!rst_n) begin
         env.reset();
+        xm_hit_q <= 1'b0;
       end else begin
         sample();
         env.step();
+        if (xmon.hold) xm_hit_q <= env.xm_holds(xmon.port, xmon.axi_id, xmon.line);
+        else xm_hit_q <= env.xm_holds(xmon.c_port, xmon.c_axi_id, xmon.c_line);
       end
       drive();
     end

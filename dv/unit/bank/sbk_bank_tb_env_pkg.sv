@@ -403,6 +403,13 @@ package sbk_bank_tb_env_pkg;
       end
     endfunction
 
+    function bit xm_holds(logic [PORT_W-1:0] port, logic [S_ID_W-1:0] id, line_t line);
+      for (int k = 0; k < XMON_ENTRIES; k++) begin
+        if (xm_valid[k] && xm_port[k] == port && xm_id[k] == id && xm_line[k] == line) return 1;
+      end
+      return 0;
+    endfunction
+
     function void xmon_commit(tb_req_t t, bit hit);
       int slot, oldest;
       bit performed;

@@ -90,6 +90,12 @@ module tb_bank_model
   assign xmon.line = d_drv.req.line;
   assign xmon.commit = xmon.valid && !d_drv.reject;
 
+  // D never holds here, so the request at C is always the next one at D
+  assign xmon.hold = 1'b0;
+  assign xmon.c_port = c_drv.req.port;
+  assign xmon.c_axi_id = c_drv.req.axi_id;
+  assign xmon.c_line = c_drv.req.line;
+
   assign wbuf.rd_port = c_drv.req.port;
   assign wbuf.rd_slot = c_drv.req.wslot;
 

@@ -41,6 +41,12 @@ module tb_xmon
   check_t drive[NUM_BANKS];
   logic [NUM_BANKS-1:0] hit;
 
+  // request at C and the hold of D, which choose the lookup made one cycle ahead
+  check_t ahead[NUM_BANKS];
+  check_t ahead_drive[NUM_BANKS];
+  bit hold[NUM_BANKS];
+  bit hold_drive[NUM_BANKS];
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign xmon[b].valid = drive[b].valid;
     assign xmon[b].write = drive[b].write;
@@ -49,6 +55,10 @@ module tb_xmon
     assign xmon[b].axi_id = S_ID_W'(drive[b].id);
     assign xmon[b].line = LINE_ADDR_W'(drive[b].line);
     assign xmon[b].commit = drive[b].commit;
+    assign xmon[b].hold = hold_drive[b];
+    assign xmon[b].c_port = PORT_W'(ahead_drive[b].port);
+    assign xmon[b].c_axi_id = S_ID_W'(ahead_drive[b].id);
+    assign xmon[b].c_line = LINE_ADDR_W'(ahead_drive[b].line);
     assign hit[b] = xmon[b].hit;
   end
 
@@ -129,6 +139,8 @@ module tb_xmon
   endfunction
   int checks;
   int hits;
+  int held_checks;
+  int held_hits;
   int unsigned seed;
 
   function automatic check_t random_check(input int bank);
@@ -151,6 +163,10 @@ module tb_xmon
         if (now[b].valid) begin
           checks++;
           hits += expect_hit[b];
+          if (hold[b]) begin
+            held_checks++;
+            held_hits += expect_hit[b];
+          end
           if (hit[b] != expect_hit[b]) begin
             fail($sformatf(
                  "bank %0d: hit %0d, expected %0d for port %0d id %0d line %0d",
@@ -165,33 +181,69 @@ module tb_xmon
         end
       end
       model_cycle();
-      for (int b = 0; b < NUM_BANKS; b++) now[b] = random_check(b);
+      for (int b = 0; b < NUM_BANKS; b++) next_stage(b);
       drive <= now;
+      ahead_drive <= ahead;
+      hold_drive <= hold;
     end
   endtask
+
+  // Moves the request at C to D, or keeps the one at D while D holds, or leaves D empty while C
+  // holds. A request that holds at D makes no commit.
+  function automatic void next_stage(input int bank);
+    if (!hold[bank] && chance(5)) begin
+      now[bank] = '{default: 0};
+    end else if (!hold[bank]) begin
+      now[bank]   = ahead[bank];
+      ahead[bank] = random_check(bank);
+    end
+    now[bank].commit = now[bank].valid && chance(85);
+    hold[bank] = now[bank].valid && chance(20);
+    if (hold[bank]) now[bank].commit = 0;
+  endfunction
+
+  function automatic void clear_stages();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      now[b]   = '{default: 0};
+      ahead[b] = '{default: 0};
+      hold[b]  = 0;
+    end
+  endfunction
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_seed(longint'(seed));
     model_reset();
-    for (int b = 0; b < NUM_BANKS; b++) now[b] = '{default: 0};
+    clear_stages();
     drive = now;
+    ahead_drive = ahead;
+    hold_drive = hold;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     run(20000);
 
     // reset in the middle of traffic drops every reservation
     rst_n <= 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) now[b] = '{default: 0};
+    clear_stages();
     drive <= now;
+    ahead_drive <= ahead;
+    hold_drive <= hold;
     repeat (3) @(posedge clk);
     model_reset();
     rst_n <= 1'b1;
     run(20000);
 
     if (hits == 0) fail("no check found a reservation");
+    if (held_hits == 0) fail("no check held at D found a reservation");
     if (errors == 0)
-      $display("PASS xmon: %0d checks at %0d banks, %0d of them hits", checks, NUM_BANKS, hits);
+      $display(
+          "PASS xmon: %0d checks at %0d banks, %0d hits, %0d held at D, %0d of them hits",
+          checks,
+          NUM_BANKS,
+          hits,
+          held_checks,
+          held_hits
+      );
     else $fatal(1, "FAIL xmon: %0d errors", errors);
     $finish;
   end
