@@ -122,10 +122,14 @@ bind sbk_rsp_router sbk_rsp_router_sva #(
 );
 
 bind sbk_xmon sbk_xmon_sva #(
-    .ENTRIES(ENTRIES),
-    .ENTRY_W($bits(entry_q[0]))
+    .NUM_BANKS(NUM_BANKS),
+    .ENTRIES  (ENTRIES),
+    .ENTRY_W  ($bits(entry_q[0]))
 ) u_xmon_sva (
     .clk  (clk),
     .rst_n(rst_n),
-    .entry(entry_q)
+    .entry(entry_q),
+    .check(check),
+    .hit  (hit),
+    .hit_q(hit_q)
 );

@@ -1,11 +1,15 @@
 module sbk_xmon_sva #(
-    parameter int unsigned ENTRIES = 16,
-    parameter int unsigned ENTRY_W = 42,
-    parameter int unsigned PAIR_W  = 7
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned ENTRIES   = 16,
+    parameter int unsigned ENTRY_W   = 42,
+    parameter int unsigned PAIR_W    = 7
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [ENTRIES-1:0][ENTRY_W-1:0] entry
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [  ENTRIES-1:0][ENTRY_W-1:0] entry,
+    input logic [NUM_BANKS-1:0]              check,
+    input logic [NUM_BANKS-1:0]              hit,
+    input logic [NUM_BANKS-1:0]              hit_q
 );
 
   // an entry is {valid, port, id, line}
@@ -25,6 +29,13 @@ module sbk_xmon_sva #(
           !(valid[first] && valid[second] && pair[first] == pair[second]))
       else $error("two reservations for one port and ID");
     end
+  end
+
+  // the answer looked up one cycle ahead is the lookup of the check at D in the entries as they stand
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    answer_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n) check[bank] |-> hit_q[bank] == hit[bank])
+    else $error("bank %0d: answer looked up one cycle ahead differs from the check", bank);
   end
 
 endmodule
