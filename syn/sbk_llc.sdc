@@ -165,12 +165,17 @@ set unit_budgets {
   {xmon_port* 0.2 0.8}
   {xmon_axi_id* 0.2 0.8}
   {xmon_line* 0.2 0.8}
-  {xmon_commit* 0.7 0.3}
+  {xmon_c_port* 0.2 0.8}
+  {xmon_c_axi_id* 0.2 0.8}
+  {xmon_c_line* 0.2 0.8}
+  {xmon_hold 0.5 0.5}
+  {xmon_hit* 0.2 0.8}
+  {xmon_commit* 0.6 0.4}
   {eb_grant_ready* 0.2 0.8}
   {stat_wake* 0.3 0.7}
-  {stat_dres* 0.68 0.32}
+  {stat_dres* 0.55 0.45}
   {eb_alloc* 0.63 0.37}
-  {dres* 0.68 0.32}
+  {dres* 0.55 0.45}
   {wake* 0.3 0.7}
   {req_valid 0.7 0.3}
   {req_src* 0.7 0.3}
@@ -207,27 +212,32 @@ set unit_budgets {
 # commands from the APB access in the same cycle, by 0.55 of it. The other engine settings and
 # the engines' status are registers, so they take the split of registered events.
 # The front end passes responses, exclusive checks and arbitration through without a register.
-# A bank drives its response (rsp_* in the bank, bank_rsp_* in the front end) and the line, port
-# and ID of its exclusive check straight from registers, so they take 0.2. The check's valid,
-# write and exclusive flags are one gate past a register, so they take 0.25. The eviction buffer's
-# write response (wdone_*, eb_rsp_*) also takes 0.25, because the router and the port's response
-# handling need the rest of the cycle, although its pick over the targets needs about a third of
-# it. Synthesis estimates the pick short of that share, and it meets in the buffer's layout,
-# whose ports count from the clock at its own registers. The monitor's hit keeps the even split,
-# and the bank's commit reaches the monitor by 0.7, which leaves the monitor 0.3 to update its
-# entries.
+# A bank drives its response (rsp_* in the bank, bank_rsp_* in the front end), the line, port and
+# ID of its exclusive check and those of its request at C (xmon_c_*) straight from registers, so
+# they take 0.2. The check's valid, write and exclusive flags are one gate past a register, so
+# they take 0.25. The eviction buffer's write response (wdone_*, eb_rsp_*) also takes 0.25,
+# because the router and the port's response handling need the rest of the cycle, although its
+# pick over the targets needs about a third of it. Synthesis estimates the pick short of that
+# share, and it meets in the buffer's layout, whose ports count from the clock at its own
+# registers. The monitor drives its hit from a register, so it takes 0.2 as well. The hold of D
+# leaves the bank with its ready, by half of the cycle, and only selects the lookup that the
+# monitor registers. The bank's commit reaches the monitor by 0.6, one gate behind the decision
+# result, which leaves the monitor 0.4 to update its entries and the registered answers.
 # The wake levels are registers but for the eviction buffer's free flag, one gate past its
 # registered grant, so wake and stat_wake take 0.3. A port's queue heads then settle by the
 # middle of the cycle, and the arbiter's choice reaches the bank's tag RAM address by 0.7 and the
 # issue strobes reach their queues by 0.75.
 # eb_grant_ready takes 0.2, because the eviction buffer drives it straight from its promise
 # register, and the bank passes it to the free flag of stat_wake with one gate.
-# stat_dres and dres: the bank's decision passes the monitor's hit, which arrives at half of the
-# cycle, to the result without a register. The ports' and engines' queues only compare the
-# source and register the result, so they capture it in the last 0.32 of the cycle.
-# eb_alloc: the same decision, past the monitor's hit and the buffer's promise, allocates the
-# victim's entry without a register, and the buffer writes the record into that entry's
-# registers in the last 0.37 of the cycle.
+# stat_dres and dres: the bank forms its decision from its own registers and from inputs that
+# arrive by a quarter of the cycle (the monitor's registered hit, the buffer's promise and the
+# active masks), and drives the result without a register. The latest of them is the active
+# mask, whose selection and zero test come before the decision. The ports' and engines' queues
+# compare the source and register the result, and the port's write collector frees its slot
+# from it, in the last 0.45 of the cycle.
+# eb_alloc: the same decision, past the buffer's promise, allocates the victim's entry without a
+# register, and the buffer writes the record into that entry's registers in the last 0.37 of the
+# cycle. This split was set while the decision still waited for the monitor's hit.
 # eb_lookup and eb_claim: a miss looks its line up in the eviction buffer and claims the entry in
 # the same cycle. The bank drives the line from its D stage register, the buffer compares it with
 # every entry by 0.6 of the cycle, the bank forms the claim by 0.75, and the buffer registers it.
