@@ -108,8 +108,8 @@ Interfaces between units
      - bank, and eviction buffer for bypass writes, to the response router
      - whole-line response with per-beat error flags
    * - ``sbk_xmon_if``
-     - bank stage D to the exclusive monitor
-     - check and update
+     - bank stages C and D to the exclusive monitor
+     - check and update at D, lookup of the request at C one cycle ahead, registered answer
    * - ``sbk_eb_if``
      - bank to the eviction buffer
      - grant, reservation, lookup, forwarding claim, forwarded data, victim data
@@ -203,9 +203,9 @@ Pipeline
    * - T
      - arrays read; outputs registered with no logic behind them
    * - C
-     - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, write buffer read
+     - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, write buffer read, exclusive monitor lookup
    * - D
-     - accept or reject; data array access issued; MSHR allocate or merge; eviction buffer reservation; tag, state and directory writes; monitor and counter events
+     - accept or reject; data array access issued; MSHR allocate or merge; eviction buffer reservation; tag, state and directory writes; monitor update and counter events
    * - M
      - data array read; output registered behind a 4:1 macro mux
    * - E
@@ -218,6 +218,21 @@ The row read in such a cycle is never used, since T keeps its own copy while C h
 D uses the state as it stands at D.
 The MSHR and eviction buffer compares done at C are corrected at D for whatever the request one cycle ahead allocated, merged, reserved or retired, and quota and free counts are taken at D.
 This closes the window in which two requests to one missing line would allocate two MSHRs, or a request would miss an eviction buffer entry reserved one cycle earlier.
+
+The exclusive monitor's answer for the request at D comes from a register of the monitor, so the decision at D does not wait for the monitor.
+Each bank presents the port, AXI ID and line of its request at C, and a hold flag when D keeps its request for another cycle.
+The monitor looks up the request at C, or the one at D while D holds, in its registered entries, applies to that match the updates of the cycle, and registers the result for the next cycle.
+The updates come from the requests at D of every bank, taken in bank index order as they update the entries:
+
+* An exclusive read of the same port and ID accepted in this or another bank moves the pair's reservation to its own line, and the answer is a hit only when that is the line looked up. An exclusive write that enters D one cycle behind its exclusive read is the common case.
+* A performed write to the line, which only the same bank can hold, ends the reservation of another pair, and a successful exclusive write also ends its own pair's reservation.
+* A successful exclusive write of the same pair in a higher-numbered bank ends the reservation that a lower-numbered bank gave the pair in the same cycle.
+* An exclusive read of another pair that replaces the entry as the oldest reservation ends it.
+
+Requests that D rejects or holds, reads that are not exclusive and failed exclusive writes change nothing.
+The answer therefore equals a lookup of the request at D in the reservations as they stand in the cycle it is decided, and a bound assertion compares the two for every check.
+A request that C holds for a tag correction is looked up again in every cycle, because D is empty in the cycle after and takes it one cycle later.
+An accepted request at D updates the monitor in the cycle of its decision.
 
 Tag errors are found at C.
 A single-bit error holds the pipeline for one cycle while the corrected row replaces the raw one, and the request continues with it.

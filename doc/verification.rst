@@ -789,6 +789,7 @@ Bank
 
 The bank tests run at the default build unless the name ends in ``_small``.
 Every test ends by reading back every line it touched and by comparing the bank's counter events with the model.
+The bench's exclusive monitor registers its answer one cycle ahead from the request at C, or from the request at D while the bank holds D, and each cycle the answer is compared with a lookup of the request at D in the bench's reservations.
 
 .. list-table::
    :header-rows: 1
@@ -1011,7 +1012,7 @@ The front-end tests run at four banks with 12 partitions, so that IDs 12 to 15 a
      - every front-end test in one run
    * - ``frontend_xmon``, ``frontend_xmon_two_banks``
      - 1, 2
-     - the exclusive monitor alone with same-cycle checks and updates from every bank
+     - the exclusive monitor alone with same-cycle checks and updates from every bank, requests held at D and D left empty, and every answer looked up one cycle ahead compared with the model's reservations
 
 Registers and shared leaves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
