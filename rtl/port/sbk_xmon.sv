@@ -225,9 +225,9 @@ module sbk_xmon
 
   // The bank takes the answer for its request at D from hit_q, so that the decision at D does not
   // wait for the monitor. The answer is looked up one cycle ahead, for the request at C or, while D
-  // holds, for the one at D, and the updates of the cycle are applied to the matches exactly as
-  // they are applied to the entries: a clear drops the match, and an entry set in the cycle matches
-  // when the request that sets it has the pair and line looked up.
+  // holds, for the one at D, and the updates of the cycle are applied to the matches as they are
+  // applied to the entries. A clear drops the match, and an entry set in the cycle matches when the
+  // request that sets it has the pair and line looked up.
   logic [NUM_BANKS-1:0][  ENTRIES-1:0] c_match;
   logic [NUM_BANKS-1:0][  ENTRIES-1:0] d_match;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] sets_c;
