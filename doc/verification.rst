@@ -2279,7 +2279,8 @@ Units that needed more than two runs:
 * regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
 * evict failed global routing with its macros in a block at the middle of the die, then routed with 8,088 DRC violations at pins placed one track apart on a die edge too short for its 7,163 ports, and then met every criterion on a 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
 * bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup by -1.361 ns (slow) from the eviction buffer's promise of a free entry, then by -1.027 ns from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and by -1.174 ns on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
-* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion (port +0.191 ns slow setup, engines +0.459 ns). The split of 0.68 and 0.32 leaves their queues the last 0.32 of the cycle, and static timing of their synthesized netlists gave +1.29 ns and +1.36 ns on it at ideal clocks, without wires. Laid out again under the final constraints, engines meets, and port misses setup at the slow corner by 0.050 ns from ``dres`` into the write collector's free mask (``u_wcol.free_mask``), the figure in the table. A further run with the split at 0.67 and 0.33 gave the port -0.062 ns setup and -0.150 ns hold at the slow corner, the bank +0.016 ns and the engines +0.473 ns, so the constraints keep 0.68. The port is the one unit that fails ``make pnr``.
+* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion (port +0.191 ns slow setup, engines +0.459 ns). The split of 0.68 and 0.32 leaves their queues the last 0.32 of the cycle, and static timing of their synthesized netlists gave +1.29 ns and +1.36 ns on it at ideal clocks, without wires. Laid out again under the final constraints, engines meets, and port misses setup at the slow corner by 0.050 ns from ``dres`` into the write collector's free mask (``u_wcol.free_mask``), the figure in the table. A further run with the split at 0.67 and 0.33 gave the port -0.062 ns setup and -0.150 ns hold at the slow corner, the bank +0.016 ns and the engines +0.473 ns, so the constraints kept 0.68. The port is the one unit that fails ``make pnr``.
+The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45. No unit has been laid out under that split, so the figures of this section are those of the runs described above.
 
 Note that the synthesis of most units reported negative slack on its own estimate of the wires, which layout closed. The register block forms ``prdata`` from its inputs without a register, which is why ``prdata`` paths appear among its worst ones.
 
