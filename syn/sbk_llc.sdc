@@ -170,7 +170,7 @@ set unit_budgets {
   {xmon_c_line* 0.2 0.8}
   {xmon_hold 0.5 0.5}
   {xmon_hit* 0.2 0.8}
-  {xmon_commit* 0.6 0.4}
+  {xmon_commit* 0.55 0.45}
   {eb_grant_ready* 0.2 0.8}
   {stat_wake* 0.3 0.7}
   {stat_dres* 0.55 0.45}
@@ -221,8 +221,8 @@ set unit_budgets {
 # share, and it meets in the buffer's layout, whose ports count from the clock at its own
 # registers. The monitor drives its hit from a register, so it takes 0.2 as well. The hold of D
 # leaves the bank with its ready, by half of the cycle, and only selects the lookup that the
-# monitor registers. The bank's commit reaches the monitor by 0.6, one gate behind the decision
-# result, which leaves the monitor 0.4 to update its entries and the registered answers.
+# monitor registers. The bank's commit comes from the same decision as dres and takes its split,
+# which leaves the monitor 0.45 to update its entries and the registered answers.
 # The wake levels are registers but for the eviction buffer's free flag, one gate past its
 # registered grant, so wake and stat_wake take 0.3. A port's queue heads then settle by the
 # middle of the cycle, and the arbiter's choice reaches the bank's tag RAM address by 0.7 and the
