@@ -230,11 +230,11 @@ set unit_budgets {
 # eb_grant_ready takes 0.2, because the eviction buffer drives it straight from its promise
 # register, and the bank passes it to the free flag of stat_wake with one gate.
 # stat_dres and dres: the bank forms its decision from its own registers and from inputs that
-# arrive by a quarter of the cycle (the monitor's registered hit, the buffer's promise and the
-# active masks), and drives the result without a register. The latest of them is the active
-# mask, whose selection and zero test come before the decision. The ports' and engines' queues
-# compare the source and register the result, and the port's write collector frees its slot
-# from it, in the last 0.45 of the cycle.
+# arrive by a quarter of the cycle (the monitor's registered hit, the buffer's promise, the active
+# masks and the quotas), and drives the result without a register. The latest of them are the
+# masks and quotas, which are selected by partition before the decision. The ports' and engines'
+# queues compare the source and register the result, and the port's write collector frees its
+# slot from it, in the last 0.45 of the cycle.
 # eb_alloc: the same decision, past the buffer's promise, allocates the victim's entry without a
 # register, and the buffer writes the record into that entry's registers in the last 0.37 of the
 # cycle. This split was set while the decision still waited for the monitor's hit.
