@@ -384,6 +384,8 @@ An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, it
   A full match is claimed by the allocating MSHR, which receives the data once it is in the buffer.
   Forwarding reads leave the buffer one per cycle.
 * An entry is freed when its B has returned and no MSHR is still waiting to read it, including an MSHR that claims it in the cycle the B arrives.
+* The targets of bypass entries are completed one per cycle on the write-done channel, which is driven from registers.
+  The next target is picked a cycle ahead, so the first completion of an entry is offered 4 cycles after its downstream B handshake, and the targets of entries that wait together follow each other without a gap.
 * Entries for one line go downstream oldest first, and never two at once.
   Entries for different lines go in any order.
 

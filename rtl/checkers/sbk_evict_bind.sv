@@ -35,7 +35,8 @@ bind sbk_evict sbk_evict_sva #(
     .wb_b_idx       (wb.b_idx),
     .wdone_valid    (wdone.valid),
     .wdone_ready    (wdone.ready),
-    .wdone_rsp      (wdone.rsp)
+    .wdone_rsp      (wdone.rsp),
+    .wdone_owed     (acked[done_idx_q] && target_valid_q[done_idx_q][done_target_q])
 );
 
 bind sbk_dnm sbk_dnm_sva #(

@@ -45,7 +45,8 @@ module sbk_evict_sva
     // completions
     input logic     wdone_valid,
     input logic     wdone_ready,
-    input sbk_rsp_t wdone_rsp
+    input sbk_rsp_t wdone_rsp,
+    input logic     wdone_owed
 );
 
   localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
@@ -246,6 +247,10 @@ module sbk_evict_sva
   wdone_held :
   assert property (wdone_valid && !wdone_ready |=> wdone_valid && $stable(wdone_rsp))
   else $error("sbk_evict: write completion changed before it was taken");
+
+  wdone_for_owed_target :
+  assert property (wdone_valid |-> wdone_owed)
+  else $error("sbk_evict: write completion for a target that is not owed");
 
   wdone_is_write :
   assert property (wdone_valid |-> wdone_rsp.is_write &&

@@ -115,7 +115,6 @@ module sbk_evict
   entry_vec_t                      full_q;
   entry_vec_t                      clean_q;
   entry_vec_t                      error_q;
-  entry_vec_t                      poisoned_q;
   entry_vec_t                      pred_valid_q;
   entry_vec_t                      pred_hot_q      [EB_ENTRIES];
   entry_vec_t                      claim_q;
@@ -195,16 +194,25 @@ module sbk_evict
 
   // completions
   entry_vec_t                      done_cand;
-  logic                            done_active_q;
-  logic          [       EB_W-1:0] done_idx_q;
-  logic          [MAX_TARGETS-1:0] done_valid_q;
-  sbk_target_t   [MAX_TARGETS-1:0] done_targets_q;
-  logic                            done_error_q;
   logic          [       EB_W-1:0] done_ptr_q;
   logic          [       EB_W-1:0] done_pick;
-  logic          [   TARGET_W-1:0] done_target;
+  logic                            next_active_q;
+  logic          [       EB_W-1:0] next_idx_q;
+  logic          [MAX_TARGETS-1:0] next_valid_q;
+  sbk_target_t   [MAX_TARGETS-1:0] next_targets_q;
+  logic                            next_error_q;
+  logic          [   TARGET_W-1:0] next_target;
+  logic                            next_last;
+  logic                            next_move;
+  logic                            next_load;
+  logic                            done_active_q;
+  logic          [       EB_W-1:0] done_idx_q;
+  logic          [   TARGET_W-1:0] done_target_q;
+  logic          [     PORT_W-1:0] done_port_q;
+  logic          [     RTAG_W-1:0] done_rtag_q;
+  resp_e                           done_resp_q;
+  logic                            done_take;
   logic                            done_fire;
-  logic                            done_last;
 
   // interface arrays to vectors
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_in
@@ -384,7 +392,6 @@ module sbk_evict
       pred_valid_q <= '0;
       claim_q      <= '0;
       error_q      <= '0;
-      poisoned_q   <= '0;
     end else begin
       for (int e = 0; e < EB_ENTRIES; e++) begin
         unique case (state_q[e])
@@ -402,10 +409,7 @@ module sbk_evict
         if (claim_set[e]) claim_q[e] <= 1'b1;
         else if (forward_set[e]) claim_q[e] <= 1'b0;
 
-        if (ack_set[e]) begin
-          error_q[e]    <= wb.b_err;
-          poisoned_q[e] <= wb.b_poison;
-        end
+        if (ack_set[e]) error_q[e] <= wb.b_err || wb.b_poison;
 
         // the older entry of the line must see its B first
         if (pred_valid_q[e] && |(ack_set & pred_hot_q[e])) pred_valid_q[e] <= 1'b0;
@@ -420,7 +424,7 @@ module sbk_evict
         end
       end
 
-      if (done_fire) target_valid_q[done_idx_q][done_target] <= 1'b0;
+      if (done_fire) target_valid_q[done_idx_q][done_target_q] <= 1'b0;
     end
   end
 
@@ -540,43 +544,75 @@ module sbk_evict
   assign wb.b_line      = line_q[wb.b_idx];
 
   // bypass write completions, one target per cycle
+  // The next target is picked a cycle ahead into the done registers, which drive the response
+  // channel alone. An entry in either stage is left out of the pick, since its target bits clear
+  // only as its completions are taken.
   always_comb begin
     for (int e = 0; e < EB_ENTRIES; e++) begin
-      done_cand[e] = acked[e] && pending_targets[e];
+      done_cand[e] = acked[e] && pending_targets[e]
+          && !(next_active_q && next_idx_q == EB_W'(e))
+          && !(done_active_q && done_idx_q == EB_W'(e));
     end
   end
 
   assign done_pick   = next_entry(done_cand, done_ptr_q);
-  assign done_target = first_target(done_valid_q);
+  assign next_target = first_target(next_valid_q);
+  assign next_last   = (next_valid_q & ~(MAX_TARGETS'(1) << next_target)) == '0;
   assign done_fire   = done_active_q && wdone.ready;
-  assign done_last   = (done_valid_q & ~(MAX_TARGETS'(1) << done_target)) == '0;
+  assign done_take   = !done_active_q || wdone.ready;
+  assign next_move   = next_active_q && done_take;
+  assign next_load   = (!next_active_q || (next_move && next_last)) && |done_cand;
 
-  // The picked entry's targets and error are copied when it is picked, so the completion is formed
-  // from local registers. The entry is acknowledged by then, so neither changes in the entry
-  // except for the targets that this copy retires.
+  // The picked entry's targets and error are copied when it is picked. The entry is acknowledged
+  // by then, so neither changes in the entry except for the targets that this copy retires.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      done_active_q <= 1'b0;
-      done_idx_q    <= '0;
+      next_active_q <= 1'b0;
+      next_idx_q    <= '0;
+      next_valid_q  <= '0;
       done_ptr_q    <= '0;
-      done_valid_q  <= '0;
-    end else if (!done_active_q) begin
-      if (|done_cand) begin
-        done_active_q <= 1'b1;
-        done_idx_q    <= done_pick;
-        done_ptr_q    <= done_pick + 1'b1;
-        done_valid_q  <= target_valid_q[done_pick];
-      end
-    end else if (done_fire) begin
-      done_valid_q[done_target] <= 1'b0;
-      if (done_last) done_active_q <= 1'b0;
+    end else if (next_load) begin
+      next_active_q <= 1'b1;
+      next_idx_q    <= done_pick;
+      next_valid_q  <= target_valid_q[done_pick];
+      done_ptr_q    <= done_pick + 1'b1;
+    end else if (next_move) begin
+      next_valid_q[next_target] <= 1'b0;
+      if (next_last) next_active_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!done_active_q && |done_cand) begin
-      done_targets_q <= targets_q[done_pick];
-      done_error_q   <= error_q[done_pick] || poisoned_q[done_pick];
+    if (next_load) begin
+      next_targets_q <= targets_q[done_pick];
+      next_error_q   <= error_q[done_pick];
+    end
+  end
+
+  // done registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_active_q <= 1'b0;
+      done_idx_q    <= '0;
+      done_target_q <= '0;
+    end else if (done_take) begin
+      done_active_q <= next_active_q;
+      done_idx_q    <= next_idx_q;
+      done_target_q <= next_target;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_move) begin
+      done_port_q <= next_targets_q[next_target].port;
+      done_rtag_q <= next_targets_q[next_target].rtag;
+      if (next_error_q || next_targets_q[next_target].poisoned) begin
+        done_resp_q <= RESP_SLVERR;
+      end else if (next_targets_q[next_target].exokay) begin
+        done_resp_q <= RESP_EXOKAY;
+      end else begin
+        done_resp_q <= RESP_OKAY;
+      end
     end
   end
 
@@ -584,15 +620,9 @@ module sbk_evict
     wdone.valid        = done_active_q;
     wdone.rsp          = '0;
     wdone.rsp.is_write = 1'b1;
-    wdone.rsp.port     = done_targets_q[done_target].port;
-    wdone.rsp.rtag     = done_targets_q[done_target].rtag;
-    if (done_error_q || done_targets_q[done_target].poisoned) begin
-      wdone.rsp.resp = RESP_SLVERR;
-    end else if (done_targets_q[done_target].exokay) begin
-      wdone.rsp.resp = RESP_EXOKAY;
-    end else begin
-      wdone.rsp.resp = RESP_OKAY;
-    end
+    wdone.rsp.port     = done_port_q;
+    wdone.rsp.rtag     = done_rtag_q;
+    wdone.rsp.resp     = done_resp_q;
   end
 
 endmodule
