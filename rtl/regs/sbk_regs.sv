@@ -150,7 +150,7 @@ module sbk_regs
   logic         [     REG_ADDR_W-1:0]            address;
   logic                                          access;
   logic                                          write_access;
-  logic                                          read_access;
+  logic                                          read_setup;
   logic         [          REG_W-1:0]            strobe_bits;
   logic         [          REG_W-1:0]            command;
   logic         [          REG_W-1:0]            read_data;
@@ -213,7 +213,6 @@ module sbk_regs
   assign address = {apb.paddr[REG_ADDR_W-1:2], 2'b00};
   assign access = apb.psel && apb.penable && ready_q;
   assign write_access = access && apb.pwrite;
-  assign read_access = access && !apb.pwrite;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_strobe
     assign strobe_bits[lane*8+:8] = {8{apb.pstrb[lane]}};
@@ -240,16 +239,19 @@ module sbk_regs
   assign apb.pready  = ready_q && rst_n;
   assign apb.pslverr = 1'b0;
 
-  // Read data is taken from paddr in every cycle of an access before the completing one, so the
-  // read mux ends in a register. The status levels are narrow and are read in the access phase
-  // itself through a select taken at the same time, so STATUS.INIT_DONE never lags the ports.
+  // Read data is taken from paddr in every cycle of a read before the completing one, and is
+  // cleared in every other cycle, so prdata comes from registers and needs no gate on the access.
+  // The status levels are narrow and are read in the access phase itself through a select taken
+  // at the same time, so STATUS.INIT_DONE never lags the ports.
+  assign read_setup  = apb.psel && !apb.pwrite && !access;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_q        <= '0;
       live_select_q <= '0;
-    end else if (apb.psel && !access) begin
-      read_q        <= read_data;
-      live_select_q <= live_select;
+    end else begin
+      read_q        <= read_setup ? read_data : '0;
+      live_select_q <= read_setup ? live_select : '0;
     end
   end
 
@@ -274,7 +276,7 @@ module sbk_regs
       ({REG_W{live_select_q.lock_status}} & lock_status_word) |
       ({REG_W{live_select_q.maint_status}} & maint_status_word);
 
-  assign apb.prdata = read_access ? (read_q | live_data) : '0;
+  assign apb.prdata = read_q | live_data;
 
   // plain read-write registers
   always_ff @(posedge clk) begin
