@@ -99,17 +99,19 @@ module sbk_regs
     logic [REG_W-EVENT_COUNT_W-1:0] high;
     logic [REG_W-EVENT_COUNT_W-1:0] high_next;
     logic high_full;
+    logic [REG_W-1:0] sum;
     low_sum = {1'b0, count[EVENT_COUNT_W-1:0]} + {1'b0, events};
     high = count[REG_W-1:EVENT_COUNT_W];
     high_next = high + 1'b1;
     high_full = &high;
     if (!low_sum[EVENT_COUNT_W]) begin
-      return {high, low_sum[EVENT_COUNT_W-1:0]};
+      sum = {high, low_sum[EVENT_COUNT_W-1:0]};
     end else if (high_full) begin
-      return '1;
+      sum = '1;
     end else begin
-      return {high_next, low_sum[EVENT_COUNT_W-1:0]};
+      sum = {high_next, low_sum[EVENT_COUNT_W-1:0]};
     end
+    return sum;
   endfunction
 
   // slot and counter of each word of the UMON_CNT block
