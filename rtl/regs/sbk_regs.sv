@@ -242,7 +242,7 @@ module sbk_regs
   assign apb.pslverr = 1'b0;
 
   // Read data is taken from paddr in every cycle of a read before the completing one, and is
-  // cleared in every other cycle, so prdata comes from registers and needs no gate on the access.
+  // cleared in every other cycle, so no APB input reaches prdata.
   // The status levels are narrow and are read in the access phase itself through a select taken
   // at the same time, so STATUS.INIT_DONE never lags the ports.
   assign read_setup  = apb.psel && !apb.pwrite && !access;
