@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 """Apply each planted fault of the mutants table to a copy of rtl/ and run the test that must catch it.
 
+Every run reads a snapshot of the sources taken at the start (rtl/ and what the tests' make targets
+read: the Makefile, dv/, tools/, sw/ and syn/), so that edits made during the run reach none of them.
+
 A fault is killed when its test fails, a cycle watchdog of the testbench included. A copy that does
 not build, a text that is gone or found on several lines, a test that fails on the clean copy, a run
 stopped by the wall clock or by the log limit are no kill.
@@ -61,11 +64,28 @@ def folder_bytes(path):
     return total
 
 
-def run_capped(command, log, watch, timeout, limit):
-    """Run a command in its own process group. Returns its exit code, "timeout" or "log limit"."""
+# what the make targets of the tests read besides rtl/
+TREE_FILES = ("Makefile",)
+TREE_FOLDERS = ("dv", "tools", "sw", "syn")
+
+
+def take_snapshot(tree):
+    """Copies rtl/ and what the tests read into tree. Returns the copy of rtl/."""
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for name in TREE_FILES:
+        shutil.copy2(name, tree / name)
+    for name in TREE_FOLDERS:
+        shutil.copytree(name, tree / name, ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copytree("rtl", tree / "rtl")
+    return tree / "rtl"
+
+
+def run_capped(command, log, watch, timeout, limit, tree):
+    """Run a command in tree, in its own process group. Returns its exit code, "timeout" or "log limit"."""
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                stdin=subprocess.DEVNULL, start_new_session=True,
-                               env=child_environment())
+                               env=child_environment(), cwd=tree)
     start = time.monotonic()
     outcome = None
     while process.poll() is None:
@@ -149,11 +169,13 @@ def check_clean(test, clean, folder, make, timeout, limit):
     """Build and run a test on the clean copy. Returns None when it passes, else the reason."""
     build = folder / "build"
     log_path = folder / f"clean-{test}.log"
+    tree = clean.parent
     with log_path.open("wb") as log:
         status = run_capped(make_command(make, test, clean, build, "SIM_BUILD_ONLY=1"),
-                            log, folder, timeout, limit)
+                            log, folder, timeout, limit, tree)
         if status == 0:
-            status = run_capped(make_command(make, test, clean, build), log, folder, timeout, limit)
+            status = run_capped(make_command(make, test, clean, build), log, folder, timeout, limit,
+                                tree)
     shutil.rmtree(build, ignore_errors=True)
     return None if status == 0 else f"{status} (see {log_path})"
 
@@ -188,18 +210,20 @@ def run_row(row, clean, build, make, timeout, limit, history, clean_failures):
             command = make_command(make, row["test"], rtl, folder / "build")
             # a test whose commands never name the copy cannot see the fault
             plan = subprocess.run(command[:1] + ["-n"] + command[1:], capture_output=True,
-                                  text=True, check=False, env=child_environment())
+                                  text=True, check=False, env=child_environment(),
+                                  cwd=clean.parent)
             if str(rtl.resolve()) not in plan.stdout:
                 log.write((plan.stdout + plan.stderr).encode())
                 return identifier, "test ignores RTL", note, log_path
 
             # the clean copy built, so a build error here is the fault's own
             log.flush()
-            status = run_capped(command + ["SIM_BUILD_ONLY=1"], log, folder, timeout, limit)
+            status = run_capped(command + ["SIM_BUILD_ONLY=1"], log, folder, timeout, limit,
+                                clean.parent)
             if status != 0:
                 return identifier, "build error" if isinstance(status, int) else status, note, log_path
 
-            status = run_capped(command, log, folder, timeout, limit)
+            status = run_capped(command, log, folder, timeout, limit, clean.parent)
         finally:
             shutil.rmtree(folder, ignore_errors=True)
     if isinstance(status, str):
@@ -246,10 +270,9 @@ def main():
     (build / "logs").mkdir(parents=True, exist_ok=True)
     limit = args.limit_mb * 1000 * 1000
 
-    # every copy starts from one snapshot, so edits made in rtl/ during the run reach none of them
-    clean = build / "clean" / "rtl"
-    shutil.rmtree(clean.parent, ignore_errors=True)
-    shutil.copytree("rtl", clean)
+    # every copy starts from one snapshot, and every run reads the snapshot's Makefile and testbenches,
+    # so edits made during the run reach none of them
+    clean = take_snapshot(build.resolve() / "clean")
     history = History(table)
 
     jobs = max(1, args.jobs)
