@@ -24,8 +24,10 @@ PREREQ_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 include tools/tools.mk
 
 # every fragment below dv/ appends to TESTS and defines test-NAME, and may append to TEST_PREREQS
-# the builds that several of its tests share
+# the builds that several of its tests share; a test it also appends to TESTS_LONG runs in
+# make test-long instead of make test
 TESTS :=
+TESTS_LONG :=
 TEST_PREREQS :=
 FRAGMENTS := $(sort $(shell find dv -name '*.mk' 2>/dev/null))
 include $(FRAGMENTS)
@@ -34,7 +36,8 @@ include $(FRAGMENTS)
 
 help:
 	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
-	@echo "make test     every test in TESTS (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "make test     every test in TESTS but those of TESTS_LONG (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
 	@echo "make durations  copies the test durations of the last make test to $(TEST_MEASURED)"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make model    protocol models (outside CI)"
@@ -139,7 +142,16 @@ test:
 	fi
 	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs \
 	  --durations $(TEST_BUILD)/durations.txt $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) \
-	  $(TESTS)
+	  $(filter-out $(TESTS_LONG),$(TESTS))
+
+# the long forms, with logs of their own
+.PHONY: test-long
+test-long:
+	@test -z "$(filter-out $(TESTS),$(TESTS_LONG))" || { echo "test-long: not tests: $(filter-out $(TESTS),$(TESTS_LONG))"; exit 1; }
+	@mkdir -p $(TEST_BUILD)/long-logs
+	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/long-logs \
+	  --durations $(TEST_BUILD)/durations.txt $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) \
+	  $(TESTS_LONG)
 
 # copies the durations of the last complete make test into TEST_MEASURED
 .PHONY: durations

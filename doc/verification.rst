@@ -7,7 +7,7 @@ Testbenches of their own check the units with the most state: the port front end
 The reference model and the benches' own models are written from the interface specification, so no expected value is taken from the RTL.
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
-Every test is a make target (``make test-NAME``), and ``make test`` runs them all.
+Every test is a make target (``make test-NAME``), and ``make test`` runs them all but the long forms of `Long forms`_, which ``make test-long`` runs outside CI.
 The status of each test is the result of the last full ``make test`` run, as reported in the README.
 
 Testbenches
@@ -1225,6 +1225,36 @@ Every request an engine sends must be one that its command makes, and only once.
    * - ``engine_all_proof``
      - 19
      - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
+
+Long forms
+~~~~~~~~~~
+
+``make test`` leaves out the tests below, and ``make test-long`` runs them.
+A monitor or allocation test at the top level spends most of its cycles waiting for epoch ends, because an epoch lasts at least 65,536 cycles (interface specification, section Counters and epochs), so each build of such a test costs minutes in the simulator.
+A build stays in CI where it adds a shape that no other test in CI checks, and leaves where its state is the same as that of a build or a unit test that stays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 32 42
+
+   * - Test
+     - What runs in CI instead
+     - Why the long form adds no new state
+   * - ``top_umon_counters_max``
+     - ``top_umon_counters`` at default, min and b2s4, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
+     - The 64 sampled sets change only the set decode and depth of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
+   * - ``top_umon_counters_p8``
+     - ``top_umon_counters_min`` and ``top_umon_counters_b2s4``, both at 8 partitions
+     - The min and b2s4 builds also have 8 partitions, so they bind slot 6 to partition 9, above the build, as the p8 build does.
+   * - ``top_umon_counters_b1``
+     - ``top_umon_counters_min`` (one bank), ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``, ``umon_atd_reset_b1_s64``, ``umon_ctr_random_b1``
+     - One bank at the top level runs in the min build. One bank at 64 sampled sets is checked by the unit tests of both monitor blocks.
+   * - ``top_umon_counters_s16``
+     - ``top_umon_counters_min`` (16 sampled sets, 8 ways), ``umon_atd_random_b4_s16``
+     - A directory has 16 entries whatever ``NUM_WAYS`` is, so 8 ways change nothing in the monitor, and 16 sampled sets at four banks are checked by the unit test.
+   * - ``top_alloc_epochs_b2s4``
+     - ``top_alloc_epochs`` at the default build, ``alloc_engine_w4`` (4 ways, 8 partitions)
+     - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
 
 Cover points
 ------------

@@ -23,3 +23,12 @@ UMON_TESTS := \
   top_perf_realloc_stall:default:53 \
   top_isolation_umon:default:54
 $(foreach t,$(UMON_TESTS),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4))))
+
+# Long forms, run by make test-long and left out of make test. The test plan gives each one's
+# reason and where the test now runs in CI.
+TESTS_LONG += \
+  top_umon_counters_max \
+  top_umon_counters_p8 \
+  top_umon_counters_b1 \
+  top_umon_counters_s16 \
+  top_alloc_epochs_b2s4
