@@ -127,6 +127,43 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - SECDED codecs, RAM wrappers, FIFO
      - Code checks against the construction rule, array models, a queue model and one proof.
 
+Simulators
+~~~~~~~~~~
+
+The simulator of ``make test`` runs every test and gives its result.
+Verilator runs the top-level tests a second time for line, branch and cover point coverage, because the simulator records none.
+Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and concurrent assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Runs
+     - Tool
+     - Assertions
+   * - ``make test``, top-level harness at the default, m4, p8, min, max and b2s4 builds
+     - the simulator, through its Verilator-compatible build
+     - every checker of ``rtl/sbk_sva.f``, bound into the design of each build
+   * - ``make test``, unit testbenches
+     - the simulator
+     - the checkers of the unit under test, bound by each bench
+   * - ``make test-long``
+     - the simulator, as ``make test``
+     - as ``make test``
+   * - ``make coverage-run``, in CI at the default and min builds
+     - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``)
+     - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass there, because Verilator holds no unknown values.
+   * - ``bank_verilator`` in ``make test``
+     - Verilator (``--assert``)
+     - the checkers of the bank bench
+   * - ``make formal``
+     - SymbiYosys
+     - the properties of the proof harnesses (see `Formal proofs`_)
+
+The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
+The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
+The four long forms that CI runs only in the coverage run (see `Long forms`_) therefore leave no checker without a run in the simulator in CI.
+
 Tests
 -----
 
@@ -1229,9 +1266,18 @@ Every request an engine sends must be one that its command makes, and only once.
 Long forms
 ~~~~~~~~~~
 
-``make test`` leaves out the tests below, and ``make test-long`` runs them.
-A monitor or allocation test at the top level spends most of its cycles waiting for epoch ends, because an epoch lasts at least 65,536 cycles (interface specification, section Counters and epochs), so each build of such a test costs minutes in the simulator.
-A build stays in CI where it adds a shape that no other test in CI checks, and leaves where its state is the same as that of a build or a unit test that stays.
+``make test`` leaves out the tests below, and ``make test-long`` runs them in the simulator.
+A monitor or allocation test at the top level spends most of its cycles waiting for epoch ends, because an epoch lasts at least 65,536 cycles (interface specification, section Counters and epochs), and EPOCH_LEN cannot make it shorter, so each build of such a test costs minutes in the simulator.
+``top_umon_counters`` runs 136,460 cycles at the default build, most of them waiting for its two epoch ends (the first at cycle 65,536 after INIT_DONE, the second 70,004 cycles later), and ``top_alloc_epochs`` runs six epochs, about 400,000 cycles.
+Its six epochs are not repeats, because each one programs a case of its own (a pinned way, a repeated slot, minima above the pool, a recovery and ties), so the test keeps all six.
+
+Four of them stay in CI in another form.
+At the default and min builds, the coverage run of ``.ci/run`` (``make coverage-run`` with ``COV_BUILDS="default min"``) runs the same test with its own seed in the Verilator build of the harness, with the same bound checkers and a failed run failing the step (see `Simulators`_ and `Coverage`_).
+That run gives both the result and the coverage of the test, so only its second run, in the simulator, leaves CI.
+Verilator ran ``top_umon_counters`` in 90 s of CPU where the simulator took 262 s, both at sources b2db2b3 on the shared machine at a load average of 8 to 15.
+
+The other builds leave CI where their state is the same as that of a build or a unit test that stays, and a build stays where it adds a shape that no other test in CI checks.
+``top_umon_counters_b2s4`` stays in ``make test``, because it is the only monitor counter test at two banks and the only one in which every set is sampled.
 
 .. list-table::
    :header-rows: 1
@@ -1240,8 +1286,14 @@ A build stays in CI where it adds a shape that no other test in CI checks, and l
    * - Test
      - What runs in CI instead
      - Why the long form adds no new state
+   * - ``top_umon_counters``, ``top_umon_counters_min``
+     - the same tests in the coverage run of the default and min builds
+     - The checks and seeds are those of ``make test``, and the coverage run fails on a failed run.
+   * - ``top_alloc_epochs``, ``top_alloc_epochs_min``
+     - the same tests in the coverage run of the default and min builds
+     - As above.
    * - ``top_umon_counters_max``
-     - ``top_umon_counters`` at default, min and b2s4, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
+     - ``top_umon_counters`` at default and min in the coverage run and at b2s4 in ``make test``, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
      - The 64 sampled sets change only the set decode and depth of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
    * - ``top_umon_counters_p8``
      - ``top_umon_counters_min`` and ``top_umon_counters_b2s4``, both at 8 partitions
@@ -1253,7 +1305,7 @@ A build stays in CI where it adds a shape that no other test in CI checks, and l
      - ``top_umon_counters_min`` (16 sampled sets, 8 ways), ``umon_atd_random_b4_s16``
      - A directory has 16 entries whatever ``NUM_WAYS`` is, so 8 ways change nothing in the monitor, and 16 sampled sets at four banks are checked by the unit test.
    * - ``top_alloc_epochs_b2s4``
-     - ``top_alloc_epochs`` at the default build, ``alloc_engine_w4`` (4 ways, 8 partitions)
+     - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
      - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
 
 Cover points
@@ -2058,6 +2110,7 @@ Coverage
 ``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
 ``make coverage`` is ``make coverage-build``, which copies the sources and makes the builds side by side, followed by ``make coverage-run``, which runs the tests and writes the summary.
 CI makes the builds while ``make test`` runs, since they share nothing.
+Its runs of the default and min builds are also the CI runs of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs`` and ``top_alloc_epochs_min``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
 ``COV_BUILD_JOBS`` (2 unless set) sets the compile jobs of each build and ``COV_JOBS`` (3 unless set) the tests run at once.
 ``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.

@@ -32,3 +32,11 @@ TESTS_LONG += \
   top_umon_counters_b1 \
   top_umon_counters_s16 \
   top_alloc_epochs_b2s4
+
+# Their simulator runs are long forms too, while CI runs each of them once in the coverage run of
+# its harness build, which gives both its result and its coverage.
+TESTS_LONG += \
+  top_umon_counters \
+  top_umon_counters_min \
+  top_alloc_epochs \
+  top_alloc_epochs_min
