@@ -90,7 +90,9 @@ TOP_PRESENT := $(wildcard $(TOP_FILE))$(shell grep -sqx 'top/sbk_llc.sv' $(DESIG
 LEAF_LINT_TARGETS := $(addprefix lint-leaf-,$(LEAF_INDEXES))
 TOP_LINT_TARGETS := $(addprefix lint-top-,$(LINT_BUILDS))
 
-lint: $(LEAF_LINT_TARGETS) $(if $(TOP_PRESENT),$(TOP_LINT_TARGETS) lint-sva,lint-no-top)
+# Each build is linted by Verilator and by slang in targets of their own, so that make -j runs them
+# side by side.
+lint: $(if $(TOP_PRESENT),lint-sva $(TOP_LINT_TARGETS),lint-no-top) $(LEAF_LINT_TARGETS)
 	@echo "lint: done"
 
 lint-leaves: $(LEAF_LINT_TARGETS)
@@ -101,26 +103,44 @@ lint-no-top:
 elab-no-top:
 	@echo "elab: NOTE $(TOP_FILE) does not exist yet, so only the shared leaves were checked"
 
-lint-leaf-%:
-	@echo "lint: $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
+lint-leaf-%: lint-verilator-leaf-% lint-slang-leaf-%
+	@true
+
+lint-verilator-leaf-%:
+	@echo "lint: Verilator $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
 	@$(VERILATOR_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) \
 	  --top-module $(call leaf_top,$(word $*,$(LEAF_LINT))) \
 	  $(addprefix -G,$(call leaf_params,$(word $*,$(LEAF_LINT))))
+
+lint-slang-leaf-%:
+	@echo "lint: slang $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
 	@$(SLANG_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) \
 	  --top $(call leaf_top,$(word $*,$(LEAF_LINT))) \
 	  $(addprefix -G,$(call leaf_params,$(word $*,$(LEAF_LINT))))
 
-lint-top-%:
-	@echo "lint: $(TOP) $* build $(LINT_PARAMS_$*)"
+lint-top-%: lint-verilator-top-% lint-slang-top-%
+	@true
+
+lint-verilator-top-%:
+	@echo "lint: Verilator $(TOP) $* build $(LINT_PARAMS_$*)"
 	@$(VERILATOR_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) --top-module $(TOP) \
 	  $(addprefix -G,$(LINT_PARAMS_$*))
+
+lint-slang-top-%:
+	@echo "lint: slang $(TOP) $* build $(LINT_PARAMS_$*)"
 	@$(SLANG_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) --top $(TOP) \
 	  $(addprefix -G,$(LINT_PARAMS_$*))
 
 # the bound checkers with the design at its default build
-lint-sva:
-	@echo "lint: $(TOP) default build with the bound checkers"
+lint-sva: lint-verilator-sva lint-slang-sva
+	@true
+
+lint-verilator-sva:
+	@echo "lint: Verilator $(TOP) default build with the bound checkers"
 	@$(VERILATOR_LINT) -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES)) --top-module $(TOP)
+
+lint-slang-sva:
+	@echo "lint: slang $(TOP) default build with the bound checkers"
 	@$(SLANG_LINT) -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES)) --top $(TOP)
 
 # test
