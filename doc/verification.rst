@@ -162,7 +162,7 @@ Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and
 
 The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
 The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
-The four long forms that CI runs only in the coverage run (see `Long forms`_) therefore leave no checker without a run in the simulator in CI.
+The six long forms that CI runs only in the coverage run (see `Long forms`_) therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
 
 Tests
 -----
@@ -1271,10 +1271,11 @@ A monitor or allocation test at the top level spends most of its cycles waiting 
 ``top_umon_counters`` runs 136,460 cycles at the default build, most of them waiting for its two epoch ends (the first at cycle 65,536 after INIT_DONE, the second 70,004 cycles later), and ``top_alloc_epochs`` runs six epochs, about 400,000 cycles.
 Its six epochs are not repeats, because each one programs a case of its own (a pinned way, a repeated slot, minima above the pool, a recovery and ties), so the test keeps all six.
 
-Four of them stay in CI in another form.
+Six of them stay in CI in another form.
 At the default and min builds, the coverage run of ``.ci/run`` (``make coverage-run`` with ``COV_BUILDS="default min"``) runs the same test with its own seed in the Verilator build of the harness, with the same bound checkers and a failed run failing the step (see `Simulators`_ and `Coverage`_).
 That run gives both the result and the coverage of the test, so only its second run, in the simulator, leaves CI.
 Verilator ran ``top_umon_counters`` in 90 s of CPU where the simulator took 262 s, both at sources b2db2b3 on the shared machine at a load average of 8 to 15.
+In the simulator ``top_isolation_umon`` took 358 s of CPU and ``top_perf_realloc_stall`` 309 s (``make test JOBS=2`` on those two and two other tests at sources 8e7a351, load average 21 to 35).
 
 The other builds leave CI where their state is the same as that of a build or a unit test that stays, and a build stays where it adds a shape that no other test in CI checks.
 ``top_umon_counters_b2s4`` stays in ``make test``, because it is the only monitor counter test at two banks and the only one in which every set is sampled.
@@ -1292,6 +1293,9 @@ The other builds leave CI where their state is the same as that of a build or a 
    * - ``top_alloc_epochs``, ``top_alloc_epochs_min``
      - the same tests in the coverage run of the default and min builds
      - As above.
+   * - ``top_isolation_umon``, ``top_perf_realloc_stall``
+     - the same tests in the coverage run of the default build
+     - As above. Their targets are checked there as in ``make test`` (no extra miss, no stall cycle), and the figures of `Measurements`_ come from ``make test-NAME`` in the simulator.
    * - ``top_umon_counters_max``
      - ``top_umon_counters`` at default and min in the coverage run and at b2s4 in ``make test``, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
      - The 64 sampled sets change only the set decode and depth of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
@@ -2057,7 +2061,7 @@ Measurements
 ------------
 
 Each target is measured by a top-level test at the default build.
-The figures below were taken from runs of ``make test-NAME``, which runs the test with the same seed and build as ``make test``.
+The figures below were taken from runs of ``make test-NAME``, which runs the test in the simulator with the seed and build of its row in the test tables. ``top_isolation_umon`` and ``top_perf_realloc_stall`` are long forms (see `Long forms`_), which CI runs in the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -2110,7 +2114,7 @@ Coverage
 ``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
 ``make coverage`` is ``make coverage-build``, which copies the sources and makes the builds side by side, followed by ``make coverage-run``, which runs the tests and writes the summary.
 CI makes the builds while ``make test`` runs, since they share nothing.
-Its runs of the default and min builds are also the CI runs of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs`` and ``top_alloc_epochs_min``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
+Its runs of the default and min builds are also the CI runs of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon`` and ``top_perf_realloc_stall``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
 ``COV_BUILD_JOBS`` (2 unless set) sets the compile jobs of each build and ``COV_JOBS`` (3 unless set) the tests run at once.
 ``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.

@@ -39,4 +39,6 @@ TESTS_LONG += \
   top_umon_counters \
   top_umon_counters_min \
   top_alloc_epochs \
-  top_alloc_epochs_min
+  top_alloc_epochs_min \
+  top_perf_realloc_stall \
+  top_isolation_umon
