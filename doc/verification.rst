@@ -373,6 +373,7 @@ Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Requests to one sampled set are issued one at a time, so that the model sees them in the order of the monitor.
+Eleven of these tests are long forms, which ``make test`` leaves to ``make test-long``, and six of them run in CI in the coverage run (see `Long forms`_).
 
 .. list-table::
    :header-rows: 1
@@ -2183,6 +2184,43 @@ The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, becau
 
 The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
 
+CI time
+-------
+
+``.ci/run`` starts every check at once on a job count equal to the machine's cores.
+``make test``, the coverage runs and the planted faults share one job slot per core.
+Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one.
+The steps are bound by CPU, so on a machine of two cores the run takes about half the CPU seconds of all its steps, and the last steps to finish add to that.
+
+The figures of the table were measured on the shared 8-core machine, with the load average given, so wall-clock times are longer than on an idle machine and CPU seconds are the better measure.
+"Before" is the run of ``.ci/run`` at sources b2db2b3 on an idle 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Step
+     - Before
+     - Now
+   * - ``make test``
+     - 315 tests, 1,527 s on 8 jobs, 9,772 s of CPU, of which ``top_alloc_epochs`` in three builds took 1,289 s and ``top_umon_counters`` in seven builds 1,332 s
+     - 304 tests. The 11 long forms leave it (see `Long forms`_), together with the simulator builds ``umon_b1`` and ``umon_s16`` that only they use (93 s of CPU each, as measured for the default build). By the figures of that run and the runs below, that takes about 3,200 s of CPU off, leaving about 6,500 s.
+   * - ``make lint``
+     - 1,322 s at the lowest priority beside the tests
+     - 261 s of CPU and 341 s of wall clock at one job (``make lint -j1``, load average about 13). Verilator takes 240 s of it on the seven builds and the checkers (about 30 s each), 13 s on the 13 leaves, and slang 8 s on all 21. Verilator and slang now run in targets of their own, and lint runs at the normal priority, so it no longer waits for a core behind the tests.
+   * - coverage builds
+     - 1,871 s at the lowest priority
+     - unchanged: 1,135 s of CPU for the default build (1,253 s of wall clock at two compile jobs, load average 11 to 30, 140 MB of generated C++) and 530 s for the min build (515 s)
+   * - coverage runs
+     - 292 s
+     - COVERAGE_RUN_FIGURES
+   * - planted faults
+     - 132 s
+     - unchanged in time. The runs now read a copy of the Makefile and testbenches taken at the start.
+
+Estimate for two cores, in CPU seconds: ``make test`` about 6,500, coverage builds 1,665 and runs COVERAGE_RUN_CPU, lint 261, synthesis lint about 24, planted faults at most 1,056 (132 s on 8 jobs), and the proofs at least 3,455 (``port.ci``, ``data.word0``, ``port.progress`` and ``order.ci`` as measured in the run before, the other 12 proofs not measured).
+The sum, ESTIMATE_SUM s, halved gives about ESTIMATE_MIN minutes on two cores, ESTIMATE_VERDICT.
+
 Layout
 ------
 
@@ -2399,7 +2437,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - patrol scrub with no traffic in the b2s4 build
      - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
    * - layout of the whole block in one run
