@@ -2213,13 +2213,17 @@ The figures of the table were measured on the shared 8-core machine, with the lo
      - unchanged: 1,135 s of CPU for the default build (1,253 s of wall clock at two compile jobs, load average 11 to 30, 140 MB of generated C++) and 530 s for the min build (515 s)
    * - coverage runs
      - 292 s
-     - COVERAGE_RUN_FIGURES
+     - the same 112 tests, now the only CI runs of six long forms: 3,062 s of CPU and 1,890 s of wall clock at two jobs (``make coverage-run COV_BUILDS="default min" COV_JOBS=2`` at sources 8e7a351, load average 14 to 27), every run passed and every target met. The six long forms took 1,127 s of that CPU, ``top_alloc_epochs`` the most with 485 s (620 s of wall clock).
    * - planted faults
      - 132 s
      - unchanged in time. The runs now read a copy of the Makefile and testbenches taken at the start.
 
-Estimate for two cores, in CPU seconds: ``make test`` about 6,500, coverage builds 1,665 and runs COVERAGE_RUN_CPU, lint 261, synthesis lint about 24, planted faults at most 1,056 (132 s on 8 jobs), and the proofs at least 3,455 (``port.ci``, ``data.word0``, ``port.progress`` and ``order.ci`` as measured in the run before, the other 12 proofs not measured).
-The sum, ESTIMATE_SUM s, halved gives about ESTIMATE_MIN minutes on two cores, ESTIMATE_VERDICT.
+Estimate for two cores, in CPU seconds: ``make test`` about 6,500, coverage builds 1,665 and runs 3,062 (2,336 at most on the idle machine, 292 s on 8 jobs), lint 261, synthesis lint about 24, planted faults at most 1,056 (132 s on 8 jobs), and the proofs at least 3,455 (``port.ci``, ``data.word0``, ``port.progress`` and ``order.ci`` as measured in the run before, the other 12 proofs not measured).
+The sum, 15,300 to 16,000 s, halved gives 127 to 134 minutes on two cores, above the 120-minute limit of a CI run even before the 12 proofs that were not measured. The same sum for the run before gives 155 to 161 minutes.
+CPU seconds measured under a high load are longer than on an idle machine (``top_umon_counters`` in Verilator took 90 s at a load average of about 13 and 144 s at about 22), so the estimate is high by some part of that.
+
+The largest parts left are ``make test`` (about 6,500 s), the proofs (at least 3,455 s) and the coverage runs (3,062 s).
+Apart from the six long forms, the coverage run repeats in Verilator about 106 top-level tests that ``make test`` runs in the simulator. They took 1,921 s of CPU in the coverage run, and the simulator took 1.9 to 2.9 times the CPU of Verilator on the tests measured in both, so their runs in the simulator take roughly 3,700 to 5,500 s, 30 to 45 minutes on two cores. Running them only in the coverage run would bring the estimate to about 81 to 103 minutes before the unmeasured proofs, but would leave the default build's top-level tests without a run in the simulator in CI, so it was not done.
 
 Layout
 ------

@@ -65,12 +65,13 @@ the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the desig
 make lint test elab coverage formal mutants
 ```
 
-These are the checks that `.ci/run` runs after installing what it needs, with the job count taken from the machine's cores, coverage limited to the default and minimum builds, and the planted faults of every unit in one run. All checks start together: `make test`, the coverage runs and the planted faults share one job slot per core, and lint, synthesis lint, the proofs and the coverage builds run beside them at a lower priority.
+These are the checks that `.ci/run` runs after installing what it needs, with the job count taken from the machine's cores, coverage limited to the default and minimum builds, and the planted faults of every unit in one run. All checks start together: `make test`, the coverage runs and the planted faults share one job slot per core, lint and synthesis lint run beside them, and the proofs and the coverage builds run beside them at a lower priority. The coverage runs of the default and minimum builds are also the CI runs of six long monitor and allocation tests, whose runs in the simulator are left to `make test-long` (test plan, section Long forms).
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build, the parameter extremes and the proof build |
-| `make test` | every self-checking test, ending with `N passed, N failed` |
+| `make test` | every self-checking test but the long forms, ending with `N passed, N failed` |
+| `make test-long` | the long forms of the monitor and allocation tests, outside CI (test plan, section Long forms) |
 | `make elab` | synthesis lint of the default and proof builds: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Verilator line, branch and cover-point coverage of the top-level tests, against the 90% target and the test plan's list of unreached points |
 | `make formal` | SymbiYosys proofs of the invariants at the proof build (`make formal-full` for the longer runs, `make formal-bugs` for the deliberate test bugs of each proof) |
@@ -94,8 +95,8 @@ In the last `.ci/run` on a clean clone of the main branch (sources f417880), eve
 | Miss bandwidth, one port streaming misses, memory latency 60 cycles | downstream R busy at least 90% | 100% | `make test` (`top_dr9_miss_bandwidth`) |
 | Miss bandwidth at 4 MSHRs per bank | reported | 87.7% | `make test` (`top_dr9_miss_bandwidth_m4`) |
 | Isolation, disjoint masks, four partitions streaming | zero extra misses | 0 | `make test` (`top_isolation`) |
-| Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test` (`top_isolation_umon`) |
-| Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test` (`top_perf_realloc_stall`) |
+| Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
+| Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | not met at the default build on the final RTL: -0.368 ns from the eviction buffer's write-done pick through the response router into a port's R register, -0.061 ns on the APB read path `pwrite` to `prdata` (it met with +0.028 ns before the last changes); met with 0.02 ns to spare at the smallest build | `make synth` (sources 7520a85), `make pnr-top-synth` |
 | Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.34 ns at the default build (inside the exclusive monitor), -3.01 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` |
@@ -120,7 +121,7 @@ No test of `make test` is known to fail.
 | Layout | `make pnr` meets every criterion for every unit but the port (table in the test plan, section Layout). The port met every criterion (+0.191 ns slow setup) while the bank's decision result (`dres`) had half of the cycle on each side. The bank needs that result by 0.68 of the cycle, and under that split the port misses setup at the slow corner by 0.050 ns from `dres` into its write collector's free mask; a run at 0.67 gave -0.062 ns setup and -0.150 ns hold. A register on the decision result, or on the port's use of it, would remove the shared boundary and was not done. The bank was laid out at 4 ways and 32 sets, the smallest build whose data and tag arrays are SRAM macros, and not at the default 16 ways and 256 sets. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints. The port delays of the units with macros (eviction buffer, bank) count from the clock at one of their registers, on the reasoning that the block's balanced clock tree reaches the neighbours' registers at the same time; the other units count from the clock port. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` fails: the unbounded pipeline proof leaves 9 of its 17 assertions undecided under abc pdr, and the deeper port proof did not reach depth 12. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
-| CI time | CI aims at half an hour. All checks now start together and share one job slot per core. The last run took 2,744 s (46 minutes) on 8 cores while two layout runs of 2 cores each shared the machine, with `make test` at 2,031 s, the coverage builds at 2,421 s at a lowered priority, `make formal` at 1,840 s and lint at 1,667 s. Its time on an idle machine was not measured. On 2 cores it would take well over an hour |
+| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources b2db2b3 `.ci/run` took 2,163 s (36 minutes) on an idle 8-core machine, with `make test` at 1,527 s (9,772 s of CPU), the coverage builds at 1,871 s, `make formal` at 1,423 s and lint at 1,322 s at the lowest priority. Since then 11 long monitor and allocation tests have left `make test` for `make test-long`, six of them still running in CI in the coverage run, which takes about 3,200 s of CPU off `make test`, and lint runs at the normal priority (261 s of CPU in all). A whole run has not been timed since. From the CPU seconds of every step, a 2-core machine would take 127 to 134 minutes, above the 120-minute limit, before the 12 proofs that were not measured (test plan, section CI time) |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
@@ -129,8 +130,7 @@ No test of `make test` is known to fail.
 | Model order at small builds | the reference model installs the misses of a burst that need a fill after the burst's last line request, so `top_bursts` runs in the b2s4 build. No model-order test checks a burst that waits for a fill of its own set |
 | Proof build in simulation | `top_scrub_idle` does not run in the b2s4 build, because it places its errors in four banks. Tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag |
 | Progress bound | `sbk_progress_sva` checks the bound in simulation only. Its derivation assumes that a blocked source wins a freed miss entry or eviction buffer entry within six misses, which the arbiter does not ensure. `port.progress` proves progress for one port with an idealized bank model and one-beat bursts, to depth 14 |
-| Longest test | `top_alloc_epochs` took 911 s of wall clock against the runner's limit of 1,200 s per test in the last CI run on the shared machine, so a heavier load can stop it by the limit |
-| Planted-fault runner | the runner copies only `rtl/`, so a change to a testbench under `dv/` during a run makes its clean runs fail |
+| Longest test | `top_alloc_epochs` took 911 s of wall clock against the runner's limit of 1,200 s per test in a CI run on the shared machine. It now runs in CI only in the coverage run, where Verilator took 620 s of wall clock and 485 s of CPU at two jobs on the shared machine (`make coverage-run`), and the runner's limit is the same there |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
