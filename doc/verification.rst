@@ -1270,7 +1270,7 @@ Long forms
 ``make test`` leaves out the tests below, and ``make test-long`` runs them in the simulator.
 A monitor or allocation test at the top level spends most of its cycles waiting for epoch ends, because an epoch lasts at least 65,536 cycles (interface specification, section Counters and epochs), and EPOCH_LEN cannot make it shorter, so each build of such a test costs minutes in the simulator.
 ``top_umon_counters`` runs 136,460 cycles at the default build, most of them waiting for its two epoch ends (the first at cycle 65,536 after INIT_DONE, the second 70,004 cycles later), and ``top_alloc_epochs`` runs six epochs, about 400,000 cycles.
-Its six epochs are not repeats, because each one programs a case of its own (a pinned way, a repeated slot, minima above the pool, a recovery and ties), so the test keeps all six.
+The six epochs of ``top_alloc_epochs`` are not repeats, because each one has reuse depths or a case of its own (minima above the pool, a recovery, ties), so the test keeps all six.
 
 Six of them stay in CI in another form.
 At the default and min builds, the coverage run of ``.ci/run`` (``make coverage-run`` with ``COV_BUILDS="default min"``) runs the same test with its own seed in the Verilator build of the harness, with the same bound checkers and a failed run failing the step (see `Simulators`_ and `Coverage`_).
@@ -1290,7 +1290,7 @@ The other builds leave CI where their state is the same as that of a build or a 
      - Why the long form adds no new state
    * - ``top_umon_counters``, ``top_umon_counters_min``
      - the same tests in the coverage run of the default and min builds
-     - The checks and seeds are those of ``make test``, and the coverage run fails on a failed run.
+     - The checks and seeds are those of ``make test``, and the coverage step fails on a failed run. The assertions that use ``$isunknown`` have no effect there (see `Simulators`_).
    * - ``top_alloc_epochs``, ``top_alloc_epochs_min``
      - the same tests in the coverage run of the default and min builds
      - As above.
@@ -1299,7 +1299,7 @@ The other builds leave CI where their state is the same as that of a build or a 
      - As above. Their targets are checked there as in ``make test`` (no extra miss, no stall cycle), and the figures of `Measurements`_ come from ``make test-NAME`` in the simulator.
    * - ``top_umon_counters_max``
      - ``top_umon_counters`` at default and min in the coverage run and at b2s4 in ``make test``, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
-     - The 64 sampled sets change only the set decode and depth of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
+     - The 64 sampled sets change only the set decode and the number of rows of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
    * - ``top_umon_counters_p8``
      - ``top_umon_counters_min`` and ``top_umon_counters_b2s4``, both at 8 partitions
      - The min and b2s4 builds also have 8 partitions, so they bind slot 6 to partition 9, above the build, as the p8 build does.
