@@ -2207,7 +2207,7 @@ The figures of the table were measured on the shared 8-core machine, with the lo
      - 304 tests. The 11 long forms leave it (see `Long forms`_), together with the simulator builds ``umon_b1`` and ``umon_s16`` that only they use (93 s of CPU each, as measured for the default build). By the figures of that run and the runs below, that takes about 3,200 s of CPU off, leaving about 6,500 s.
    * - ``make lint``
      - 1,322 s at the lowest priority beside the tests
-     - 261 s of CPU and 341 s of wall clock at one job (``make lint -j1``, load average about 13). Verilator takes 240 s of it on the seven builds and the checkers (about 30 s each), 13 s on the 13 leaves, and slang 8 s on all 21. Verilator and slang now run in targets of their own, and lint runs at the normal priority, so it no longer waits for a core behind the tests.
+     - 261 s of CPU and 341 s of wall clock at one job (``make lint -j1``, load average about 13), 292 s of CPU and 167 s of wall clock at two jobs (``make lint -j2``, load average 9 to 15). Verilator takes 240 s of it on the seven builds and the checkers (about 30 s each), 13 s on the 13 leaves, and slang 8 s on all 21. Verilator and slang now run in targets of their own, and lint runs at the normal priority, so it no longer waits for a core behind the tests.
    * - coverage builds
      - 1,871 s at the lowest priority
      - unchanged: 1,135 s of CPU for the default build (1,253 s of wall clock at two compile jobs, load average 11 to 30, 140 MB of generated C++) and 530 s for the min build (515 s)

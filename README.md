@@ -121,7 +121,7 @@ No test of `make test` is known to fail.
 | Layout | `make pnr` meets every criterion for every unit but the port (table in the test plan, section Layout). The port met every criterion (+0.191 ns slow setup) while the bank's decision result (`dres`) had half of the cycle on each side. The bank needs that result by 0.68 of the cycle, and under that split the port misses setup at the slow corner by 0.050 ns from `dres` into its write collector's free mask; a run at 0.67 gave -0.062 ns setup and -0.150 ns hold. A register on the decision result, or on the port's use of it, would remove the shared boundary and was not done. The bank was laid out at 4 ways and 32 sets, the smallest build whose data and tag arrays are SRAM macros, and not at the default 16 ways and 256 sets. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints. The port delays of the units with macros (eviction buffer, bank) count from the clock at one of their registers, on the reasoning that the block's balanced clock tree reaches the neighbours' registers at the same time; the other units count from the clock port. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` fails: the unbounded pipeline proof leaves 9 of its 17 assertions undecided under abc pdr, and the deeper port proof did not reach depth 12. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
-| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources b2db2b3 `.ci/run` took 2,163 s (36 minutes) on an idle 8-core machine, with `make test` at 1,527 s (9,772 s of CPU), the coverage builds at 1,871 s, `make formal` at 1,423 s and lint at 1,322 s at the lowest priority. Since then 11 long monitor and allocation tests have left `make test` for `make test-long`, six of them still running in CI in the coverage run, which takes about 3,200 s of CPU off `make test`, and lint runs at the normal priority (261 s of CPU in all). A whole run has not been timed since. From the CPU seconds of every step, a 2-core machine would take 127 to 134 minutes, above the 120-minute limit, before the 12 proofs that were not measured (test plan, section CI time) |
+| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources b2db2b3 `.ci/run` took 2,163 s (36 minutes) on an idle 8-core machine, with `make test` at 1,527 s (9,772 s of CPU), the coverage builds at 1,871 s, `make formal` at 1,423 s and lint at 1,322 s at the lowest priority. Since then 11 long monitor and allocation tests have left `make test` for `make test-long`, six of them still running in CI in the coverage run, which takes about 3,200 s of CPU off `make test`, and lint runs at the normal priority (167 s of wall clock and 292 s of CPU at two jobs on the shared machine). A whole run has not been timed since. From the CPU seconds of every step, a 2-core machine would take 127 to 134 minutes, above the 120-minute limit, before the 12 proofs that were not measured (test plan, section CI time) |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
