@@ -1280,6 +1280,7 @@ In the simulator ``top_isolation_umon`` took 358 s of CPU and ``top_perf_realloc
 
 The other builds leave CI where their state is the same as that of a build or a unit test that stays, and a build stays where it adds a shape that no other test in CI checks.
 ``top_umon_counters_b2s4`` stays in ``make test``, because it is the only monitor counter test at two banks and the only one in which every set is sampled.
+``make test-long`` was run for ``top_umon_counters_p8`` alone (``TESTS_LONG=top_umon_counters_p8``, passed in 190 s at sources f1e5c03), and the other long forms have not been run through it yet. Each of them passed in the last full ``make test`` before it moved.
 
 .. list-table::
    :header-rows: 1
