@@ -24,8 +24,10 @@ PREREQ_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 include tools/tools.mk
 
 # every fragment below dv/ appends to TESTS and defines test-NAME, and may append to TEST_PREREQS
-# the builds that several of its tests share
+# the builds that several of its tests share; a test it also appends to TESTS_LONG runs in
+# make test-long instead of make test
 TESTS :=
+TESTS_LONG :=
 TEST_PREREQS :=
 FRAGMENTS := $(sort $(shell find dv -name '*.mk' 2>/dev/null))
 include $(FRAGMENTS)
@@ -34,7 +36,8 @@ include $(FRAGMENTS)
 
 help:
 	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
-	@echo "make test     every test in TESTS (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "make test     every test in TESTS but those of TESTS_LONG (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
 	@echo "make durations  copies the test durations of the last make test to $(TEST_MEASURED)"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make model    protocol models (outside CI)"
@@ -87,7 +90,9 @@ TOP_PRESENT := $(wildcard $(TOP_FILE))$(shell grep -sqx 'top/sbk_llc.sv' $(DESIG
 LEAF_LINT_TARGETS := $(addprefix lint-leaf-,$(LEAF_INDEXES))
 TOP_LINT_TARGETS := $(addprefix lint-top-,$(LINT_BUILDS))
 
-lint: $(LEAF_LINT_TARGETS) $(if $(TOP_PRESENT),$(TOP_LINT_TARGETS) lint-sva,lint-no-top)
+# Each build is linted by Verilator and by slang in targets of their own, so that make -j runs them
+# side by side.
+lint: $(if $(TOP_PRESENT),lint-sva $(TOP_LINT_TARGETS),lint-no-top) $(LEAF_LINT_TARGETS)
 	@echo "lint: done"
 
 lint-leaves: $(LEAF_LINT_TARGETS)
@@ -98,26 +103,44 @@ lint-no-top:
 elab-no-top:
 	@echo "elab: NOTE $(TOP_FILE) does not exist yet, so only the shared leaves were checked"
 
-lint-leaf-%:
-	@echo "lint: $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
+lint-leaf-%: lint-verilator-leaf-% lint-slang-leaf-%
+	@true
+
+lint-verilator-leaf-%:
+	@echo "lint: Verilator $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
 	@$(VERILATOR_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) \
 	  --top-module $(call leaf_top,$(word $*,$(LEAF_LINT))) \
 	  $(addprefix -G,$(call leaf_params,$(word $*,$(LEAF_LINT))))
+
+lint-slang-leaf-%:
+	@echo "lint: slang $(call leaf_top,$(word $*,$(LEAF_LINT))) $(call leaf_params,$(word $*,$(LEAF_LINT)))"
 	@$(SLANG_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) \
 	  --top $(call leaf_top,$(word $*,$(LEAF_LINT))) \
 	  $(addprefix -G,$(call leaf_params,$(word $*,$(LEAF_LINT))))
 
-lint-top-%:
-	@echo "lint: $(TOP) $* build $(LINT_PARAMS_$*)"
+lint-top-%: lint-verilator-top-% lint-slang-top-%
+	@true
+
+lint-verilator-top-%:
+	@echo "lint: Verilator $(TOP) $* build $(LINT_PARAMS_$*)"
 	@$(VERILATOR_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) --top-module $(TOP) \
 	  $(addprefix -G,$(LINT_PARAMS_$*))
+
+lint-slang-top-%:
+	@echo "lint: slang $(TOP) $* build $(LINT_PARAMS_$*)"
 	@$(SLANG_LINT) -F $(DESIGN_F) $(addprefix -v ,$(MACRO_FILES)) --top $(TOP) \
 	  $(addprefix -G,$(LINT_PARAMS_$*))
 
 # the bound checkers with the design at its default build
-lint-sva:
-	@echo "lint: $(TOP) default build with the bound checkers"
+lint-sva: lint-verilator-sva lint-slang-sva
+	@true
+
+lint-verilator-sva:
+	@echo "lint: Verilator $(TOP) default build with the bound checkers"
 	@$(VERILATOR_LINT) -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES)) --top-module $(TOP)
+
+lint-slang-sva:
+	@echo "lint: slang $(TOP) default build with the bound checkers"
 	@$(SLANG_LINT) -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES)) --top $(TOP)
 
 # test
@@ -139,7 +162,16 @@ test:
 	fi
 	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs \
 	  --durations $(TEST_BUILD)/durations.txt $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) \
-	  $(TESTS)
+	  $(filter-out $(TESTS_LONG),$(TESTS))
+
+# the long forms, with logs of their own
+.PHONY: test-long
+test-long:
+	@test -z "$(filter-out $(TESTS),$(TESTS_LONG))" || { echo "test-long: not tests: $(filter-out $(TESTS),$(TESTS_LONG))"; exit 1; }
+	@mkdir -p $(TEST_BUILD)/long-logs
+	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/long-logs \
+	  --durations $(TEST_BUILD)/durations.txt $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) \
+	  $(TESTS_LONG)
 
 # copies the durations of the last complete make test into TEST_MEASURED
 .PHONY: durations

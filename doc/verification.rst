@@ -7,7 +7,7 @@ Testbenches of their own check the units with the most state: the port front end
 The reference model and the benches' own models are written from the interface specification, so no expected value is taken from the RTL.
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
-Every test is a make target (``make test-NAME``), and ``make test`` runs them all.
+Every test is a make target (``make test-NAME``), and ``make test`` runs them all but the long forms of `Long forms`_, which ``make test-long`` runs outside CI.
 The status of each test is the result of the last full ``make test`` run, as reported in the README.
 
 Testbenches
@@ -126,6 +126,43 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
    * - ``dv/unit/common``
      - SECDED codecs, RAM wrappers, FIFO
      - Code checks against the construction rule, array models, a queue model and one proof.
+
+Simulators
+~~~~~~~~~~
+
+The simulator of ``make test`` runs every test and gives its result.
+Verilator runs the top-level tests a second time for line, branch and cover point coverage, because the simulator records none.
+Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and concurrent assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Runs
+     - Tool
+     - Assertions
+   * - ``make test``, top-level harness at the default, m4, p8, min, max and b2s4 builds
+     - the simulator, through its Verilator-compatible build
+     - every checker of ``rtl/sbk_sva.f``, bound into the design of each build
+   * - ``make test``, unit testbenches
+     - the simulator
+     - the checkers of the unit under test, bound by each bench
+   * - ``make test-long``
+     - the simulator, as ``make test``
+     - as ``make test``
+   * - ``make coverage-run``, in CI at the default and min builds
+     - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``)
+     - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass there, because Verilator holds no unknown values.
+   * - ``bank_verilator`` in ``make test``
+     - Verilator (``--assert``)
+     - the checkers of the bank bench
+   * - ``make formal``
+     - SymbiYosys
+     - the properties of the proof harnesses (see `Formal proofs`_)
+
+The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
+The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
+The six long forms that CI runs only in the coverage run (see `Long forms`_) therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
 
 Tests
 -----
@@ -336,6 +373,7 @@ Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Requests to one sampled set are issued one at a time, so that the model sees them in the order of the monitor.
+Eleven of these tests are long forms, which ``make test`` leaves to ``make test-long``, and six of them run in CI in the coverage run (see `Long forms`_).
 
 .. list-table::
    :header-rows: 1
@@ -1227,6 +1265,56 @@ Every request an engine sends must be one that its command makes, and only once.
      - 19
      - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
 
+Long forms
+~~~~~~~~~~
+
+``make test`` leaves out the tests below, and ``make test-long`` runs them in the simulator.
+A monitor or allocation test at the top level spends most of its cycles waiting for epoch ends, because an epoch lasts at least 65,536 cycles (interface specification, section Counters and epochs), and EPOCH_LEN cannot make it shorter, so each build of such a test costs minutes in the simulator.
+``top_umon_counters`` runs 136,460 cycles at the default build, most of them waiting for its two epoch ends (the first at cycle 65,536 after INIT_DONE, the second 70,004 cycles later), and ``top_alloc_epochs`` runs six epochs, about 400,000 cycles.
+The six epochs of ``top_alloc_epochs`` are not repeats, because each one has reuse depths or a case of its own (minima above the pool, a recovery, ties), so the test keeps all six.
+
+Six of them stay in CI in another form.
+At the default and min builds, the coverage run of ``.ci/run`` (``make coverage-run`` with ``COV_BUILDS="default min"``) runs the same test with its own seed in the Verilator build of the harness, with the same bound checkers and a failed run failing the step (see `Simulators`_ and `Coverage`_).
+That run gives both the result and the coverage of the test, so only its second run, in the simulator, leaves CI.
+Verilator ran ``top_umon_counters`` in 90 s of CPU where the simulator took 262 s, both at sources b2db2b3 on the shared machine at a load average of 8 to 15.
+In the simulator ``top_isolation_umon`` took 358 s of CPU and ``top_perf_realloc_stall`` 309 s (``make test JOBS=2`` on those two and two other tests at sources 8e7a351, load average 21 to 35).
+
+The other builds leave CI where their state is the same as that of a build or a unit test that stays, and a build stays where it adds a shape that no other test in CI checks.
+``top_umon_counters_b2s4`` stays in ``make test``, because it is the only monitor counter test at two banks and the only one in which every set is sampled.
+``make test-long`` was run for ``top_umon_counters_p8`` alone (``TESTS_LONG=top_umon_counters_p8``, passed in 190 s at sources f1e5c03), and the other long forms have not been run through it yet. Each of them passed in the last full ``make test`` before it moved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 32 42
+
+   * - Test
+     - What runs in CI instead
+     - Why the long form adds no new state
+   * - ``top_umon_counters``, ``top_umon_counters_min``
+     - the same tests in the coverage run of the default and min builds
+     - The checks and seeds are those of ``make test``, and the coverage step fails on a failed run. The assertions that use ``$isunknown`` have no effect there (see `Simulators`_).
+   * - ``top_alloc_epochs``, ``top_alloc_epochs_min``
+     - the same tests in the coverage run of the default and min builds
+     - As above.
+   * - ``top_isolation_umon``, ``top_perf_realloc_stall``
+     - the same tests in the coverage run of the default build
+     - As above. Their targets are checked there as in ``make test`` (no extra miss, no stall cycle), and the figures of `Measurements`_ come from ``make test-NAME`` in the simulator.
+   * - ``top_umon_counters_max``
+     - ``top_umon_counters`` at default and min in the coverage run and at b2s4 in ``make test``, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
+     - The 64 sampled sets change only the set decode and the number of rows of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
+   * - ``top_umon_counters_p8``
+     - ``top_umon_counters_min`` and ``top_umon_counters_b2s4``, both at 8 partitions
+     - The min and b2s4 builds also have 8 partitions, so they bind slot 6 to partition 9, above the build, as the p8 build does.
+   * - ``top_umon_counters_b1``
+     - ``top_umon_counters_min`` (one bank), ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``, ``umon_atd_reset_b1_s64``, ``umon_ctr_random_b1``
+     - One bank at the top level runs in the min build. One bank at 64 sampled sets is checked by the unit tests of both monitor blocks.
+   * - ``top_umon_counters_s16``
+     - ``top_umon_counters_min`` (16 sampled sets, 8 ways), ``umon_atd_random_b4_s16``
+     - A directory has 16 entries whatever ``NUM_WAYS`` is, so 8 ways change nothing in the monitor, and 16 sampled sets at four banks are checked by the unit test.
+   * - ``top_alloc_epochs_b2s4``
+     - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
+     - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
+
 Cover points
 ------------
 
@@ -1976,7 +2064,7 @@ Measurements
 ------------
 
 Each target is measured by a top-level test at the default build.
-The figures below were taken from runs of ``make test-NAME``, which runs the test with the same seed and build as ``make test``.
+The figures below were taken from runs of ``make test-NAME``, which runs the test in the simulator with the seed and build of its row in the test tables. ``top_isolation_umon`` and ``top_perf_realloc_stall`` are long forms (see `Long forms`_), which CI runs in the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -2029,6 +2117,7 @@ Coverage
 ``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
 ``make coverage`` is ``make coverage-build``, which copies the sources and makes the builds side by side, followed by ``make coverage-run``, which runs the tests and writes the summary.
 CI makes the builds while ``make test`` runs, since they share nothing.
+Its runs of the default and min builds are also the CI runs of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon`` and ``top_perf_realloc_stall``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
 ``COV_BUILD_JOBS`` (2 unless set) sets the compile jobs of each build and ``COV_JOBS`` (3 unless set) the tests run at once.
 ``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
@@ -2096,6 +2185,47 @@ Eleven of the register block's lines are the bodies of two functions added since
 The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, because the register block turns a field of 0 into 1 before the arbiter.
 
 The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
+
+CI time
+-------
+
+``.ci/run`` starts every check at once on a job count equal to the machine's cores.
+``make test``, the coverage runs and the planted faults share one job slot per core.
+Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one.
+The steps are bound by CPU, so on a machine of two cores the run takes about half the CPU seconds of all its steps, and the last steps to finish add to that.
+
+The figures of the table were measured on the shared 8-core machine, with the load average given, so wall-clock times are longer than on an idle machine and CPU seconds are the better measure.
+"Before" is the run of ``.ci/run`` at sources b2db2b3 on an idle 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Step
+     - Before
+     - Now
+   * - ``make test``
+     - 315 tests, 1,527 s on 8 jobs, 9,772 s of CPU, of which ``top_alloc_epochs`` in three builds took 1,289 s and ``top_umon_counters`` in seven builds 1,332 s
+     - 304 tests. The 11 long forms leave it (see `Long forms`_), together with the simulator builds ``umon_b1`` and ``umon_s16`` that only they use (93 s of CPU each, as measured for the default build). By the figures of that run and the runs below, that takes about 3,200 s of CPU off, leaving about 6,500 s.
+   * - ``make lint``
+     - 1,322 s at the lowest priority beside the tests
+     - 261 s of CPU and 341 s of wall clock at one job (``make lint -j1``, load average about 13), 292 s of CPU and 167 s of wall clock at two jobs (``make lint -j2``, load average 9 to 15). Verilator takes 240 s of it on the seven builds and the checkers (about 30 s each), 13 s on the 13 leaves, and slang 8 s on all 21. Verilator and slang now run in targets of their own, and lint runs at the normal priority, so it no longer waits for a core behind the tests.
+   * - coverage builds
+     - 1,871 s at the lowest priority
+     - unchanged: 1,135 s of CPU for the default build (1,253 s of wall clock at two compile jobs, load average 11 to 30, 140 MB of generated C++) and 530 s for the min build (515 s)
+   * - coverage runs
+     - 292 s
+     - the same 112 tests, now the only CI runs of six long forms: 3,062 s of CPU and 1,890 s of wall clock at two jobs (``make coverage-run COV_BUILDS="default min" COV_JOBS=2`` at sources 8e7a351, load average 14 to 27), every run passed and every target met. The six long forms took 1,127 s of that CPU, ``top_alloc_epochs`` the most with 485 s (620 s of wall clock).
+   * - planted faults
+     - 132 s
+     - unchanged in time. The runs now read a copy of the Makefile and testbenches taken at the start.
+
+Estimate for two cores, in CPU seconds: ``make test`` about 6,500, coverage builds 1,665 and runs 3,062 (2,336 at most on the idle machine, 292 s on 8 jobs), lint 261, synthesis lint about 24, planted faults at most 1,056 (132 s on 8 jobs), and the proofs at least 3,455 (``port.ci``, ``data.word0``, ``port.progress`` and ``order.ci`` as measured in the run before, the other 12 proofs not measured).
+The sum, 15,300 to 16,000 s, halved gives 127 to 134 minutes on two cores, above the 120-minute limit of a CI run even before the 12 proofs that were not measured. The same sum for the run before gives 155 to 161 minutes.
+CPU seconds measured under a high load are longer than on an idle machine (``top_umon_counters`` in Verilator took 90 s at a load average of about 13 and 144 s at about 22), so the estimate is high by some part of that.
+
+The largest parts left are ``make test`` (about 6,500 s), the proofs (at least 3,455 s) and the coverage runs (3,062 s).
+Apart from the six long forms, the coverage run repeats in Verilator about 106 top-level tests that ``make test`` runs in the simulator. They took 1,921 s of CPU in the coverage run, and the simulator took 1.9 to 2.9 times the CPU of Verilator on the tests measured in both, so their runs in the simulator take roughly 3,700 to 5,500 s, 30 to 45 minutes on two cores. Running them only in the coverage run would bring the estimate to about 81 to 103 minutes before the unmeasured proofs, but would leave the default build's top-level tests without a run in the simulator in CI, so it was not done.
 
 Layout
 ------
@@ -2314,7 +2444,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - patrol scrub with no traffic in the b2s4 build
      - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
    * - layout of the whole block in one run
