@@ -6,7 +6,7 @@ ci: mode bmc
 ci: depth 8
 
 [engines]
-ci: smtbmc bitwuzla
+ci: abc bmc3
 
 [script]
 read_slang -F rtl/sbk_llc.f -v rtl/macros/sbk_macro_1p_model.sv -v rtl/macros/sbk_macro_2p_model.sv -v rtl/macros/RM_IHPSG13_2P_64x32_c2.sv -v rtl/macros/RM_IHPSG13_1P_64x64_c2_bm_bist.sv pipe_formal.sv order_formal.sv --top pipe_formal

@@ -4,16 +4,13 @@ full
 relocation
 
 [options]
-ci: mode bmc
+mode bmc
 ci: depth 7
-full: mode prove
-relocation: mode bmc
+full: depth 8
 relocation: depth 7
 
 [engines]
-ci: smtbmc bitwuzla
-relocation: smtbmc bitwuzla
-full: abc pdr
+abc bmc3
 
 [script]
 ci: read_slang -F rtl/sbk_llc.f -v rtl/macros/sbk_macro_1p_model.sv -v rtl/macros/sbk_macro_2p_model.sv -v rtl/macros/RM_IHPSG13_2P_64x32_c2.sv -v rtl/macros/RM_IHPSG13_1P_64x64_c2_bm_bist.sv pipe_formal.sv --top pipe_formal

@@ -59,8 +59,11 @@ for line in pathlib.Path(args.table).read_text().splitlines():
                           f"BUILD={work}/build"], capture_output=True, text=True)
     log = work / "build" / "formal" / f"{proof}.log"
     text = log.read_text() if log.exists() else ""
-    found = re.search(r"failed assertion \S+ at (\S+)", text)
+    found = re.search(r"failed assertion \S+ at (\S+)(?: steps? (\d+))?", text)
+    # smtbmc names each step it checks, and the summary of a trace replayed from abc names its step
     steps = re.findall(r"Checking assertions in step (\d+)", text)
+    if found and found.group(2):
+        steps = [found.group(2)]
     if run.returncode == 0:
         print(f"{name}: FAIL, {proof} still passes")
         failed += 1

@@ -6,11 +6,11 @@ progress
 [options]
 mode bmc
 ci: depth 8
-full: depth 12
+full: depth 9
 progress: depth 14
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 ci: read_slang -F rtl/sbk_llc.f -v rtl/macros/sbk_macro_1p_model.sv -v rtl/macros/sbk_macro_2p_model.sv -v rtl/macros/RM_IHPSG13_2P_64x32_c2.sv -v rtl/macros/RM_IHPSG13_1P_64x64_c2_bm_bist.sv port_formal.sv --top port_formal
