@@ -8,7 +8,9 @@ module pipe_formal
     parameter int unsigned NUM_WAYS       = 4,
     parameter int unsigned MSHRS_PER_BANK = 4,
     // the install rule is checked on fill passes, or else on preload relocations
-    parameter bit          RELOCATION     = 1'b0
+    parameter bit          RELOCATION     = 1'b0,
+    // a fill pass that leaves D never hits its line, as the bank checker asserts
+    parameter bit          FILL_MISSES    = 1'b0
 ) (
     input logic clk,
 
@@ -338,6 +340,10 @@ module pipe_formal
       assume (32'(req_req.way) < NUM_WAYS);
     end
     if (started && d_valid) assume (permutation(d_ranks));
+
+    // Without this, the array's free start can hold the line of a fill pass that then fails, and
+    // a preload behind it in C takes the fill's way for its own.
+    if (FILL_MISSES && started && d_valid && !hold_d && d_req.cls == CLS_FILL) assume (!(|d_hit));
   end
 
   // tag array rows as written since reset, with the write decided last cycle applied
