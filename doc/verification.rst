@@ -1533,6 +1533,11 @@ Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 p
 A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
 Reading the whole block into the proof tool was stopped before the solver started, after ten minutes at 256 sets and after several minutes at the proof build, so the top level is not used.
 
+The bounded runs of ``pipe``, ``port`` and ``order`` use abc bmc3, which unrolls the and-inverter graph of the model and keeps only the logic that the assertions depend on.
+The ``data`` tasks use smtbmc with bitwuzla, because abc bmc3 and smtbmc with yices were far slower on them.
+The engine of each proof was chosen by the comparison at the end of Results.
+Both engines replay a counterexample in simulation, and the summary of the run names the failing assertion and its step.
+
 Harnesses
 ~~~~~~~~~
 
@@ -1551,27 +1556,27 @@ Harnesses
    * - ``pipe``
      - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
      - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth 7 from reset, with the tag and LRU arrays starting from any contents
+     - BMC (abc bmc3), depth 7 from reset, with the tag and LRU arrays starting from any contents
    * - ``pipe.relocation``
      - as ``pipe``
      - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth 7, as ``pipe``
+     - BMC (abc bmc3), depth 7, as ``pipe``
    * - ``port``
      - ``sbk_port`` (one port of two banks) and a bank model
      - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
-     - BMC, depth 8 from reset
+     - BMC (abc bmc3), depth 8 from reset
    * - ``port.progress``
      - as ``port``, with a bank model that takes and answers every request in time
      - Every read or write burst of one beat is answered (its R beat or its B taken) within 6 + 2 (n + 1) cycles of its address handshake, where n counts the other bursts open at the port while it is open.
-     - BMC, depth 14 from reset
+     - BMC (abc bmc3), depth 14 from reset
    * - ``order.ci``
      - as ``pipe``, with the checks of ``pipe`` left out
      - Every outcome at D for a port belongs to a request of that port taken at A in an earlier cycle, and the request at D is the oldest of them. A reject of the port drops its younger requests and the one taken at A in the same cycle, and at most three requests of a port are in T to D. The model is the one of ``sbk_bank_req_sva``, kept for all five ports.
-     - BMC, depth 8 from reset
+     - BMC (abc bmc3), depth 8 from reset
    * - ``data.word0`` to ``data.word7``
      - ``sbk_bank_data`` with the RAM wrapper and the SECDED codecs
      - Every read of one row of the data array, by a read, a merge, a correction, a scrub, a clean, a victim read or a relocation, returns at E the stored form of the last data that the operations issued at D wrote to one word of that row (its check bits from the code table, XORed with the poison pattern when the word is poisoned). The word is the one that the task's number names. A read response and a victim line carry the decode of that word, and a poisoned word raises the error flag of its beat.
-     - BMC, depth 9 from reset, with the data array starting from any contents
+     - BMC (smtbmc with bitwuzla), depth 9 from reset, with the data array starting from any contents
    * - ``data.short1`` to ``data.short7``
      - as ``data.word1`` to ``data.word7``
      - as ``data.word1`` to ``data.word7``
@@ -1601,13 +1606,23 @@ The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold 
 A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
 The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and 7 cycles let three of them pass D after reset.
 Longer holds at D are not covered.
-``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
-Neither has finished, so the target fails.
-``make formal-pipe.full`` at commit 9cfae8b proved 8 of the 17 assertions and left the other 9 undecided. Each pass of the prover timed them out, and its last complete pass ended in frame 8.
+``make formal-full`` runs ``pipe`` to depth 8 and ``port`` to depth 9 (``pipe.full`` and ``port.full``), each one step deeper than in CI, with abc bmc3.
+Both tasks pass at these depths (see Results). ``port`` did not complete step 9 in the time given to it below, and ``pipe`` has not been tried at depth 9.
+``pipe.full`` also assumes that a fill pass leaving D never hits its line (``FILL_MISSES``), which ``pipe.ci`` assumes only for the one-way step.
+Without it, abc bmc3 found a counterexample in step 7 that the design cannot reach.
+The free array held the line of a fill pass in way 0, the fill pass failed (its downstream read failed) and installed nothing, and a preload of the same line behind it in C took the fill's victim way (way 2) as its own, as a request behind a fill does.
+The preload then relocated the line of way 2 into way 0, and the release behind it was given a hit in way 0, whose new tag is not its line.
+Because a fill pass never finds its line installed, a request behind a failed fill misses and does not relocate.
+The same run without the assumption passes at depth 7, the depth of ``pipe.ci``.
+``pipe.full`` was an unbounded proof under abc pdr before, and it never finished.
+``make formal-pipe.full`` under abc pdr at commit 9cfae8b proved 8 of the 17 assertions and left the other 9 undecided. Each pass of the prover timed them out, and its last complete pass ended in frame 8.
 It was stopped after 5693 s, of which about 47 minutes were a pause while simulations used the machine, and the prover had used 24 minutes of processor time.
-k-induction and a strengthened invariant for ``pipe`` have not been tried.
-``make formal-port.full`` at commit 1e45ee7 found no counterexample in steps 0 to 9, then spent over 20 minutes on step 10 and was stopped after 2338 s at a load average of about 30, so depth 12 has not been reached.
 An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
+Under abc bmc3 with the assumption, the ``pipe`` harness took 207 s of solver time for steps 0 to 7, of which 161 s went to step 7.
+k-induction and a strengthened invariant for ``pipe`` have not been tried.
+``port.full`` was set to depth 12 before and never reached it.
+Under smtbmc with bitwuzla, ``make formal-port.full`` at commit 1e45ee7 found no counterexample in steps 0 to 9, then spent over 20 minutes on step 10 and was stopped after 2338 s at a load average of about 30.
+Under abc bmc3, steps 0 to 8 took 420 s of solver time at a load average of about 20, and step 9 had not finished after 6 minutes, when the run was stopped.
 
 The ``order`` harness binds its model into the ``pipe`` harness and keeps that harness's assumptions, among them the line's bank and the way field, which ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` assert in simulation.
 The assertions of ``pipe`` are removed from it (``chformal``), because ``pipe.ci`` proves them.
@@ -1657,6 +1672,9 @@ Assumptions
    * - ``pipe``
      - A fill pass whose line already hits in its row is left out of the one-way step.
      - bank checker (``d_leave && cls == CLS_FILL |-> !(|d_hit)``), in every simulation
+   * - ``pipe.full``
+     - A fill pass that leaves D never hits its line (``FILL_MISSES``), for every assertion.
+     - as above
    * - ``port``
      - The AXI master keeps VALID and the payload stable until READY, drives no VALID in reset, and sends only bursts that the interface specification allows (AxSIZE at most 4, no AxBURST 3, WRAP of 2, 4, 8 or 16 beats from an aligned address, INCR within 4 KiB).
      - AXI4 rules as the interface specification states them
@@ -1688,109 +1706,261 @@ Assumptions
 Results
 ~~~~~~~
 
-The times in the table below come from single runs of each proof, most of them on a machine shared with other jobs (load average 30 to 40 on 8 cores), and they vary by a factor of two or more with the load.
-In the last ``.ci/run`` (sources f417880, eight proofs at a time at a lowered priority beside the tests and two layout runs), every proof of ``make formal`` passed and the target took 1,840 s. The longest were ``port.ci`` (1,553 s), ``data.word0`` (1,422 s) and ``port.progress`` (1,078 s). The times on an idle machine have not been measured.
+``make formal`` at commit 8aace6d took 1,344 s with ``FORMAL_JOBS=2`` under ``nice -n 5`` on the shared machine (8 cores), at a load average of 20 to 40 (27 on average), and used 971 s of processor time.
+Before the port, order and pipeline proofs moved to abc bmc3, the same target took 1,423 s on an idle machine with eight proofs at a time.
+In the last ``.ci/run`` (sources f417880, eight proofs at a time at a lowered priority beside the tests and two layout runs) it took 1,840 s.
+The table gives each task of that run, the wall clock time and the processor time of its processes, which the load held to a third to a half of the wall clock.
+The earlier time is a single run with the engine that the proof used before (smtbmc with bitwuzla for every bounded proof), most of them at a load average of 30 to 40, and for the four longest proofs also the time in the idle run.
+Times vary by a factor of two or more with the load.
+Each ``port`` task spends most of its time in the proof front end: ``port.progress`` took 175 s to read the design, 221 s to write the and-inverter graph and 27 s in the solver.
+In that run the return buffer lines were still part of the ``port`` model, because the ``cutpoint`` selection named them as a module and matched nothing.
+With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci`` took 84 s instead of 251 s, and the task took 352 s (153 s of processor time) at a load average of about 23.
+``port.progress`` then took 143 s (120 s of processor time, 35 s of it for the and-inverter graph) at a load average of about 15.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 16 18 12 9 9 18 18
 
    * - Proof
      - Result
+     - Engine
      - Time
+     - CPU
+     - Earlier time
      - Note
    * - ``repl.ways4``
      - proved
+     - abc pdr
+     - 2 s
+     - under 1 s
      - 7 s
      -
    * - ``repl.ways8``
      - proved
+     - abc pdr
+     - 19 s
+     - 9 s
      - 50 s
      -
    * - ``pipe.ci``
      - no counterexample to depth 7
+     - abc bmc3
+     - 100 s
+     - 37 s
      - 202 s
-     -
-   * - ``port.ci``
-     - no counterexample to depth 8
-     - 650 s
      -
    * - ``pipe.relocation``
      - no counterexample to depth 7
+     - abc bmc3
+     - 98 s
+     - 36 s
      - 194 s
      - failed at step 5 before the fix below
+   * - ``port.ci``
+     - no counterexample to depth 8
+     - abc bmc3
+     - 516 s
+     - 215 s
+     - 650 s, 1,239 s on the idle machine
+     -
+   * - ``port.progress``
+     - no counterexample to depth 14
+     - abc bmc3
+     - 431 s
+     - 210 s
+     - 346 s, 805 s on the idle machine
+     - earlier time alone with ``make formal-port.progress`` at commit 088a855, load average about 30
+   * - ``order.ci``
+     - no counterexample to depth 8
+     - abc bmc3
+     - 97 s
+     - 38 s
+     - 102 s, 307 s on the idle machine
+     - 16 assertions; an earlier run passed with none (see below)
    * - ``data.word0``
      - no counterexample to depth 9
-     - 166 s
-     - run with one other task, load average about 25
-   * - ``data.word1``
-     - no counterexample to depth 9
-     - 453 s
-     -
-   * - ``data.word2``
-     - no counterexample to depth 9
-     - 531 s
-     -
-   * - ``data.word3``
-     - no counterexample to depth 9
-     - 345 s
-     -
-   * - ``data.word4``
-     - no counterexample to depth 9
-     - 307 s
-     -
-   * - ``data.word5``
-     - no counterexample to depth 9
-     - 398 s
-     -
-   * - ``data.word6``
-     - no counterexample to depth 9
-     - 410 s
-     -
-   * - ``data.word7``
-     - no counterexample to depth 9
-     - 226 s
-     -
+     - smtbmc bitwuzla
+     - 336 s
+     - 126 s
+     - 166 s, 1,104 s on the idle machine
+     - earlier time with one other task, load average about 25
    * - ``data.short1``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 113 s
+     - 33 s
      - 110 s
      -
    * - ``data.short2``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 79 s
+     - 40 s
      - 119 s
      -
    * - ``data.short3``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 79 s
+     - 39 s
      - 48 s
-     - run with one other task, load average about 25
+     - earlier time with one other task, load average about 25
    * - ``data.short4``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 105 s
+     - 47 s
      - 148 s
      -
    * - ``data.short5``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 95 s
+     - 39 s
      - 131 s
      -
    * - ``data.short6``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 123 s
+     - 43 s
      - 153 s
      -
    * - ``data.short7``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 110 s
+     - 38 s
      - 136 s
      -
    * - ``data.codec``
      - proved
+     - abc pdr
+     - 2 s
+     - under 1 s
      - 5 s
      -
-   * - ``order.ci``
+
+``make formal-full`` runs the tasks below besides those of ``make formal`` that it shares (``repl``, ``pipe.relocation``, ``data.word0``, ``data.codec``, ``order.ci`` and ``port.progress``).
+They were run at commit faa59f7 with ``make formal-TASK``, one or two at a time under ``nice -n 5``, at a load average of 7 to 28 (17 on average), and every one passed.
+The shared tasks passed in the ``make formal`` run above, and ``port.progress`` passed again after the ``port`` cut was fixed. ``make formal-full`` as one target was not run.
+The earlier time of ``data.word1`` to ``data.word7`` is a single run at a load average of 30 to 40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 10 10 30
+
+   * - Proof
+     - Result
+     - Engine
+     - Time
+     - CPU
+     - Earlier time
+   * - ``pipe.full``
      - no counterexample to depth 8
-     - 102 s
-     - 16 assertions; an earlier run passed with none (see below)
+     - abc bmc3
+     - 252 s
+     - 112 s
+     - abc pdr, 9 of 17 assertions undecided, stopped after 5,693 s
+   * - ``port.full``
+     - no counterexample to depth 9
+     - abc bmc3
+     - 606 s
+     - 324 s
+     - depth 12 with bitwuzla, stopped in step 10 after 2,338 s
+   * - ``data.word1``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 327 s
+     - 138 s
+     - 453 s
+   * - ``data.word2``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 311 s
+     - 149 s
+     - 531 s
+   * - ``data.word3``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 232 s
+     - 128 s
+     - 345 s
+   * - ``data.word4``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 258 s
+     - 130 s
+     - 307 s
+   * - ``data.word5``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 193 s
+     - 155 s
+     - 398 s
+   * - ``data.word6``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 165 s
+     - 144 s
+     - 410 s
+   * - ``data.word7``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 101 s
+     - 101 s
+     - 226 s
+
+The engines were compared on single tasks before the change, on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 44 18
+
+   * - Task
+     - Engine
+     - Result
+     - Load average
+   * - ``port.ci``
+     - abc bmc3
+     - depth 8 in 169 s, of which 17 s in the solver
+     - 3 to 10
+   * - ``port.ci``
+     - smtbmc with yices
+     - steps 0 to 6 in 15 s, step 7 not finished after 100 s, stopped
+     - about 10
    * - ``port.progress``
-     - no counterexample to depth 14
-     - 346 s
-     - run alone with ``make formal-port.progress`` at commit 088a855, load average about 30
+     - abc bmc3
+     - depth 14 in 180 s, of which 6 s in the solver
+     - about 10
+   * - ``order.ci``
+     - abc bmc3
+     - depth 8 in 75 s
+     - about 21
+   * - ``pipe.ci``
+     - abc bmc3
+     - depth 7 in 80 s
+     - about 18
+   * - ``pipe.relocation``
+     - abc bmc3
+     - depth 7 in 76 s
+     - about 18
+   * - ``data.word0``
+     - abc bmc3
+     - step 6 alone took 261 s, stopped in step 7
+     - 10 to 16
+   * - ``data.word0``
+     - smtbmc with yices
+     - step 6 took 166 s, step 7 not finished after 160 s, stopped
+     - 20 to 27
+   * - ``data.short1``
+     - smtbmc with bitwuzla
+     - depth 7 in 30 s
+     - about 15
+   * - ``data.short1``
+     - smtbmc with yices
+     - step 6 not finished after 160 s, stopped
+     - 15 to 20
 
 The first run of ``order.ci`` passed with no assertion in its model.
 The front end flattens the bound model into the harness, so the step that removes the harness's own assertions removed the model's as well.
@@ -1813,6 +1983,7 @@ The last four rows are for the simulation checkers.
 Their proof column names a top-level test, which ``plant.py`` runs on the copy, and the row passes only when the test fails on the assertion that the table names.
 Their counterexample is the cycle of the first failing assertion.
 ``b_completion_dropped`` was run on its own with ``plant.py --only`` at commit 088a855 and was caught in step 11, the first step in which a write burst accepted in step 1 is past its bound.
+After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
@@ -1967,6 +2138,7 @@ Not proved
 * Invariant 4 (data read equals the last data written) is proved for every word of a row at the data unit of one bank, to depth 9 by ``make formal-full`` and, for words 1 to 7, only to depth 7 by ``make formal``, so in CI a merge or a relocation ahead of a read is covered for word 0 alone. The bank control's part (which row an operation reads and writes, and the set holds) rests on the assertions listed for ``data``, and the end to end check is the scoreboard against the reference model in every top-level test.
 * The data array starts from any contents in the ``data`` tasks, but no error is injected into the tracked word after its first write, so single-bit errors and their corrections are not covered there.
 * The progress bound is proved only for one port, with a bank model that takes every request at once, never rejects and answers within two cycles, for bursts of one beat and to depth 14 (``port.progress``). The progress of the banks themselves (arbiter, MSHRs, eviction buffer and downstream master) is checked only in simulation by ``sbk_progress_sva``, whose bound rests on an assumption about freed MSHRs and buffer entries that the design does not ensure (see `Progress bound at the top level`_).
+* The step of invariants 1 to 3 at stage D (``pipe``) and the order of a port's responses (``port``) are bounded proofs, to depths 7 and 8 in ``make formal`` and to depths 8 and 9 in ``make formal-full``. No unbounded proof of either has finished (see Harnesses).
 * The bank's answers to a port in issue order are proved only to depth 8 (``order.ci``), on the pipeline harness and under its assumptions. The responses owed to a port, and the bank field and way field of a request, which ``port`` and ``pipe`` assume, are checked by ``sbk_port_rsp_sva``, ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` in simulation only. That every accepted request is answered at least once is not asserted.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
 

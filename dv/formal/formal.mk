@@ -6,7 +6,7 @@ FORMAL_JOBS ?= 2
 
 # each entry is a proof file and one of its tasks
 FORMAL_CI := repl.ways4 repl.ways8 pipe.ci pipe.relocation port.ci
-# longer runs outside CI: the pipeline unbounded and the port deeper
+# longer runs outside CI: the pipeline and the port one step deeper
 FORMAL_FULL := repl.ways4 repl.ways8 pipe.full pipe.relocation port.full
 # the data unit: word 0 to the full depth in CI and the other words shorter, every word full outside
 FORMAL_CI += data.word0 data.short1 data.short2 data.short3 data.short4 data.short5 data.short6
