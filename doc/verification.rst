@@ -1983,7 +1983,7 @@ The last four rows are for the simulation checkers.
 Their proof column names a top-level test, which ``plant.py`` runs on the copy, and the row passes only when the test fails on the assertion that the table names.
 Their counterexample is the cycle of the first failing assertion.
 ``b_completion_dropped`` was run on its own with ``plant.py --only`` at commit 088a855 and was caught in step 11, the first step in which a write burst accepted in step 1 is past its bound.
-After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives.
+After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives. ``b_order_ignored`` and ``b_completion_dropped`` were caught in the same steps again at commit faa59f7, after the ``port`` cut was fixed.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
