@@ -1927,12 +1927,12 @@ The engines were compared on single tasks before the change, on the shared machi
      - 3 to 10
    * - ``port.ci``
      - smtbmc with yices
-     - steps 0 to 6 in 15 s, step 7 not finished after 100 s, stopped
+     - steps 0 to 6 in 32 s, step 7 not finished after 90 s, stopped
      - about 10
    * - ``port.progress``
      - abc bmc3
      - depth 14 in 180 s, of which 6 s in the solver
-     - about 10
+     - 10 to 13
    * - ``order.ci``
      - abc bmc3
      - depth 8 in 75 s
