@@ -2138,7 +2138,7 @@ Not proved
 * Invariant 4 (data read equals the last data written) is proved for every word of a row at the data unit of one bank, to depth 9 by ``make formal-full`` and, for words 1 to 7, only to depth 7 by ``make formal``, so in CI a merge or a relocation ahead of a read is covered for word 0 alone. The bank control's part (which row an operation reads and writes, and the set holds) rests on the assertions listed for ``data``, and the end to end check is the scoreboard against the reference model in every top-level test.
 * The data array starts from any contents in the ``data`` tasks, but no error is injected into the tracked word after its first write, so single-bit errors and their corrections are not covered there.
 * The progress bound is proved only for one port, with a bank model that takes every request at once, never rejects and answers within two cycles, for bursts of one beat and to depth 14 (``port.progress``). The progress of the banks themselves (arbiter, MSHRs, eviction buffer and downstream master) is checked only in simulation by ``sbk_progress_sva``, whose bound rests on an assumption about freed MSHRs and buffer entries that the design does not ensure (see `Progress bound at the top level`_).
-* The step of invariants 1 to 3 at stage D (``pipe``) and the order of a port's responses (``port``) are bounded proofs, to depths 7 and 8 in ``make formal`` and to depths 8 and 9 in ``make formal-full``. No unbounded proof of either has finished (see Harnesses).
+* The step of invariants 1 to 3 at stage D (``pipe``) and the order of a port's responses (``port``) are bounded proofs, to depths 7 and 8 in ``make formal`` and to depths 8 and 9 in ``make formal-full``, where ``pipe`` also assumes that a fill pass leaving D never hits its line. No unbounded proof of either has finished (see Harnesses).
 * The bank's answers to a port in issue order are proved only to depth 8 (``order.ci``), on the pipeline harness and under its assumptions. The responses owed to a port, and the bank field and way field of a request, which ``port`` and ``pipe`` assume, are checked by ``sbk_port_rsp_sva``, ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` in simulation only. That every accepted request is answered at least once is not asserted.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
 
