@@ -1713,19 +1713,21 @@ The table gives each task of that run, the wall clock time and the processor tim
 The earlier time is a single run with the engine that the proof used before (smtbmc with bitwuzla for every bounded proof), most of them at a load average of 30 to 40, and for the four longest proofs also the time in the idle run.
 Times vary by a factor of two or more with the load.
 Each ``port`` task spends most of its time in the proof front end: ``port.progress`` took 175 s to read the design, 221 s to write the and-inverter graph and 27 s in the solver.
-In that run the return buffer lines were still part of the ``port`` model, because the ``cutpoint`` selection named them as a module and matched nothing.
+In the first run the return buffer lines were still part of the ``port`` model, because the ``cutpoint`` selection named them as a module and matched nothing.
 With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci`` took 84 s instead of 251 s, and the task took 352 s (153 s of processor time) at a load average of about 23.
 ``port.progress`` then took 143 s (120 s of processor time, 35 s of it for the and-inverter graph) at a load average of about 15.
+A second run of ``make formal``, at the sources of commit faa59f7 with the cut fixed, took 418 s at a load average of 6 to 12 (9 on average) and used 686 s of processor time. The table gives its wall clock time with the processor time in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 12 9 9 18 18
+   :widths: 15 16 11 8 8 12 15 15
 
    * - Proof
      - Result
      - Engine
      - Time
      - CPU
+     - Second run
      - Earlier time
      - Note
    * - ``repl.ways4``
@@ -1733,6 +1735,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc pdr
      - 2 s
      - under 1 s
+     - 1 s (under 1 s)
      - 7 s
      -
    * - ``repl.ways8``
@@ -1740,6 +1743,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc pdr
      - 19 s
      - 9 s
+     - 8 s (6 s)
      - 50 s
      -
    * - ``pipe.ci``
@@ -1747,6 +1751,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc bmc3
      - 100 s
      - 37 s
+     - 34 s (32 s)
      - 202 s
      -
    * - ``pipe.relocation``
@@ -1754,6 +1759,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc bmc3
      - 98 s
      - 36 s
+     - 31 s (31 s)
      - 194 s
      - failed at step 5 before the fix below
    * - ``port.ci``
@@ -1761,6 +1767,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc bmc3
      - 516 s
      - 215 s
+     - 136 s (120 s)
      - 650 s, 1,239 s on the idle machine
      -
    * - ``port.progress``
@@ -1768,6 +1775,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc bmc3
      - 431 s
      - 210 s
+     - 122 s (122 s)
      - 346 s, 805 s on the idle machine
      - earlier time alone with ``make formal-port.progress`` at commit 088a855, load average about 30
    * - ``order.ci``
@@ -1775,6 +1783,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc bmc3
      - 97 s
      - 38 s
+     - 27 s (29 s)
      - 102 s, 307 s on the idle machine
      - 16 assertions; an earlier run passed with none (see below)
    * - ``data.word0``
@@ -1782,6 +1791,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 336 s
      - 126 s
+     - 119 s (99 s)
      - 166 s, 1,104 s on the idle machine
      - earlier time with one other task, load average about 25
    * - ``data.short1``
@@ -1789,6 +1799,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 113 s
      - 33 s
+     - 29 s (26 s)
      - 110 s
      -
    * - ``data.short2``
@@ -1796,6 +1807,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 79 s
      - 40 s
+     - 36 s (33 s)
      - 119 s
      -
    * - ``data.short3``
@@ -1803,6 +1815,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 79 s
      - 39 s
+     - 31 s (30 s)
      - 48 s
      - earlier time with one other task, load average about 25
    * - ``data.short4``
@@ -1810,6 +1823,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 105 s
      - 47 s
+     - 38 s (36 s)
      - 148 s
      -
    * - ``data.short5``
@@ -1817,6 +1831,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 95 s
      - 39 s
+     - 35 s (34 s)
      - 131 s
      -
    * - ``data.short6``
@@ -1824,6 +1839,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 123 s
      - 43 s
+     - 35 s (35 s)
      - 153 s
      -
    * - ``data.short7``
@@ -1831,6 +1847,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - smtbmc bitwuzla
      - 110 s
      - 38 s
+     - 32 s (33 s)
      - 136 s
      -
    * - ``data.codec``
@@ -1838,6 +1855,7 @@ With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci``
      - abc pdr
      - 2 s
      - under 1 s
+     - under 1 s (under 1 s)
      - 5 s
      -
 

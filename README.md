@@ -104,7 +104,7 @@ In the last `.ci/run` on a clean clone of the main branch (sources f417880), eve
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (482,804 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 98.6% of lines, 99.0% of branches | `make coverage` |
 | Cover points of the test plan | every point reached or listed with its reason | 181 of 194 reached, the other 13 listed in the test plan | `make coverage` |
-| Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues); `make formal` took 1,344 s at two proofs at a time on the shared machine | `make formal`, `make formal-full`, `make formal-bugs` |
+| Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues); `make formal` took 418 s at two proofs at a time on the shared machine | `make formal`, `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound derived from the build | never exceeded; least margin 926 cycles (b2s4) and 1,354 cycles (default) in the runs measured | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
 | Size, default build | | 1.24 million cells (179,081 registers, 335 SRAM macros), 68.7 mm2 of which 50.0 mm2 macros | `make synth` (sources 7520a85) |
@@ -119,7 +119,7 @@ No test of `make test` is known to fail.
 | Clock at the top level | The layout estimate of `make synth` at the default build on the final RTL (sources 7520a85, 1,237,228 cells, 335 macros) misses 96 MHz by 0.368 ns on the write response chain from the eviction buffer's pick of the next done entry (`done_valid_q`) through the response router into a port's R register, a path across three units that the unit layouts meet only through their budgets, and by 0.061 ns on `pwrite` to `prdata`, which the register block forms without a register. Registering the pick of the next done target in the eviction buffer would cut the first path and was not done. The synthesis timing report before repair misses by up to 3.34 ns at that build (exclusive monitor -3.34, port R path -3.06, bank D stage -2.54 ns) and by 3.01 ns at the smallest build (`make pnr-top-synth`, sources 7accd76). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
 | Layout | `make pnr` meets every criterion for every unit but the port (table in the test plan, section Layout). The port met every criterion (+0.191 ns slow setup) while the bank's decision result (`dres`) had half of the cycle on each side. The bank needs that result by 0.68 of the cycle, and under that split the port misses setup at the slow corner by 0.050 ns from `dres` into its write collector's free mask; a run at 0.67 gave -0.062 ns setup and -0.150 ns hold. A register on the decision result, or on the port's use of it, would remove the shared boundary and was not done. The bank was laid out at 4 ways and 32 sets, the smallest build whose data and tag arrays are SRAM macros, and not at the default 16 ways and 256 sets. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints. The port delays of the units with macros (eviction buffer, bank) count from the clock at one of their registers, on the reasoning that the block's balanced clock tree reaches the neighbours' registers at the same time; the other units count from the clock port. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
-| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. With the port, pipeline and order proofs on abc bmc3, `make formal` took 1,344 s at two proofs at a time on the shared machine (load average about 27, 971 s of processor time), against 1,423 s before on an idle machine at eight at a time. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
+| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. With the port, pipeline and order proofs on abc bmc3, `make formal` took 418 s at two proofs at a time on the shared machine (load average about 9, 686 s of processor time) and 1,344 s at a load average of about 27, against 1,423 s before on an idle machine at eight at a time. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
 | CI time | CI aims at half an hour. All checks now start together and share one job slot per core. The last run took 2,744 s (46 minutes) on 8 cores while two layout runs of 2 cores each shared the machine, with `make test` at 2,031 s, the coverage builds at 2,421 s at a lowered priority, `make formal` at 1,840 s and lint at 1,667 s. Its time on an idle machine was not measured. On 2 cores it would take well over an hour |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
