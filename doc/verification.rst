@@ -765,6 +765,14 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - min
      - 414
      - ``top_partial_write_pairs``
+   * - ``top_progress_starvation``
+     - default
+     - 417
+     - Ports 1 to 4 keep bank 0 full of read misses of partition 0, each with up to twice ``MSHRS_PER_BANK`` reads open, while port 0 sends 64 misses of partition 1 into the same bank one at a time, reads and one-beat partial writes in turn. Its first 32 bursts follow each other back to back, so that port 0 always has a request waiting, and the last 32 are sent 0 to 7 cycles after a fill of bank 0 returns on the master port. The partitions own disjoint halves of the ways, and fills are answered in 300 cycles. The test runs three phases, at the reset weights, at weight 4 for ports 1 to 4, and at weight 15 for them. Each wait of port 0 (AR handshake to the first R beat, AW handshake to B) must stay within the bound on a burst's wait that the reservation of freed entries brings, LINE + L x UNIT with L = 1, which the test computes from the build, the weights and the longest downstream answer that it sees on the master port. The fills of bank 0 sent after port 0's handshake and ahead of its own fill must number at most the weights of the other sources (one round before its request reaches the bank), plus the 5 units that the sources ahead of it in the wait order may take, plus one fill allocated before the handshake. The data is checked by the scoreboard, the downstream traffic against the model, and every seventh line of port 0 is read back in model order. The number of times a request is refused is not visible at the ports, and the fills sent ahead of it stand for it. On the design before the reservation change it measured, in 129,896 cycles: at the reset weights a longest wait of 595 cycles for a read and 571 for a write, with at most 8 fills ahead (11 allowed). At weight 4, 1,593 and 1,230 cycles, with up to 68 fills ahead of one read and 11 of the 64 bursts past the 23 allowed, so the test fails. At weight 15, 986 and 937 cycles, with at most 42 fills ahead (67 allowed). The cycle bound, between 3.9 and 6.8 million cycles, was never approached
+   * - ``top_progress_starvation_m4``
+     - m4
+     - 418
+     - ``top_progress_starvation`` at 4 MSHRs per bank. On the design before the reservation change it measured at the reset weights a longest wait of 952 cycles for a read and 634 for a write with at most 9 fills ahead (11 allowed), and at weight 4, 1,585 and 1,250 cycles with at most 19 (23 allowed). At weight 15 the progress checker ended the run in cycle 130,949 (``write_within_bound``), with a write of port 0 open for 7,305 counted cycles against its bound of 7,304 (L = 1, M = 310)
 
 Cover point tests at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1928,6 +1936,7 @@ At the proof build (4 MSHRs per bank) with weights of 1 and M = 20 cycles, ROUND
 At the default build (16 MSHRs per bank) the same settings give ROUND 96, MISS 208, LINE 1352 and UNIT 308.
 The derivation assumes that a source blocked on a full MSHR file, a quota or a full eviction buffer takes a freed entry after at most six misses.
 The arbiter does not ensure it, because the level wake lets any eligible source take a freed entry, so the bound is checked in simulation and not proved.
+``top_progress_starvation_m4`` breaks it at weight 15 for four ports streaming misses into the bank of a fifth (see its entry).
 Every top-level test prints, for each port that accepted a burst, the oldest burst age of the run, the least margin to its bound and M (``progress:`` lines in the test log).
 
 The change of ``b_completion_dropped`` (see `Deliberate test bugs`_), applied to a copy of ``rtl/`` and never to the design, was run with ``make test-top_smoke_b2s4 RTL=<copy> BUILD=<folder>``.

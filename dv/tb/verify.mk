@@ -20,3 +20,8 @@ $(call tb_register, \
 $(call tb_register, \
   top_bursts_b2s4:b2s4:415:top_bursts \
   top_bursts_b2s4_2:b2s4:416:top_bursts)
+
+# port 0's misses against four ports that keep the MSHRs of its bank full
+$(call tb_register, \
+  top_progress_starvation:default:417 \
+  top_progress_starvation_m4:m4:418:top_progress_starvation)

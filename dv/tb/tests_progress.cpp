@@ -1,0 +1,259 @@
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <vector>
+
+#include "Vsbk_llc.h"
+#include "dut_io.h"
+#include "sbk_llc_regs.h"
+#include "test_util.h"
+
+namespace sbk {
+
+namespace {
+
+// fixed sizes of the interface specification and the architecture manual
+constexpr uint64_t kEvictEntries = 16;
+constexpr uint64_t kBeatsPerLine = 4;
+constexpr uint64_t kMaxTargets = 8;
+constexpr uint64_t kHitLatency = 8;
+// round-robin sources of a bank (the ports and the engine input), and the sources of the
+// eviction buffer's order (those and the fill passes)
+constexpr uint64_t kSources = kNumPorts + 1;
+constexpr uint64_t kBufferSources = kNumPorts + 2;
+
+// Bound on the wait of a burst of `units` line requests (its own and those of the bursts of its
+// port open when it was accepted), from the build, the weight sum and the longest downstream
+// answer seen so far, as the fairness rule of freed entries gives it.
+uint64_t wait_bound(int num_banks, int mshrs, uint64_t weight_sum, uint64_t memory, uint64_t units) {
+  const uint64_t banks = uint64_t(num_banks), k = uint64_t(mshrs);
+  const uint64_t round = 4 * (weight_sum + k + 2);
+  const uint64_t trip = round + 8;
+  const uint64_t entry_free = kEvictEntries * kBeatsPerLine + memory + kMaxTargets;
+  const uint64_t tenure = entry_free + 2 * trip;
+  const uint64_t buffer_wait = kBufferSources * banks * tenure;
+  const uint64_t fill = k * (buffer_wait + trip);
+  const uint64_t miss = 2 * memory + banks * k + fill + kMaxTargets + trip;
+  const uint64_t alloc_wait = 2 * kSources * (miss + trip);
+  const uint64_t unit = 2 * trip + std::max(alloc_wait, buffer_wait) + 2 * miss + kBeatsPerLine;
+  const uint64_t line = kHitLatency + round;
+  return line + units * unit;
+}
+
+// Fills of its bank that may be sent after a burst's AR or AW handshake and ahead of its own fill:
+// the grants of one round to the other round-robin sources while its request reaches the bank,
+// the units that the sources ahead of it in the wait order take (S_A - 1), and one fill allocated
+// before the handshake but sent after it.
+uint64_t overtake_bound(uint64_t weight_sum, uint64_t own_weight) { return weight_sum - own_weight + kSources - 1 + 1; }
+
+// the longest downstream answer, from the first cycle of ARVALID or AWVALID of an ID to its last
+// R beat or its B, open transactions included, and the fills of bank 0 in the order they are sent,
+// taken from the master port's signals
+class DownstreamTimer {
+ public:
+  void sample(Vsbk_llc* d, uint64_t now) {
+    const int ar_id = int(d->m_arid), aw_id = int(d->m_awid);
+    if (d->m_arvalid && !read_open_[size_t(ar_id)]) {
+      read_open_[size_t(ar_id)] = true;
+      read_start_[size_t(ar_id)] = now;
+    }
+    if (d->m_arvalid && d->m_arready && (ar_id >> 4) == 0) bank0_fills.push_back({now, line_of(d->m_araddr)});
+    if (d->m_awvalid && !write_open_[size_t(aw_id)]) {
+      write_open_[size_t(aw_id)] = true;
+      write_start_[size_t(aw_id)] = now;
+    }
+    if (d->m_rvalid && d->m_rready && d->m_rlast) {
+      const size_t id = size_t(d->m_rid);
+      if (read_open_[id]) longest = std::max(longest, now - read_start_[id] + 1);
+      read_open_[id] = false;
+      if ((id >> 4) == 0) fills_done++;
+    }
+    if (d->m_bvalid && d->m_bready) {
+      const size_t id = size_t(d->m_bid);
+      if (write_open_[id]) longest = std::max(longest, now - write_start_[id] + 1);
+      write_open_[id] = false;
+    }
+    for (size_t id = 0; id < 64; id++) {
+      if (read_open_[id]) longest = std::max(longest, now - read_start_[id] + 1);
+      if (write_open_[id]) longest = std::max(longest, now - write_start_[id] + 1);
+    }
+  }
+  // fills of bank 0 sent after cycle `after` and before the fill of `line`, or -1 when that fill
+  // was not seen
+  int overtakes(uint64_t after, uint64_t line) const {
+    int n = 0;
+    for (const auto& fill : bank0_fills) {
+      if (fill.first <= after) continue;
+      if (fill.second == line) return n;
+      n++;
+    }
+    return -1;
+  }
+  uint64_t longest = 0;
+  uint64_t fills_done = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> bank0_fills;
+
+ private:
+  std::array<bool, 64> read_open_{}, write_open_{};
+  std::array<uint64_t, 64> read_start_{}, write_start_{};
+};
+
+struct StarvationResult {
+  uint64_t read_worst = 0, write_worst = 0, read_worst_bound = 0, write_worst_bound = 0;
+  uint64_t others_worst = 0;
+  uint64_t open_age = 0;
+  int reads = 0, writes = 0, over = 0;
+  int overtakes_worst = 0, over_overtakes = 0;
+  uint64_t overtakes_worst_wait = 0, overtakes_allowed = 0;
+  uint64_t cycles = 0;
+};
+
+void print_starvation(const char* phase, const StarvationResult& r, const DownstreamTimer& timer) {
+  printf("starvation %s: port 0 %d reads, longest AR to first R %" PRIu64 " cycles (bound %" PRIu64
+         "); %d writes, longest AW to B %" PRIu64 " cycles (bound %" PRIu64 "); open burst age %" PRIu64
+         "; %d over the bound; at most %d fills of bank 0 sent ahead of port 0's own (%d bursts over %" PRIu64
+         "); ports 1 to 4 longest AR to first R %" PRIu64 "; M %" PRIu64 "; %" PRIu64 " cycles\n",
+         phase, r.reads, r.read_worst, r.read_worst_bound, r.writes, r.write_worst, r.write_worst_bound, r.open_age,
+         r.over, r.overtakes_worst, r.over_overtakes, r.overtakes_allowed, r.others_worst, timer.longest, r.cycles);
+}
+
+// One phase of the starvation test at the given WEIGHT register value. Ports 1 to 4 keep the
+// MSHRs of bank 0 full with read misses of partition 0 while port 0 sends one miss of partition 1
+// at a time into the same bank, alternately a read and a partial write. The first half of its
+// bursts follow each other back to back, so port 0 always has a request waiting, and the second
+// half are sent 0 to 7 cycles after a fill of bank 0 returns on the master port, when an MSHR is
+// about to be freed.
+void starvation_phase(Harness& h, int phase, uint32_t weights) {
+  const int mshrs = h.build.mshrs_per_bank;
+  const int sets = h.build.sets_per_bank;
+  uint64_t weight_sum = 0;
+  for (int s = 0; s < int(kSources); s++) weight_sum += std::max(1u, (weights >> (4 * s)) & 0xF);
+  const uint64_t overtakes_allowed = overtake_bound(weight_sum, std::max(1u, weights & 0xF));
+  h.reg_write(SBK_WEIGHT_OFFSET, weights);
+  if (!h.quiesce()) return;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  const uint64_t start = h.env.cycle;
+
+  char name[64];
+  snprintf(name, sizeof name, "phase %d, WEIGHT 0x%06x", phase, weights);
+  DownstreamTimer timer;
+  StarvationResult result;
+  result.overtakes_allowed = overtakes_allowed;
+  h.on_cycle = [&] { timer.sample(h.dut(), h.env.cycle); };
+  // the figures are printed also when a checker ends the run
+  struct Report {
+    const char* name;
+    const StarvationResult& r;
+    const DownstreamTimer& t;
+    ~Report() { print_starvation(name, r, t); }
+  } report{name, result, timer};
+
+  const int bursts = 64;
+  std::vector<TxnPtr> done;
+  std::vector<uint64_t> own_lines;
+  TxnPtr current;
+  int issued = 0;
+  uint64_t other = 0;
+  uint64_t fill_seen = 0;
+  bool waiting_fill = false;
+  while ((issued < bursts || current) && !h.hung()) {
+    for (int p = 1; p < kNumPorts; p++) {
+      AxiMaster& m = *h.ports[size_t(p)];
+      if (m.queued() < 2) {
+        const uint64_t line =
+            h.line_in(0, int(other % uint64_t(sets)), 0x4000 + 0x1000 * uint64_t(phase) + other / uint64_t(sets));
+        TxnPtr t = h.make_read(p, int(other % 16), 0, line_burst(line));
+        t->on_done = [&result](AxiTxn& x) { result.others_worst = std::max(result.others_worst, x.t_first - x.t_addr); };
+        m.push(t);
+        done.push_back(t);
+        other++;
+      }
+    }
+
+    if (current && current->done) {
+      const uint64_t wait = current->write ? current->t_done - current->t_addr : current->t_first - current->t_addr;
+      const uint64_t bound = wait_bound(h.build.num_banks, mshrs, weight_sum, timer.longest, 1);
+      const uint64_t line = line_of(current->burst.addr);
+      uint64_t& worst = current->write ? result.write_worst : result.read_worst;
+      uint64_t& worst_bound = current->write ? result.write_worst_bound : result.read_worst_bound;
+      if (wait > worst) {
+        worst = wait;
+        worst_bound = bound;
+      }
+      (current->write ? result.writes : result.reads)++;
+      if (wait > bound) {
+        if (result.over++ == 0)
+          h.env.fail("starvation %s: port 0 %s of line 0x%llx waited %" PRIu64 " cycles, bound %" PRIu64 " (M %" PRIu64
+                     ")",
+                     name, current->write ? "write" : "read", (unsigned long long)line, wait, bound, timer.longest);
+      }
+      const int ahead = timer.overtakes(current->t_addr, line);
+      if (ahead < 0) h.env.fail("starvation %s: no fill seen for line 0x%llx", name, (unsigned long long)line);
+      if (ahead > result.overtakes_worst) {
+        result.overtakes_worst = ahead;
+        result.overtakes_worst_wait = wait;
+      }
+      if (uint64_t(std::max(ahead, 0)) > overtakes_allowed) result.over_overtakes++;
+      current.reset();
+      waiting_fill = issued >= bursts / 2;
+      fill_seen = timer.fills_done;
+    }
+    if (!current && issued < bursts && (!waiting_fill || timer.fills_done != fill_seen)) {
+      const uint64_t line = h.line_in(0, issued % 64, 0x10 + 0x10 * uint64_t(phase) + uint64_t(issued / 64));
+      if (issued % 2)
+        current = h.make_write(0, 1, 1, burst_at(line << 6, 0, 4, kIncr));
+      else
+        current = h.make_read(0, 1, 1, line_burst(line));
+      if (waiting_fill) current->not_before = h.env.cycle + uint64_t(issued / 2 % 8);
+      h.issue(current);
+      done.push_back(current);
+      own_lines.push_back(line);
+      issued++;
+      waiting_fill = false;
+    }
+    if (current && current->addr_done && !current->done) result.open_age = h.env.cycle - current->t_addr;
+    h.tick();
+  }
+  result.cycles = h.env.cycle - start;
+  if (result.over_overtakes)
+    h.env.fail("starvation %s: in %d bursts of port 0 more fills of its bank were sent after its handshake and "
+               "ahead of its own than the %" PRIu64 " the fairness rule allows, at most %d (that burst waited %" PRIu64
+               " cycles)",
+               name, result.over_overtakes, overtakes_allowed, result.overtakes_worst, result.overtakes_worst_wait);
+  if (!h.drain()) return;
+  if (!h.quiesce()) return;
+  h.on_cycle = nullptr;
+
+  // every line is touched once and the evictions are clean, so the model may take the bursts in
+  // any order
+  replay(h, done);
+  h.compare_downstream(mark, name);
+  const std::string inv = h.model->check_invariants();
+  if (!inv.empty()) h.env.fail("starvation %s: model invariant: %s", name, inv.c_str());
+  for (size_t i = 0; i < own_lines.size(); i += 7) h.exact_line_read(0, 2, 1, own_lines[i]);
+  if (result.reads + result.writes != bursts)
+    h.env.fail("starvation %s: %d of %d bursts of port 0 answered", name, result.reads + result.writes, bursts);
+  printf("starvation %s: %" PRIu64 " reads of ports 1 to 4\n", name, other);
+}
+
+}  // namespace
+
+// Port 0 against four ports that keep the MSHRs of its bank full, first at equal weights, then at
+// weight 4 and at weight 15 for ports 1 to 4. The two partitions own disjoint halves of the ways, so port 0's
+// lines stay in the cache and the others' evictions are clean. Memory answers fills in 300
+// cycles.
+static void progress_starvation(Harness& h) {
+  const int half = h.build.num_ways / 2;
+  const uint32_t low = (1u << half) - 1, high = ((1u << h.build.num_ways) - 1) & ~low;
+  set_masks(h, {{0, high}, {1, low}});
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 300;
+  h.mem->knobs.write_latency_min = h.mem->knobs.write_latency_max = 10;
+  for (int p = 1; p < kNumPorts; p++) h.ports[size_t(p)]->knobs.max_reads = 2 * h.build.mshrs_per_bank;
+  starvation_phase(h, 0, 0x111111);
+  starvation_phase(h, 1, 0x144441);
+  starvation_phase(h, 2, 0x1FFFF1);
+}
+SBK_TEST("top_progress_starvation", progress_starvation);
+
+}  // namespace sbk
