@@ -578,7 +578,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_scrub_idle``
      - default
      - 64
-     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY
+     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY. The correctable tag error is in way 0 of set 0 of bank 1 (bank 0 at one bank), so that it is the event the log captures, the uncorrectable tag error in set 0 of bank 2 (set 1 of the last bank below three banks, so that it never shares a set with the first), the correctable data error in way 3 of set 0 of bank 0, and the uncorrectable data error in the last way of the last set of the last bank
    * - ``top_scrub_traffic``
      - default
      - 65
@@ -591,10 +591,10 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - default
      - 66
      - single tag and data errors under random traffic and double errors in lines that are only read, with no data lost and no downstream, fatal or partition error
-   * - ``top_array_map_b2s4``, ``top_ecc_data_b2s4``, ``top_ecc_tag_b2s4``, ``top_dr8_poison_round_trip_b2s4``, ``top_tag_stuck_b2s4``, ``top_scrub_traffic_b2s4``, ``top_ecc_traffic_b2s4``
+   * - ``top_array_map_b2s4``, ``top_ecc_data_b2s4``, ``top_ecc_tag_b2s4``, ``top_dr8_poison_round_trip_b2s4``, ``top_tag_stuck_b2s4``, ``top_scrub_idle_b2s4``, ``top_scrub_traffic_b2s4``, ``top_ecc_traffic_b2s4``
      - b2s4
      - 401 to 408
-     - the tests of the same names without the suffix, in the build whose tag array is built from flops. Where a test names a set or way past this build, it takes the set of its line, and for an invalid way the highest way of the build. ``top_scrub_traffic`` and ``top_ecc_traffic`` keep their lines apart in a build whose sets do not fill a 4 KiB page by placing the quiet or read-only lines in the last set and keeping every burst inside one line
+     - the tests of the same names without the suffix, in the build whose tag array is built from flops. Where a test names a set or way past this build, it takes the set of its line, and for an invalid way the highest way of the build. ``top_scrub_traffic`` and ``top_ecc_traffic`` keep their lines apart in a build whose sets do not fill a 4 KiB page by placing the quiet or read-only lines in the last set and keeping every burst inside one line. ``top_scrub_idle`` places its errors from the build's banks and sets (see its entry)
    * - ``top_dr6_tag_flip_fills_pending``
      - m4
      - 67
@@ -2321,9 +2321,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
-   * - patrol scrub with no traffic in the b2s4 build
-     - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 

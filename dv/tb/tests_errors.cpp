@@ -414,16 +414,22 @@ void tag_stuck(Harness& h) {
 
 // the patrol scrubber with no port traffic: it corrects, invalidates and logs what was injected
 void scrub_idle(Harness& h) {
-  const int banks = h.build.num_banks, ways = h.build.num_ways;
-  if (banks < 4) {
-    h.env.fail("the test places its errors in four banks");
-    return;
-  }
-  for (int b = 0; b < 3; b++)
-    for (int t = 0; t < 4; t++) h.exact_line_write(0, 1, 0, h.line_in(b, 0, 0x70 + uint64_t(t)), ~0ull);
-  for (int t = 0; t < ways; t++) h.exact_line_read(0, 1, 0, h.line_in(3, 255, 0x70 + uint64_t(t)));
-  const uint64_t data1 = h.line_in(0, 0, 0x73), tag1 = h.line_in(1, 0, 0x70), tag2 = h.line_in(2, 0, 0x71),
-                 data2 = h.line_in(3, 255, 0x70 + uint64_t(ways - 1));
+  const int banks = h.build.num_banks, ways = h.build.num_ways, sets = h.build.sets_per_bank;
+  // The correctable tag error sits in way 0 of set 0 of bank 1 (bank 0 at one bank), so it is the
+  // first event of the patrol and the one the log captures. The uncorrectable tag error goes to set
+  // 0 of bank 2, or to set 1 where there are fewer than three banks, so that it never shares a set
+  // with the correctable one. The correctable data error is in way 3 of set 0 of bank 0, and the
+  // uncorrectable one in the last way of the last set of the last bank.
+  const int t1_bank = std::min(1, banks - 1), t2_bank = std::min(2, banks - 1), t2_set = banks >= 3 ? 0 : 1;
+  const int last_bank = banks - 1, last_set = sets - 1;
+  std::vector<std::pair<int, int>> written = {{0, 0}, {t1_bank, 0}, {t2_bank, t2_set}};
+  std::sort(written.begin(), written.end());
+  written.erase(std::unique(written.begin(), written.end()), written.end());
+  for (const auto& bs : written)
+    for (int t = 0; t < 4; t++) h.exact_line_write(0, 1, 0, h.line_in(bs.first, bs.second, 0x70 + uint64_t(t)), ~0ull);
+  for (int t = 0; t < ways; t++) h.exact_line_read(0, 1, 0, h.line_in(last_bank, last_set, 0x70 + uint64_t(t)));
+  const uint64_t data1 = h.line_in(0, 0, 0x73), tag1 = h.line_in(t1_bank, 0, 0x70),
+                 tag2 = h.line_in(t2_bank, t2_set, 0x71), data2 = h.line_in(last_bank, last_set, 0x70 + uint64_t(ways - 1));
   const Place d1 = place_of(h, data1), t1 = place_of(h, tag1), t2 = place_of(h, tag2), d2 = place_of(h, data2);
   h.flip_data_bit(d1.bank, d1.set, d1.way, 3, 9);
   h.flip_tag_bit(t1.bank, t1.set, t1.way, 6);
@@ -448,7 +454,7 @@ void scrub_idle(Harness& h) {
     }
   }
 
-  // in patrol order: set 0 of every bank in one cycle, the lowest bank first, then set 255
+  // in patrol order: set 0 of every bank in one cycle, the lowest bank first, then the later sets
   h.model->log_event(CacheModel::kErrCorrTag, set_line(h, t1), t1.bank, t1.set, t1.way);
   h.model->log_event(CacheModel::kErrUncorrTag, set_line(h, t2), t2.bank, t2.set, t2.way);
   h.model->maint_way(CacheModel::kInvalidate, t2.bank, t2.set, t2.way);

@@ -6,6 +6,7 @@ $(call tb_register, \
   top_ecc_tag_b2s4:b2s4:403:top_ecc_tag \
   top_dr8_poison_round_trip_b2s4:b2s4:404:top_dr8_poison_round_trip \
   top_tag_stuck_b2s4:b2s4:405:top_tag_stuck \
+  top_scrub_idle_b2s4:b2s4:406:top_scrub_idle \
   top_scrub_traffic_b2s4:b2s4:407:top_scrub_traffic \
   top_ecc_traffic_b2s4:b2s4:408:top_ecc_traffic)
 
