@@ -765,7 +765,14 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - min
      - 414
      - ``top_partial_write_pairs``
-   * - ``top_progress_starvation``
+   * - ``top_fill_same_set``
+     - default
+     - 419
+     - Bursts that meet a fill of their own set, in model order, in a set full of dirty lines with fills answered in 300 cycles. A partial write misses on X, and while its fill is out port 2 sends with one ID a burst of two lines whose first line misses in the same set, a hit on the oldest line of the set and a read of X, which merges into X's miss, while port 3 hits a third line of the set with another ID. The test requires every one of these bursts to be accepted at least 100 cycles before X's data returns. The hits come before X's fill pass and move its victim, so the model holds the installs until the fills and takes the hits first. The responses and data of every burst (those of one ID in AR order), the write-backs of the victims and the set read back afterwards are compared with the model
+   * - ``top_fill_same_set_b2s4``
+     - b2s4
+     - 420
+     - ``top_fill_same_set``, then a write burst from line L to the next line of L's set (nine lines, partial strobes in each), with its W beats held before that line until the fill of L has installed L and evicted that very line and its write-back has its B. The later line request must miss on the line its own burst evicted (one write-back and then one fill of it), and the response, the downstream traffic and the nine lines read back are compared with the model, which installs the earlier misses before that line request. The default build has too many sets for one burst to reach a set twice, and the test skips this part there
      - default
      - 417
      - Ports 1 to 4 keep bank 0 full of read misses of partition 0, each with up to twice ``MSHRS_PER_BANK`` reads open, while port 0 sends 64 misses of partition 1 into the same bank one at a time, reads and one-beat partial writes in turn. Its first 32 bursts follow each other back to back, so that port 0 always has a request waiting, and the last 32 are sent 0 to 7 cycles after a fill of bank 0 returns on the master port. The partitions own disjoint halves of the ways, and fills are answered in 300 cycles. The test runs three phases, at the reset weights, at weight 4 for ports 1 to 4, and at weight 15 for them. Each wait of port 0 (AR handshake to the first R beat, AW handshake to B) must stay within the bound on a burst's wait that the reservation of freed entries brings, LINE + L x UNIT with L = 1, which the test computes from the build, the weights and the longest downstream answer that it sees on the master port. The fills of bank 0 sent after port 0's handshake and ahead of its own fill must number at most the weights of the other sources (one round before its request reaches the bank), plus the 5 units that the sources ahead of it in the wait order may take, plus one fill allocated before the handshake. The data is checked by the scoreboard, the downstream traffic against the model, and every seventh line of port 0 is read back in model order. The number of times a request is refused is not visible at the ports, and the fills sent ahead of it stand for it. On the design before the reservation change it measured, in 129,896 cycles: at the reset weights a longest wait of 595 cycles for a read and 571 for a write, with at most 8 fills ahead (11 allowed). At weight 4, 1,593 and 1,230 cycles, with up to 68 fills ahead of one read and 11 of the 64 bursts past the 23 allowed, so the test fails. At weight 15, 986 and 937 cycles, with at most 42 fills ahead (67 allowed). The cycle bound, between 3.9 and 6.8 million cycles, was never approached
@@ -2321,7 +2328,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 
@@ -2335,6 +2342,6 @@ Known weaknesses
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
-* The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. No test in model order checks a burst that waits for a fill of its own set.
+* The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
 * ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.

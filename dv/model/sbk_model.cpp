@@ -318,6 +318,11 @@ void CacheModel::reset() {
   epochs_ = 0;
   counters_.fill(PartCounters{});
   lock_fail_ = 0;
+  pending_.clear();
+  installed_.clear();
+  defer_installs_ = false;
+  hold_ = false;
+  fill_before_ = SIZE_MAX;
 }
 
 void CacheModel::set_sampled_sets(int sets) {
@@ -519,9 +524,35 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   LineResult res;
   res.line = req.line;
   // a FIXED burst requests its line once per beat, and the later requests merge into the miss,
-  // which the model gives as hits on the installed line
-  if (std::any_of(pending_.begin(), pending_.end(), [&](const PendingInstall& p) { return p.line == req.line; })) {
+  // which the model gives as hits on the installed line; misses pending behind it install later
+  const auto merged =
+      std::find_if(pending_.begin(), pending_.end(), [&](const PendingInstall& p) { return p.line == req.line; });
+  // while installs are held, a request to a pending line merges into its miss entry, except a
+  // write behind a read, which waits for the install
+  if (merged != pending_.end() && hold_ && !req.exclusive && !(req.write && merged->has_read)) {
+    count_request(req.partition, req.line, false);
+    LookupEvent ev{req.port, req.partition, bank_of(req.line), set_of(req.line), req.line, req.write, -1};
+    for (ModelListener* l : listeners_) l->on_lookup(ev);
+    stats_.misses++;
+    res.outcome = Outcome::kMiss;
+    res.performed = true;
+    res.resp = kOkay;
+    if (req.write) {
+      monitor_.clear_others(req.port, req.id, req.line);
+      for (int i = 0; i < 64; i++)
+        if ((req.strobe >> i) & 1) merged->data[size_t(i)] = req.data[size_t(i)];
+      merged->dirty = true;
+    } else {
+      merged->has_read = true;
+    }
+    res.data = merged->data;
+    return res;
+  }
+  if (merged != pending_.end()) {
+    std::vector<PendingInstall> later(merged + 1, pending_.end());
+    pending_.erase(merged + 1, pending_.end());
     finish_installs();
+    pending_ = later;
   }
   const int bank = bank_of(req.line);
   const int set = set_of(req.line);
@@ -631,7 +662,7 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   }
   res.outcome = Outcome::kMiss;
   if (defer_installs_ && !full_line) {
-    pending_.push_back(PendingInstall{bank, set, req.line, line_data, req.write, req.partition});
+    pending_.push_back(PendingInstall{bank, set, req.line, line_data, req.write, req.partition, !req.write});
     res.way = -1;
     return res;
   }
@@ -661,11 +692,19 @@ void CacheModel::finish_installs() {
 }
 
 void CacheModel::end_burst(std::vector<LineResult>& lines) {
-  defer_installs_ = false;
-  finish_installs();
+  defer_installs_ = hold_;
+  fill_before_ = SIZE_MAX;
+  if (!hold_) finish_installs();
   for (const auto& [line, way] : installed_)
     for (LineResult& r : lines)
       if (r.line == line && r.outcome == Outcome::kMiss && r.way < 0) r.way = way;
+  installed_.clear();
+}
+
+void CacheModel::release_installs() {
+  hold_ = false;
+  defer_installs_ = false;
+  finish_installs();
   installed_.clear();
 }
 
@@ -681,8 +720,9 @@ ReadResult CacheModel::read(int port, int id, int partition, const AxiBurst& bur
   }
   const bool exclusive = lock && burst.within_one_line();
   const std::vector<LineRun> runs = burst.line_requests();
-  defer_installs_ = runs.size() > 1;
+  defer_installs_ = runs.size() > 1 || hold_;
   for (const LineRun& run : runs) {
+    if (size_t(&run - runs.data()) == fill_before_) finish_installs();
     LineRequest q{port, id, partition, run.line, false, exclusive, {}, 0};
     const LineResult r = access_line(q);
     out.lines.push_back(r);
@@ -712,8 +752,9 @@ WriteResult CacheModel::write(int port, int id, int partition, const AxiBurst& b
   bool failed = false;
   bool exclusive_ok = exclusive;
   const std::vector<LineRun> runs = burst.line_requests();
-  defer_installs_ = runs.size() > 1;
+  defer_installs_ = runs.size() > 1 || hold_;
   for (const LineRun& run : runs) {
+    if (size_t(&run - runs.data()) == fill_before_) finish_installs();
     LineRequest q{port, id, partition, run.line, true, exclusive, {}, 0};
     for (int n = run.first_beat; n <= run.last_beat; n++) {
       const AxiBeat& b = beats[size_t(n)];

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <cstddef>
 #include <cstdint>
 #include <functional>
 #include <string>
@@ -257,6 +258,14 @@ class CacheModel {
                     const std::vector<std::array<uint8_t, 16>>& wdata,
                     const std::vector<uint16_t>& wstrb);
   LineResult access_line(const LineRequest& req);
+  // The next burst installs the misses pending before its line request `index`, for a burst whose
+  // later lookups come after the fill passes of its earlier misses.
+  void fill_before_request(size_t index) { fill_before_ = index; }
+  // While held, the misses of every burst stay pending until release_installs(), as their fill
+  // passes do when later bursts are looked up during the fills. A request to a pending line merges
+  // into it, except a write behind a read, which installs the line first.
+  void hold_installs() { hold_ = true; }
+  void release_installs();
 
   // registers
   void write_shadow_mask(int partition, uint32_t mask);
@@ -384,8 +393,11 @@ class CacheModel {
     LineData data;
     bool dirty;
     int owner;
+    bool has_read;
   };
   bool defer_installs_ = false;
+  bool hold_ = false;
+  size_t fill_before_ = SIZE_MAX;
   std::vector<PendingInstall> pending_;
   std::vector<std::pair<uint64_t, int>> installed_;
 };

@@ -130,7 +130,9 @@ void AxiMaster::drive(Vsbk_llc* d) {
   }
 
   // write data
-  if (!w_valid_ && !w_order_.empty() && !env_.chance(knobs.w_idle)) w_valid_ = true;
+  if (!w_valid_ && !w_order_.empty() && w_order_.front()->w_sent != w_order_.front()->w_hold_at &&
+      !env_.chance(knobs.w_idle))
+    w_valid_ = true;
   put_bits(d->s_wvalid, p, 1, w_valid_);
   if (w_valid_) {
     const AxiTxn& t = *w_order_.front();

@@ -25,6 +25,8 @@ struct AxiTxn {
   std::vector<std::array<uint8_t, 16>> wdata;
   std::vector<uint16_t> wstrb;
   uint64_t not_before = 0;
+  // W stops before this beat until the test sets the field back to -1
+  int w_hold_at = -1;
 
   bool queued = false;
   uint64_t t_queue = 0;

@@ -17,10 +17,13 @@ $(call tb_register, \
   top_partial_write_pairs:default:413 \
   top_partial_write_pairs_min:min:414:top_partial_write_pairs)
 
-# model-order bursts in the proof build, where one burst can touch two lines of one set
+# model-order bursts in the proof build, where one burst can touch two lines of one set, and bursts
+# that meet a fill of their own set
 $(call tb_register, \
   top_bursts_b2s4:b2s4:415:top_bursts \
-  top_bursts_b2s4_2:b2s4:416:top_bursts)
+  top_bursts_b2s4_2:b2s4:416:top_bursts \
+  top_fill_same_set:default:419 \
+  top_fill_same_set_b2s4:b2s4:420:top_fill_same_set)
 
 # port 0's misses against four ports that keep the MSHRs of its bank full
 $(call tb_register, \
