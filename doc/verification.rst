@@ -36,7 +36,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR, and EXOKAY answers. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
@@ -602,7 +602,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_poison_merge``
      - default
      - 301
-     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write; the error log is not compared for the merge itself, which the specification leaves open
+     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write. The model is told of the table's mark and holds the installs while the fill is out, so it predicts the responses and the error log, which is read over APB after each case from a cleared log: nothing for a write merged into the miss, and an uncorrectable data error at the installed line's way for the write that waits behind the read. The reads and byte writes of the word after the merge are compared with the model's log in the same way
    * - ``top_poison_merge_min``
      - min
      - 302
@@ -2344,4 +2344,4 @@ Known weaknesses
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
 * The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
-* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
+* ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.

@@ -320,6 +320,7 @@ void CacheModel::reset() {
   lock_fail_ = 0;
   pending_.clear();
   installed_.clear();
+  poison_table_.clear();
   defer_installs_ = false;
   hold_ = false;
   fill_before_ = SIZE_MAX;
@@ -442,14 +443,60 @@ void CacheModel::count_request(int partition, uint64_t line, bool hit) {
   umon_.observe(partition, line);
 }
 
+uint8_t CacheModel::merge_poison(uint8_t& poison, uint64_t strobe) {
+  uint8_t partial = 0;
+  for (int w = 0; w < 8; w++) {
+    if (!((poison >> w) & 1)) continue;
+    const uint64_t bytes = (strobe >> (8 * w)) & 0xFF;
+    if (bytes == 0xFF)
+      poison = uint8_t(poison & ~(1u << w));
+    else if (bytes)
+      partial = uint8_t(partial | (1u << w));
+  }
+  return partial;
+}
+
+void CacheModel::mark_memory_poison(uint64_t line, uint8_t words) {
+  if (words) poison_table_[line] |= words;
+}
+
+uint8_t CacheModel::memory_poison(uint64_t line) const {
+  const auto it = poison_table_.find(line);
+  return it == poison_table_.end() ? 0 : it->second;
+}
+
+uint64_t CacheModel::downstream_strobe(uint64_t line, uint64_t strobe, uint8_t poison, bool* partial) {
+  uint8_t marks = uint8_t(memory_poison(line) | poison);
+  if (!marks) return strobe;
+  uint64_t out = strobe;
+  for (int w = 0; w < 8; w++) {
+    if (!((marks >> w) & 1)) continue;
+    const uint64_t word = 0xFFull << (8 * w);
+    if ((poison >> w) & 1) {
+      out &= ~word;
+    } else if ((out & word) == word) {
+      marks = uint8_t(marks & ~(1u << w));
+    } else if (out & word) {
+      out &= ~word;
+      if (partial) *partial = true;
+    }
+  }
+  if (marks)
+    poison_table_[line] = marks;
+  else
+    poison_table_.erase(line);
+  return out;
+}
+
 void CacheModel::write_back(int bank, int set, int w, bool count) {
   Way& v = sets_[index(bank, set)].ways[w];
   const uint64_t line = line_at(bank, set, v.tag);
-  down_ops_.push_back(DownOp{DownOp::kWriteBack, line, v.data, ~0ull});
+  const uint64_t strobe = downstream_strobe(line, ~0ull, v.poison, nullptr);
+  down_ops_.push_back(DownOp{DownOp::kWriteBack, line, v.data, strobe});
   stats_.write_backs++;
   if (count) counters_[size_t(v.owner)].wb++;
   if (downstream(line, true) == kOkay)
-    memory_.write_line(line, v.data, ~0ull);
+    memory_.write_line(line, v.data, strobe);
   else
     log_error(kErrDnWriteBack, line, true);
 }
@@ -497,7 +544,8 @@ void CacheModel::log_error(int type, uint64_t line, bool /*count*/) {
   log_event(type, line, bank_of(line), set_of(line), 0);
 }
 
-void CacheModel::install(int bank, int set, int w, uint64_t line, const LineData& data, bool dirty, int owner) {
+void CacheModel::install(int bank, int set, int w, uint64_t line, const LineData& data, bool dirty, int owner,
+                         uint8_t poison) {
   Set& s = sets_[index(bank, set)];
   Way& v = s.ways[w];
   const uint32_t mask = active_[owner] & way_bits();
@@ -516,6 +564,7 @@ void CacheModel::install(int bank, int set, int w, uint64_t line, const LineData
   v.tag = tag_of(line);
   v.owner = owner;
   v.data = data;
+  v.poison = poison;
   touch(s, w);
   for (ModelListener* l : listeners_) l->on_install(bank, set, w, line, owner);
 }
@@ -542,8 +591,10 @@ LineResult CacheModel::access_line(const LineRequest& req) {
       for (int i = 0; i < 64; i++)
         if ((req.strobe >> i) & 1) merged->data[size_t(i)] = req.data[size_t(i)];
       merged->dirty = true;
+      if (merge_poison(merged->poison, req.strobe)) res.resp = kSlvErr;
     } else {
       merged->has_read = true;
+      res.poison = merged->poison;
     }
     res.data = merged->data;
     return res;
@@ -589,15 +640,23 @@ LineResult CacheModel::access_line(const LineRequest& req) {
 
   if (hit_way >= 0) {
     Way& w = s.ways[hit_way];
+    // every poisoned word that a read takes, or that a write sets in part, is a detection
+    uint8_t detected = 0;
     if (req.write) {
       for (int i = 0; i < 64; i++)
         if ((req.strobe >> i) & 1) w.data[i] = req.data[i];
       w.dirty = true;
+      detected = merge_poison(w.poison, req.strobe);
+    } else {
+      detected = w.poison;
+      res.poison = w.poison;
     }
+    for (int word = 0; word < 8; word++)
+      if ((detected >> word) & 1) log_event(kErrUncorrData, req.line, bank, set, hit_way);
     touch(s, hit_way);
     stats_.hits++;
     res.outcome = Outcome::kHit;
-    res.resp = ok;
+    res.resp = req.write && detected ? kSlvErr : ok;
     res.performed = true;
     res.way = hit_way;
     res.data = w.data;
@@ -610,13 +669,15 @@ LineResult CacheModel::access_line(const LineRequest& req) {
 
   // write miss with an empty mask goes straight downstream
   if (req.write && mask == 0) {
-    down_ops_.push_back(DownOp{DownOp::kBypassWrite, req.line, req.data, req.strobe});
+    bool partial = false;
+    const uint64_t strobe = downstream_strobe(req.line, req.strobe, 0, &partial);
+    down_ops_.push_back(DownOp{DownOp::kBypassWrite, req.line, req.data, strobe});
     stats_.bypasses++;
     res.outcome = Outcome::kBypass;
     res.performed = true;
     if (downstream(req.line, true) == kOkay) {
-      memory_.write_line(req.line, req.data, req.strobe);
-      res.resp = ok;
+      memory_.write_line(req.line, req.data, strobe);
+      res.resp = partial ? kSlvErr : ok;
     } else {
       log_error(kErrDnWriteBack, req.line, true);
       res.resp = kSlvErr;
@@ -637,6 +698,9 @@ LineResult CacheModel::access_line(const LineRequest& req) {
     }
     line_data = memory_.line(req.line);
   }
+  // the fill installs the words that the poison table marks as poisoned, and its own answer
+  // returns them without a detection
+  uint8_t poison = full_line ? 0 : memory_poison(req.line);
   if (req.write) {
     for (int i = 0; i < 64; i++)
       if ((req.strobe >> i) & 1) line_data[i] = req.data[i];
@@ -644,15 +708,20 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   res.data = line_data;
   res.resp = ok;
   res.performed = true;
+  if (req.write && merge_poison(poison, req.strobe)) res.resp = kSlvErr;
+  if (!req.write) res.poison = poison;
 
   const int victim = choose_victim(bank, set, req.partition);
   if (victim < 0) {
     stats_.bypasses++;
     res.outcome = Outcome::kBypass;
     if (req.write) {
-      down_ops_.push_back(DownOp{DownOp::kBypassWrite, req.line, req.data, req.strobe});
+      bool partial = false;
+      const uint64_t strobe = downstream_strobe(req.line, req.strobe, 0, &partial);
+      down_ops_.push_back(DownOp{DownOp::kBypassWrite, req.line, req.data, strobe});
       if (downstream(req.line, true) == kOkay) {
-        memory_.write_line(req.line, req.data, req.strobe);
+        memory_.write_line(req.line, req.data, strobe);
+        if (partial) res.resp = kSlvErr;
       } else {
         log_error(kErrDnWriteBack, req.line, true);
         res.resp = kSlvErr;
@@ -662,11 +731,11 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   }
   res.outcome = Outcome::kMiss;
   if (defer_installs_ && !full_line) {
-    pending_.push_back(PendingInstall{bank, set, req.line, line_data, req.write, req.partition, !req.write});
+    pending_.push_back(PendingInstall{bank, set, req.line, line_data, req.write, req.partition, poison, !req.write});
     res.way = -1;
     return res;
   }
-  install(bank, set, victim, req.line, line_data, req.write, req.partition);
+  install(bank, set, victim, req.line, line_data, req.write, req.partition, poison);
   res.way = victim;
   return res;
 }
@@ -686,7 +755,7 @@ void CacheModel::finish_installs() {
       violation("a deferred install finds no way");
       continue;
     }
-    install(p.bank, p.set, victim, p.line, p.data, p.dirty, p.owner);
+    install(p.bank, p.set, victim, p.line, p.data, p.dirty, p.owner, p.poison);
     installed_.push_back({p.line, victim});
   }
 }
@@ -730,6 +799,8 @@ ReadResult CacheModel::read(int port, int id, int partition, const AxiBurst& bur
     for (int n = run.first_beat; n <= run.last_beat; n++) {
       if (line_of(beats[size_t(n)].byte_addr(beats[size_t(n)].lane_lo)) != run.line) continue;
       out.beat_resp[size_t(n)] = r.resp;
+      for (int lane = beats[size_t(n)].lane_lo; lane <= beats[size_t(n)].lane_hi && r.poison; lane++)
+        if ((r.poison >> ((beats[size_t(n)].byte_addr(lane) & 63) / 8)) & 1) out.beat_resp[size_t(n)] = kSlvErr;
       const size_t chunk = size_t(beats[size_t(n)].addr & 0x30);
       for (size_t lane = 0; lane < 16; lane++) out.beat_data[size_t(n)][lane] = r.data[chunk + lane];
     }

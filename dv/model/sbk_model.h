@@ -4,6 +4,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -50,6 +51,8 @@ struct LineResult {
   bool performed = false;
   int way = -1;
   LineData data{};
+  // poisoned words that a read returns, SLVERR on every beat with an active byte in them
+  uint8_t poison = 0;
 };
 
 struct ReadResult {
@@ -239,6 +242,7 @@ class CacheModel {
     bool valid = false;
     bool dirty = false;
     bool locked = false;
+    uint8_t poison = 0;
     uint64_t tag = 0;
     int owner = 0;
     LineData data{};
@@ -266,6 +270,13 @@ class CacheModel {
   // into it, except a write behind a read, which installs the line first.
   void hold_installs() { hold_ = true; }
   void release_installs();
+
+  // Poisoned words, which only a test that marks them brings in: the poison table of the
+  // downstream master, filled by write-backs of poisoned words and read by fills, and the poisoned
+  // words of each cached line. Reads and partial writes of a poisoned word answer SLVERR. A
+  // detection in the cache is logged, and a merge into a miss or a fill's own answer is not.
+  void mark_memory_poison(uint64_t line, uint8_t words);
+  uint8_t memory_poison(uint64_t line) const;
 
   // registers
   void write_shadow_mask(int partition, uint32_t mask);
@@ -353,7 +364,13 @@ class CacheModel {
   void touch(Set& s, int w);
   void write_back(int bank, int set, int w, bool count);
   void count_request(int partition, uint64_t line, bool hit);
-  void install(int bank, int set, int w, uint64_t line, const LineData& data, bool dirty, int owner);
+  void install(int bank, int set, int w, uint64_t line, const LineData& data, bool dirty, int owner,
+               uint8_t poison = 0);
+  // a write's strobes against poisoned words: whole words are made good, and a partial word
+  // answers SLVERR and stays poisoned; returns the words written in part
+  static uint8_t merge_poison(uint8_t& poison, uint64_t strobe);
+  // the strobes that a downstream write of the line carries, with the table updated
+  uint64_t downstream_strobe(uint64_t line, uint64_t strobe, uint8_t poison, bool* partial);
   void finish_installs();
   void end_burst(std::vector<LineResult>& lines);
   void log_error(int type, uint64_t line, bool count);
@@ -393,8 +410,10 @@ class CacheModel {
     LineData data;
     bool dirty;
     int owner;
+    uint8_t poison;
     bool has_read;
   };
+  std::map<uint64_t, uint8_t> poison_table_;
   bool defer_installs_ = false;
   bool hold_ = false;
   size_t fill_before_ = SIZE_MAX;

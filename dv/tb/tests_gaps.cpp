@@ -50,19 +50,21 @@ void clear_errors(Harness& h) {
 
 // Partial writes into a word that the poison table marks, while the line's fill is out. The
 // write must answer SLVERR on B and the word must stay poisoned until all its bytes are written.
-// The error log is cleared after each merge and not compared for it, because the specification
-// does not say whether a merge into a fill counts as a detection.
+// The model is told of the table's mark and keeps the misses pending while the fill is out, so it
+// predicts the responses and the error log: nothing for a write merged into the miss, and an
+// uncorrectable data error in the installed line for a write that waited behind a read.
 void poison_merge(Harness& h) {
   const int part = 2, word = 4;
   set_masks(h, {{part, 0x0001}});
   const int bank = h.build.num_banks - 1;
-  const uint8_t poisoned = uint8_t(1u << word);
   const uint64_t into_word = byte_strobe(8 * word + 1, 8 * word + 3);
   const uint64_t other_word = byte_strobe(0, 5);
   for (int variant = 0; variant < 3 && !h.hung(); variant++) {
     const int set = 90 + 2 * variant;
     const uint64_t x = h.line_in(bank, set, 0x50), evictor = h.line_in(bank, set, 0x51);
     if (!poison_through_table(h, part, x, evictor, word, 1, 60)) return;
+    h.model->mark_memory_poison(x, uint8_t(1u << word));
+    clear_errors(h);
     h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 400;
     if (!h.quiesce()) return;
     h.model->take_down_ops();
@@ -86,40 +88,40 @@ void poison_merge(Harness& h) {
     if (!h.run_until([&] { return merged->done && (!first || first->done); }, 20000, what)) return;
     if (fills_of(h, mark, x) != 1) h.env.fail("%s: %d fills of the line, expected one", what, fills_of(h, mark, x));
 
+    h.model->hold_installs();
+    WriteResult first_want;
     ReadResult read_want;
-    if (variant == 1) model_write(h, first);
+    if (variant == 1) first_want = h.model->write(2, 3, part, first->burst, false, first->wdata, first->wstrb);
     if (variant == 2) read_want = h.model->read(1, 4, part, line_burst(x), false);
-    model_write(h, merged);
-    if (merged->bresp != kSlvErr)
-      h.env.fail("%s: BRESP %d, expected SLVERR (%d)", what, merged->bresp, kSlvErr);
-    if (variant == 1 && first->bresp != kOkay) h.env.fail("%s: BRESP %d for the write to a good word", what, first->bresp);
+    const WriteResult merged_want = h.model->write(2, 3, part, merged->burst, false, merged->wdata, merged->wstrb);
+    h.model->release_installs();
+    if (merged_want.bresp != kSlvErr) h.env.fail("%s: the model answers BRESP %d", what, merged_want.bresp);
+    if (merged->bresp != merged_want.bresp)
+      h.env.fail("%s: BRESP %d, the model has %d", what, merged->bresp, merged_want.bresp);
+    if (variant == 1 && first->bresp != first_want.bresp)
+      h.env.fail("%s: BRESP %d for the write to a good word, the model has %d", what, first->bresp, first_want.bresp);
     if (variant == 2) {
       for (int n = 0; n < 4; n++) {
-        const bool bad = (poisoned >> (2 * n)) & 3;
-        const int resp = bad ? kSlvErr : kOkay;
-        if (first->rresp[size_t(n)] != resp)
-          h.env.fail("%s: read answered from the fill, beat %d RRESP %d, expected %d", what, n,
-                     first->rresp[size_t(n)], resp);
-        else if (!bad && first->rdata[size_t(n)] != read_want.beat_data[size_t(n)])
+        if (first->rresp[size_t(n)] != read_want.beat_resp[size_t(n)])
+          h.env.fail("%s: read answered from the fill, beat %d RRESP %d, the model has %d", what, n,
+                     first->rresp[size_t(n)], read_want.beat_resp[size_t(n)]);
+        else if (read_want.beat_resp[size_t(n)] == kOkay && first->rdata[size_t(n)] != read_want.beat_data[size_t(n)])
           h.env.fail("%s: read answered from the fill, beat %d data differs from the model", what, n);
       }
     }
     h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 20;
     if (!settle_and_compare(h, mark, what)) return;
+    h.check_error_log(what);
     clear_errors(h);
-    h.check_error_log("ERR_CLEAR after the merge");
 
     // the word stays poisoned in the cache, and the rest of the line holds the merged bytes
-    const int way = h.model->find_way(x);
-    read_poisoned(h, 0, 5, part, x, poisoned, "read of the word after the merge");
-    h.model->log_event(CacheModel::kErrUncorrData, x, bank, set, way);
+    h.exact_line_read(0, 5, part, x);
     h.check_error_log("read of the word after the merge");
     write_expect(h, 3, 6, part, x, byte_strobe(8 * word + 6, 8 * word + 6), kSlvErr, "byte write after the merge");
-    h.model->log_event(CacheModel::kErrUncorrData, x, bank, set, way);
-    read_poisoned(h, 0, 5, part, x, poisoned, "read after a second byte write");
-    h.model->log_event(CacheModel::kErrUncorrData, x, bank, set, way);
+    h.exact_line_read(0, 5, part, x);
+    h.check_error_log("read after a second byte write");
     write_expect(h, 3, 6, part, x, word_strobe(word), kOkay, "whole-word write after the merge");
-    read_poisoned(h, 0, 5, part, x, 0, "read after the whole-word write");
+    h.exact_line_read(0, 5, part, x);
     h.check_error_log("poisoned merge healed");
     clear_errors(h);
   }
