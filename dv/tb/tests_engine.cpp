@@ -375,8 +375,9 @@ void maint_ops(Harness& h) {
       if (h.hung()) return;
       const int part = 6 + combo % 8;
       set_masks(h, {{part, 0x00FF}});
-      // dirty, clean, locked clean, locked dirty and absent, on consecutive lines
-      const uint64_t base = h.line_in(combo % h.build.num_banks, 160 + combo, 0xF00);
+      // dirty, clean, locked clean, locked dirty and absent, on consecutive lines; each combination
+      // takes its own tag, because its last lines reach the set of the next one's first
+      const uint64_t base = h.line_in(combo % h.build.num_banks, 160 + combo, 0xE00 + 0x10 * uint64_t(combo));
       const uint64_t dirty = base, clean = base + 1, locked = base + 2, locked_dirty = base + 3, absent = base + 4;
       h.exact_line_write(0, 1, part, dirty, 0x00FFFF00000000FFull);
       h.exact_line_read(0, 2, part, clean);
@@ -386,6 +387,14 @@ void maint_ops(Harness& h) {
       const uint64_t bystander = base + 4 * uint64_t(h.build.num_banks) * uint64_t(h.build.sets_per_bank);
       h.exact_line_write(2, 4, 1, bystander, ~0ull);
 
+      for (uint64_t line : {dirty, clean, locked, locked_dirty}) {
+        const int way = h.model->find_way(line);
+        if (way < 0 || h.model->way(h.model->bank_of(line), h.model->set_of(line), way).owner != part)
+          h.env.fail("maintenance op %d scope %d: line 0x%llx is not held by partition %d", op, scope,
+                     (unsigned long long)line, part);
+      }
+      if (h.model->find_way(absent) >= 0)
+        h.env.fail("maintenance op %d scope %d: line 0x%llx is present", op, scope, (unsigned long long)absent);
       if (scope == kRange) {
         exact_maint(h, op, kRange, 0, 0, 0, 0, byte_addr(dirty), line_end(absent));
       } else if (scope == kPartition) {
