@@ -2064,7 +2064,7 @@ The figures below come from the coverage step of one ``.ci/run`` on a clean clon
 All 112 harness tests of the two builds passed, and the summary passed.
 Both figures are above the 90% target, and 181 of the 194 cover points were reached. The other 13 are listed under `Cover points not reached`_, from which two points that this run reached (``cp_eb_full_relocation``, ``cp_poison_entry_updated``) were then taken off.
 The three maintenance cases against a locked line that earlier runs missed (the covergroup's sampling recorded every bank's instance as the last bank) are reached since the sampling was changed.
-CLEAN_INVALIDATE by partition against a dirty line was still missed, because of the stimulus and not the sampling. ``top_maint_ops`` placed the five lines of each combination of operation and scope on consecutive lines from one tag, so the last lines of a combination reached the set of the next one's first. The dirty line of the partition case was the clean line of the set-and-way case before it, which that case had read back for its own partition, and the write left its owner unchanged, so the partition command did not act on it. A run of ``top_maint_ops`` alone in the default coverage build recorded 35 of the 36 bins of ``operation_scope_line`` before the test gave each combination its own tag.
+CLEAN_INVALIDATE by partition against a dirty line was still missed, because of the stimulus and not the sampling. ``top_maint_ops`` placed the five lines of each combination of operation and scope on consecutive lines from one tag, so the last lines of a combination reached the set of the next one's first. The dirty line of the partition case was the clean line of the set-and-way case before it, which that case had read back for its own partition, and the write left its owner unchanged, so the partition command did not act on it. A run of ``top_maint_ops`` alone in the default coverage build (seed 50, the Verilator build of ``make coverage-build COV_BUILDS=default``) recorded 35 of the 36 bins of ``operation_scope_line`` before the test gave each combination its own tag, and all 36 after it. The full ``make coverage`` run has not been repeated since.
 The coverage builds took 2,421 s of wall clock in that run at a lowered priority beside the tests, and the runs and the summary 323 s.
 The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their compile time and were not run with coverage.
 
