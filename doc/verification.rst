@@ -36,7 +36,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR, and EXOKAY answers. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
@@ -489,7 +489,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_maint_ops``
      - default
      - 50
-     - every operation and scope against dirty, clean, locked, locked dirty and absent lines and another partition's line in the same sets, in model order
+     - every operation and scope against dirty, clean, locked, locked dirty and absent lines and another partition's line in the same sets, in model order. Each combination of operation and scope takes its own tag, and the test requires its four present lines to be held by the combination's partition and the absent line to be absent before the command
    * - ``top_maint_traffic``
      - default
      - 51
@@ -616,7 +616,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_scrub_idle``
      - default
      - 64
-     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY
+     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY. The correctable tag error is in way 0 of set 0 of bank 1 (bank 0 at one bank), so that it is the event the log captures, the uncorrectable tag error in set 0 of bank 2 (set 1 of the last bank below three banks, so that it never shares a set with the first), the correctable data error in way 3 of set 0 of bank 0, and the uncorrectable data error in the last way of the last set of the last bank
    * - ``top_scrub_traffic``
      - default
      - 65
@@ -629,10 +629,10 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - default
      - 66
      - single tag and data errors under random traffic and double errors in lines that are only read, with no data lost and no downstream, fatal or partition error
-   * - ``top_array_map_b2s4``, ``top_ecc_data_b2s4``, ``top_ecc_tag_b2s4``, ``top_dr8_poison_round_trip_b2s4``, ``top_tag_stuck_b2s4``, ``top_scrub_traffic_b2s4``, ``top_ecc_traffic_b2s4``
+   * - ``top_array_map_b2s4``, ``top_ecc_data_b2s4``, ``top_ecc_tag_b2s4``, ``top_dr8_poison_round_trip_b2s4``, ``top_tag_stuck_b2s4``, ``top_scrub_idle_b2s4``, ``top_scrub_traffic_b2s4``, ``top_ecc_traffic_b2s4``
      - b2s4
      - 401 to 408
-     - the tests of the same names without the suffix, in the build whose tag array is built from flops. Where a test names a set or way past this build, it takes the set of its line, and for an invalid way the highest way of the build. ``top_scrub_traffic`` and ``top_ecc_traffic`` keep their lines apart in a build whose sets do not fill a 4 KiB page by placing the quiet or read-only lines in the last set and keeping every burst inside one line
+     - the tests of the same names without the suffix, in the build whose tag array is built from flops. Where a test names a set or way past this build, it takes the set of its line, and for an invalid way the highest way of the build. ``top_scrub_traffic`` and ``top_ecc_traffic`` keep their lines apart in a build whose sets do not fill a 4 KiB page by placing the quiet or read-only lines in the last set and keeping every burst inside one line. ``top_scrub_idle`` places its errors from the build's banks and sets (see its entry)
    * - ``top_dr6_tag_flip_fills_pending``
      - m4
      - 67
@@ -640,7 +640,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_poison_merge``
      - default
      - 301
-     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write; the error log is not compared for the merge itself, which the specification leaves open
+     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write. The model is told of the table's mark and holds the installs while the fill is out, so it predicts the responses and the error log, which is read over APB after each case from a cleared log: nothing for a write merged into the miss, and an uncorrectable data error at the installed line's way for the write that waits behind the read. The reads and byte writes of the word after the merge are compared with the model's log in the same way
    * - ``top_poison_merge_min``
      - min
      - 302
@@ -803,6 +803,21 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - min
      - 414
      - ``top_partial_write_pairs``
+   * - ``top_fill_same_set``
+     - default
+     - 419
+     - Bursts that meet a fill of their own set, in model order, in a set full of dirty lines with fills answered in 300 cycles. A partial write misses on X, and while its fill is out port 2 sends with one ID a burst of two lines whose first line misses in the same set, a hit on the oldest line of the set and a read of X, which merges into X's miss, while port 3 hits a third line of the set with another ID. The test requires every one of these bursts to be accepted at least 100 cycles before X's data returns. The hits come before X's fill pass and move its victim, so the model holds the installs until the fills and takes the hits first. The responses and data of every burst (those of one ID in AR order), the write-backs of the victims and the set read back afterwards are compared with the model
+   * - ``top_fill_same_set_b2s4``
+     - b2s4
+     - 420
+     - ``top_fill_same_set``, then a write burst from line L to the next line of L's set (nine lines, partial strobes in each), with its W beats held before that line until the fill of L has installed L and evicted that very line and its write-back has its B. The later line request must miss on the line its own burst evicted (one write-back and then one fill of it), and the response, the downstream traffic and the nine lines read back are compared with the model, which installs the earlier misses before that line request. The default build has too many sets for one burst to reach a set twice, and the test skips this part there
+     - default
+     - 417
+     - Ports 1 to 4 keep bank 0 full of read misses of partition 0, each with up to twice ``MSHRS_PER_BANK`` reads open, while port 0 sends 64 misses of partition 1 into the same bank one at a time, reads and one-beat partial writes in turn. Its first 32 bursts follow each other back to back, so that port 0 always has a request waiting, and the last 32 are sent 0 to 7 cycles after a fill of bank 0 returns on the master port. The partitions own disjoint halves of the ways, and fills are answered in 300 cycles. The test runs three phases, at the reset weights, at weight 4 for ports 1 to 4, and at weight 15 for them. Each wait of port 0 (AR handshake to the first R beat, AW handshake to B) must stay within the bound on a burst's wait that the reservation of freed entries brings, LINE + L x UNIT with L = 1, which the test computes from the build, the weights and the longest downstream answer that it sees on the master port. The fills of bank 0 sent after port 0's handshake and ahead of its own fill must number at most the weights of the other sources (one round before its request reaches the bank), plus the 5 units that the sources ahead of it in the wait order may take, plus one fill allocated before the handshake. The data is checked by the scoreboard, the downstream traffic against the model, and every seventh line of port 0 is read back in model order. The number of times a request is refused is not visible at the ports, and the fills sent ahead of it stand for it. On the design before the reservation change it measured, in 129,896 cycles: at the reset weights a longest wait of 595 cycles for a read and 571 for a write, with at most 8 fills ahead (11 allowed). At weight 4, 1,593 and 1,230 cycles, with up to 68 fills ahead of one read and 11 of the 64 bursts past the 23 allowed, so the test fails. At weight 15, 986 and 937 cycles, with at most 42 fills ahead (67 allowed). The cycle bound, between 3.9 and 6.8 million cycles, was never approached
+   * - ``top_progress_starvation_m4``
+     - m4
+     - 418
+     - ``top_progress_starvation`` at 4 MSHRs per bank. On the design before the reservation change it measured at the reset weights a longest wait of 952 cycles for a read and 634 for a write with at most 9 fills ahead (11 allowed), and at weight 4, 1,585 and 1,250 cycles with at most 19 (23 allowed). At weight 15 the progress checker ended the run in cycle 130,949 (``write_within_bound``), with a write of port 0 open for 7,305 counted cycles against its bound of 7,304 (L = 1, M = 310)
 
 Cover point tests at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2206,6 +2221,7 @@ At the proof build (4 MSHRs per bank) with weights of 1 and M = 20 cycles, ROUND
 At the default build (16 MSHRs per bank) the same settings give ROUND 96, MISS 208, LINE 1352 and UNIT 308.
 The derivation assumes that a source blocked on a full MSHR file, a quota or a full eviction buffer takes a freed entry after at most six misses.
 The arbiter does not ensure it, because the level wake lets any eligible source take a freed entry, so the bound is checked in simulation and not proved.
+``top_progress_starvation_m4`` breaks it at weight 15 for four ports streaming misses into the bank of a fifth (see its entry).
 Every top-level test prints, for each port that accepted a burst, the oldest burst age of the run, the least margin to its bound and M (``progress:`` lines in the test log).
 
 The change of ``b_completion_dropped`` (see `Deliberate test bugs`_), applied to a copy of ``rtl/`` and never to the design, was run with ``make test-top_smoke_b2s4 RTL=<copy> BUILD=<folder>``.
@@ -2328,6 +2344,7 @@ The figures below come from the coverage step of one ``.ci/run`` on a clean clon
 All 112 harness tests of the two builds passed, and the summary passed.
 Both figures are above the 90% target, and 181 of the 194 cover points were reached. The other 13 are listed under `Cover points not reached`_, from which two points that this run reached (``cp_eb_full_relocation``, ``cp_poison_entry_updated``) were then taken off.
 The three maintenance cases against a locked line that earlier runs missed (the covergroup's sampling recorded every bank's instance as the last bank) are reached since the sampling was changed.
+CLEAN_INVALIDATE by partition against a dirty line was still missed, because of the stimulus and not the sampling. ``top_maint_ops`` placed the five lines of each combination of operation and scope on consecutive lines from one tag, so the last lines of a combination reached the set of the next one's first. The dirty line of the partition case was the clean line of the set-and-way case before it, which that case had read back for its own partition, and the write left its owner unchanged, so the partition command did not act on it. A run of ``top_maint_ops`` alone in the default coverage build (seed 50, the Verilator build of ``make coverage-build COV_BUILDS=default``) recorded 35 of the 36 bins of ``operation_scope_line`` before the test gave each combination its own tag, and all 36 after it. The full ``make coverage`` run has not been repeated since.
 The coverage builds took 2,421 s of wall clock in that run at a lowered priority beside the tests, and the runs and the summary 323 s.
 The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their compile time and were not run with coverage.
 
@@ -2634,9 +2651,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
-   * - patrol scrub with no traffic in the b2s4 build
-     - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 
@@ -2650,6 +2665,6 @@ Known weaknesses
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
-* The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. No test in model order checks a burst that waits for a fill of its own set.
+* The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
-* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
+* ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
