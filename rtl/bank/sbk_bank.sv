@@ -199,6 +199,35 @@ module sbk_bank
       .hold_c           (hold_c)
   );
 
+  // wait order of the MSHRs, quota units and buffer entries: a freed unit goes to the source that
+  // has waited longest for it, so the inputs of the decision are gated for the source at D
+  logic                   rsv_mshr_free_any;
+  logic [  MAX_PARTS-1:0] rsv_part_full;
+  logic                   rsv_eb_grant_ready;
+  logic [NUM_SOURCES-1:0] rsv_behind;
+  logic [  MAX_PARTS-1:0] quota_free_q;
+
+  sbk_bank_rsv #(
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_rsv (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dres            (dres),
+      .dres_part       (d_req.req.part),
+      .d_src           (d_req.src),
+      .mshr_free_any   (mshr_free_any),
+      .mshr_part_full  (mshr_part_full),
+      .eb_grant_ready  (eb.grant_ready),
+      .quota_free      (quota_free_q),
+      .eb_alloc        (eb.alloc),
+      .d_mshr_free_any (rsv_mshr_free_any),
+      .d_part_full     (rsv_part_full),
+      .d_eb_grant_ready(rsv_eb_grant_ready),
+      .behind          (rsv_behind),
+      .eb_want         (eb.want),
+      .eb_done         (eb.done)
+  );
+
   sbk_bank_ctl #(
       .BANK_INDEX    (BANK_INDEX),
       .NUM_BANKS     (NUM_BANKS),
@@ -228,9 +257,9 @@ module sbk_bank
       .mshr_visible      (mshr_visible),
       .mshr_has_read     (mshr_has_read),
       .mshr_full         (mshr_full),
-      .mshr_free_any     (mshr_free_any),
+      .mshr_free_any     (rsv_mshr_free_any),
       .mshr_free_idx     (mshr_free_idx),
-      .mshr_part_full    (mshr_part_full),
+      .mshr_part_full    (rsv_part_full),
       .pass_wr_bytes     (pass_wr_bytes),
       .pass_poison       (pass_poison),
       .pass_data         (pass_data),
@@ -238,7 +267,7 @@ module sbk_bank
       .pass_target_valid (pass_target_valid),
       .pass_preload      (pass_preload),
       .pass_failed       (pass_failed),
-      .eb_grant_ready    (eb.grant_ready),
+      .eb_grant_ready    (rsv_eb_grant_ready),
       .eb_grant_idx      (eb.grant_idx),
       .eb_lookup_hit     (eb.lookup_hit),
       .eb_lookup_idx     (eb.lookup_idx),
@@ -348,7 +377,7 @@ module sbk_bank
       .fill_req         (fill_q.req),
       .fill_issue       (fill_q.issue),
       .dres             (dres),
-      .eb_free          (eb_free),
+      .eb_free          (eb_free && !rsv_behind[SRC_FILL]),
       .ar_valid         (fill.ar_valid),
       .ar_ready         (fill.ar_ready),
       .ar_line          (fill.ar_line),
@@ -463,7 +492,6 @@ module sbk_bank
   // Wake levels are registered, so a source sees a freed resource one cycle later and its
   // eligibility starts from registers. The buffer's promise is a register already.
   logic                 mshr_free_q;
-  logic [MAX_PARTS-1:0] quota_free_q;
   logic [MAX_MSHRS-1:0] mshr_busy_q;
   logic                 correct_free_q;
 
@@ -491,5 +519,6 @@ module sbk_bank
   assign stat.wake.mshr_busy    = mshr_busy_q;
   assign stat.wake.eb_free      = eb_free;
   assign stat.wake.correct_free = correct_free_q;
+  assign stat.wake.behind       = rsv_behind;
 
 endmodule

@@ -349,13 +349,18 @@ module sbk_mshr
   assign offer_next = pass_ready & ~offer_hot;
   assign offer_load = !offer_q || fill_issue;
 
+  // A refused pass is offered again first, and the offer goes round robin from the last one, so
+  // no entry's pass is overtaken by more than the other entries' passes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer_q     <= 1'b0;
       offer_idx_q <= '0;
+    end else if (fill_reject) begin
+      offer_q     <= 1'b1;
+      offer_idx_q <= pass_idx;
     end else if (offer_load) begin
       offer_q     <= |offer_next;
-      offer_idx_q <= lowest(offer_next);
+      offer_idx_q <= round_robin(offer_next, offer_idx_q);
     end
   end
 

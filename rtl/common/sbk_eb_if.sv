@@ -10,6 +10,11 @@ interface sbk_eb_if;
   logic          [          EB_W-1:0] grant_idx;
   logic                               grant_ready;
 
+  // the bank has a source first in its wait order for an entry, which asks for ownership, and
+  // that first is done at D
+  logic                               want;
+  logic                               done;
+
   // reservation at stage D
   logic                               alloc;
   sbk_eb_alloc_t                      alloc_rec;
@@ -41,6 +46,7 @@ interface sbk_eb_if;
 
   modport bank(
       input grant_valid, grant_idx, grant_ready,
+      output want, done,
       output alloc, alloc_rec,
       output lookup_line,
       input lookup_hit, lookup_idx, lookup_full,
@@ -53,6 +59,7 @@ interface sbk_eb_if;
 
   modport evict(
       output grant_valid, grant_idx, grant_ready,
+      input want, done,
       input alloc, alloc_rec,
       input lookup_line,
       output lookup_hit, lookup_idx, lookup_full,

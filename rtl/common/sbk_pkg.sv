@@ -146,11 +146,13 @@ package sbk_pkg;
 
   // levels that unblock a rejected queue
   typedef struct packed {
-    logic                 mshr_free;
-    logic [MAX_PARTS-1:0] quota_free;
-    logic [MAX_MSHRS-1:0] mshr_busy;
-    logic                 eb_free;
-    logic                 correct_free;
+    logic                   mshr_free;
+    logic [MAX_PARTS-1:0]   quota_free;
+    logic [MAX_MSHRS-1:0]   mshr_busy;
+    logic                   eb_free;
+    logic                   correct_free;
+    // a source refused on MSHR_FULL, QUOTA or EB_FULL waits behind an older one: not its turn
+    logic [NUM_SOURCES-1:0] behind;
   } sbk_wake_t;
 
   // response from a bank or the eviction buffer to a port

@@ -98,7 +98,7 @@ module sbk_eng_queue
   assign maint.ready = grant[ENGINE_W'(ENG_MAINT)];
   assign scrub.ready = grant[ENGINE_W'(ENG_SCRUB)];
 
-  // blocking level
+  // blocking level, held while an older source waits for the same resource
   always_comb begin
     case (block_reason)
       RSN_MSHR_FULL:    wake_select = stat.wake.mshr_free;
@@ -109,6 +109,9 @@ module sbk_eng_queue
       RSN_TAG_ECC:      wake_select = stat.wake.correct_free;
       default:          wake_select = 1'b1;
     endcase
+    if (stat.wake.behind[SRC_ENGINE] && block_reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL}) begin
+      wake_select = 1'b0;
+    end
   end
 
   // The selected level is registered once more, so the bank's wake registers reach no output of

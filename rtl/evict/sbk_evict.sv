@@ -281,10 +281,73 @@ module sbk_evict
     end
   end
 
+  // slot dealt to a bank: the rotation, with the owner of the buffer swapped into slot 0
+  function automatic logic [SEL_W-1:0] slot_of(input int unsigned bank,
+                                               input logic [SEL_W-1:0] rotate, input logic owned,
+                                               input logic [SEL_W-1:0] owner);
+    logic [SEL_W-1:0] own_slot;
+    logic [SEL_W-1:0] owner_slot;
+    own_slot   = SEL_W'((bank + NUM_BANKS - int'(rotate)) & (NUM_BANKS - 1));
+    owner_slot = SEL_W'((int'(owner) + NUM_BANKS - int'(rotate)) & (NUM_BANKS - 1));
+    if (!owned) return own_slot;
+    if (SEL_W'(bank) == owner) return '0;
+    if (own_slot == '0) return owner_slot;
+    return own_slot;
+  endfunction
+
+  // Ownership: a bank whose wait order has a first for an entry asks for the buffer, and the
+  // wanting banks own it in turn. The owner is dealt slot 0, so the last free entry is promised to
+  // it alone, and its promise stays while it does not allocate. A tenure ends when the owner's
+  // first is done at D (seen one cycle later) or when the owner no longer wants, and the next
+  // wanting bank after it in index order follows, also after a time without an owner.
+  logic [NUM_BANKS-1:0] want;
+  logic [NUM_BANKS-1:0] done;
+  logic                 owner_valid_q;
+  logic [    SEL_W-1:0] owner_q;
+  logic                 owner_done_q;
+  logic                 owner_took;
+  logic                 owner_ends;
+  logic                 owner_valid_next;
+  logic [    SEL_W-1:0] owner_next;
+  logic [    SEL_W-1:0] owner_after;
+  logic [    SEL_W-1:0] rotate_next;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_want
+    assign want[b] = eb[b].want;
+    assign done[b] = eb[b].done;
+  end
+
+  assign owner_after = SEL_W'((int'(owner_q) + 1) & (NUM_BANKS - 1));
+  assign owner_ends  = owner_valid_q && (owner_done_q || !want[owner_q]);
+  assign owner_took  = owner_valid_q && alloc[owner_q];
+  assign rotate_next = SEL_W'((int'(rotate_q) + 1) & (NUM_BANKS - 1));
+
+  always_comb begin
+    owner_valid_next = owner_valid_q && !owner_ends;
+    owner_next       = owner_q;
+    if (!owner_valid_next && want != '0) begin
+      owner_valid_next = 1'b1;
+      owner_next       = next_bank(want, owner_after);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_valid_q <= 1'b0;
+      owner_q       <= '0;
+      owner_done_q  <= 1'b0;
+    end else begin
+      owner_valid_q <= owner_valid_next;
+      owner_q       <= owner_next;
+      // a first done ends the tenure it was done in, not the next owner's
+      owner_done_q  <= owner_valid_q && done[owner_q] && owner_valid_next && owner_next == owner_q;
+    end
+  end
+
   always_comb begin
     logic [SEL_W-1:0] slot;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      slot           = SEL_W'((b + NUM_BANKS - int'(rotate_q)) & (NUM_BANKS - 1));
+      slot           = slot_of(b, rotate_q, owner_valid_q, owner_q);
       grant_valid[b] = slot_valid[slot];
       grant_hot[b]   = slot_hot[slot];
       grant_idx[b]   = slot_idx[slot];
@@ -302,24 +365,38 @@ module sbk_evict
   // Banks decide at D on a registered promise of their grant, because the grant itself is a
   // search over the entry states. A bank may allocate only under its promise, so at most as many
   // entries as promises leave the free set in one cycle, and a bank is promised the next cycle's
-  // grant when the free entries less those promises exceed the slot it will be dealt.
+  // grant when the free entries less those promises exceed the slot it will be dealt. The owner's
+  // own allocation is counted instead of its promise, so its promise does not drop every other
+  // cycle; the late allocation only selects between two compares made beforehand.
   logic [NUM_BANKS-1:0] promise_q;
+  logic [NUM_BANKS-1:0] promise_keep;
+  logic [NUM_BANKS-1:0] promise_used;
   logic [       EB_W:0] free_count;
   logic [       EB_W:0] promised;
   logic [     EB_W+1:0] free_left;
+  logic [     EB_W+1:0] free_left_used;
 
   assign free_count = count_entries(free_vec);
-  assign promised   = (EB_W + 1)'($countones(promise_q));
-  assign free_left  = (EB_W + 2)'(free_count) - (EB_W + 2)'(promised);
+  assign promised = (EB_W + 1)'($countones(
+      promise_q
+  )) - (EB_W + 1)'(owner_valid_q && promise_q[owner_q]);
+  assign free_left = (EB_W + 2)'(free_count) - (EB_W + 2)'(promised);
+  assign free_left_used = free_left - 1'b1;
+
+  always_comb begin
+    logic [EB_W+1:0] slot_next;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      slot_next       = (EB_W + 2)'(slot_of(b, rotate_next, owner_valid_next, owner_next));
+      promise_keep[b] = !free_left[EB_W+1] && free_left > slot_next;
+      promise_used[b] = !free_left_used[EB_W+1] && free_left_used > slot_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       promise_q <= '0;
     end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        promise_q[b] <= !free_left[EB_W+1]
-            && free_left > (EB_W + 2)'((b + NUM_BANKS - int'(rotate_q) - 1) & (NUM_BANKS - 1));
-      end
+      promise_q <= owner_took ? promise_used : promise_keep;
     end
   end
 

@@ -66,7 +66,7 @@ module sbk_port_queue
   // the write collector off the path into the bank.
   assign presented = pending ? entry[issue_ptr[INDEX_W-1:0]] : bypass_req;
 
-  // blocking level
+  // blocking level, held while an older source waits for the same resource
   always_comb begin
     case (block_reason)
       RSN_MSHR_FULL:    wake_level = wake.mshr_free;
@@ -77,6 +77,9 @@ module sbk_port_queue
       RSN_TAG_ECC:      wake_level = wake.correct_free;
       default:          wake_level = 1'b1;
     endcase
+    if (wake.behind[PORT_INDEX] && block_reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL}) begin
+      wake_level = 1'b0;
+    end
   end
 
   assign valid = (pending || bypass) && (!blocked || wake_level);

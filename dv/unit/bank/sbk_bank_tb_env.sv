@@ -154,6 +154,8 @@ module sbk_bank_tb_env
     pin.xmon_line = xmon.line;
     pin.xmon_commit = xmon.commit;
     pin.xmon_hit = xmon.hit;
+    pin.hide_mshr = sbk_bank_tb.u_dut.u_rsv.mshr_free_any && !sbk_bank_tb.u_dut.u_rsv.d_mshr_free_any;
+    pin.hide_quota = sbk_bank_tb.u_dut.u_rsv.d_part_full & ~sbk_bank_tb.u_dut.u_rsv.mshr_part_full;
     pin.rsp_valid = rsp.valid;
     pin.rsp_ready = rsp.ready;
     pin.rsp = rsp.rsp;

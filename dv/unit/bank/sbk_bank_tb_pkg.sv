@@ -37,6 +37,10 @@ package sbk_bank_tb_pkg;
     logic [EB_W-1:0]          eb_idx;
     logic                     eb_full;
     logic                     xmon_hit;
+    // resources the bank's wait order hid from the source at D, because another source is first
+    // (sbk_bank_rsv_sva checks that only the first takes them)
+    logic                     hide_mshr;
+    logic [MAX_PARTS-1:0]     hide_quota;
   } d_obs_t;
 
   // run state
@@ -753,8 +757,9 @@ package sbk_bank_tb_pkg;
       expect_no_eb(o, "rejected request");
       allocating = (w < 0) && (m == null) && !(is_write && mask_empty(r.part)) && !(is_write && r.excl && !o.xmon_hit);
       case (reason)
-        RSN_MSHR_FULL: ok = allocating && count_busy(-1, 0) >= num_mshrs;
-        RSN_QUOTA: ok = allocating && count_busy(int'(r.part), 0) >= eff_quota(int'(r.part));
+        RSN_MSHR_FULL: ok = allocating && (count_busy(-1, 0) >= num_mshrs || o.hide_mshr);
+        RSN_QUOTA:
+        ok = allocating && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.hide_quota[r.part]);
         RSN_TARGETS_FULL: ok = (m != null) && m.ntargets >= MAX_TARGETS;
         RSN_LINE_BUSY: ok = (m != null) && ((is_write && m.has_read) || m.data_ready);
         RSN_EB_FULL: ok = (w < 0) && (m == null) && is_write && mask_empty(r.part);
@@ -1377,8 +1382,9 @@ package sbk_bank_tb_pkg;
       case (reason)
         RSN_LINE_BUSY: ok = (r.op == OP_PRELOAD || (r.scope == SCOPE_LINE && r.op inside {OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL}))
                             && w < 0 && m != null;
-        RSN_QUOTA: ok = r.op == OP_PRELOAD && w < 0 && m == null && count_busy(int'(r.part), 0) >= eff_quota(int'(r.part));
-        RSN_MSHR_FULL: ok = r.op == OP_PRELOAD && w < 0 && m == null && count_busy(-1, 0) >= num_mshrs;
+        RSN_QUOTA: ok = r.op == OP_PRELOAD && w < 0 && m == null
+                        && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.hide_quota[r.part]);
+        RSN_MSHR_FULL: ok = r.op == OP_PRELOAD && w < 0 && m == null && (count_busy(-1, 0) >= num_mshrs || o.hide_mshr);
         RSN_EB_FULL: begin
           if (r.op == OP_PRELOAD) begin
             v = choose_victim(s, int'(r.part));

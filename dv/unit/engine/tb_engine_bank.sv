@@ -96,6 +96,8 @@ module tb_engine_bank
     w.mshr_free = mshr_full_left == 0;
     w.eb_free = eb_full_left == 0;
     w.correct_free = ecc_left == 0;
+    // the model keeps no wait order, so no source waits behind another
+    w.behind = '0;
     for (int p = 0; p < MAX_PARTS; p++) w.quota_free[p] = quota_left[p] == 0;
     for (int m = 0; m < MAX_MSHRS; m++) w.mshr_busy[m] = busy_left[m] != 0;
     return w;

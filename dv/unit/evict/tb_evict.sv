@@ -169,6 +169,9 @@ module tb_evict;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign eb[b].alloc = d_alloc[b];
+    // no wait order asks for the buffer here
+    assign eb[b].want = 1'b0;
+    assign eb[b].done = 1'b0;
     assign eb[b].alloc_rec = d_alloc_rec[b];
     assign eb[b].lookup_line = d_lookup_line[b];
     assign eb[b].claim = d_claim[b];
