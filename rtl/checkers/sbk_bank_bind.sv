@@ -101,7 +101,10 @@ bind sbk_mshr sbk_mshr_sva #(
     .fwd_valid      (fwd_valid),
     .fwd_mshr       (fwd_mshr),
     .rsp_push       (rsp_push),
-    .rsp_space      (rsp_space)
+    .rsp_space      (rsp_space),
+    .fill_reject    (fill_reject),
+    .offer_q        (offer_q),
+    .offer_idx_q    (offer_idx_q)
 );
 
 bind sbk_bank_data sbk_bank_data_sva #(
@@ -126,4 +129,26 @@ bind sbk_bank_data sbk_bank_data_sva #(
     .hold_m_set (hold_m_set),
     .hold_e     (hold_e),
     .hold_e_set (hold_e_set)
+);
+
+bind sbk_bank sbk_bank_rsv_sva #(
+    .NUM_PARTITIONS(NUM_PARTITIONS)
+) u_bank_rsv_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rec_valid  (u_rsv.rec_valid_q),
+    .rec_susp   (u_rsv.rec_susp_q),
+    .rec_class  (u_rsv.rec_class_q),
+    .rec_part   (u_rsv.rec_part_q),
+    .older      (u_rsv.older_q),
+    .first_mshr (u_rsv.first_mshr),
+    .first_eb   (u_rsv.first_eb),
+    .first_quota(u_rsv.first_quota),
+    .behind     (rsv_behind),
+    .dres       (dres),
+    .d_part     (d_req.req.part),
+    .mshr_alloc (mshr_alloc),
+    .eb_alloc   (eb.alloc),
+    .eb_want    (eb.want),
+    .eb_done    (eb.done)
 );

@@ -1,7 +1,8 @@
 module sbk_evict_sva
   import sbk_pkg::*;
 #(
-    parameter int unsigned NUM_BANKS = 4
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned SEL_W     = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,6 +32,12 @@ module sbk_evict_sva
     input sbk_eb_data_t                    victim       [NUM_BANKS],
     input logic          [  NUM_BANKS-1:0] forward_valid,
 
+    // promises and the ownership of the buffer by a bank's wait order
+    input logic [NUM_BANKS-1:0] promise_q,
+    input logic [NUM_BANKS-1:0] want,
+    input logic                 owner_valid,
+    input logic [    SEL_W-1:0] owner_bank,
+
     // read port and write-backs
     input logic            write_en,
     input logic [EB_W-1:0] write_idx,
@@ -48,7 +55,6 @@ module sbk_evict_sva
     input sbk_rsp_t wdone_rsp
 );
 
-  localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
 
   default clocking @(posedge clk);
   endclocking
@@ -177,6 +183,21 @@ module sbk_evict_sva
     assert property (alloc[b] |-> grant_valid[b])
     else $error("sbk_evict: bank %0d reserved without a grant", b);
 
+    // a promise is made for the slot the bank is dealt in the next cycle, the owner's included
+    promise_granted :
+    assert property (promise_q[b] |-> grant_valid[b])
+    else $error("sbk_evict: bank %0d promised an entry that its slot does not hold", b);
+
+    alloc_under_promise :
+    assert property (alloc[b] |-> promise_q[b])
+    else $error("sbk_evict: bank %0d reserved without a promise", b);
+
+    // the owner's promise stays while it does not allocate, whatever the others are promised
+    owner_promise_steady :
+    assert property (owner_valid && owner_bank == SEL_W'(b) && promise_q[b] && !alloc[b]
+        ##1 owner_valid && owner_bank == SEL_W'(b) |-> promise_q[b])
+    else $error("sbk_evict: owner bank %0d lost its promise without allocating", b);
+
     for (genvar c = b + 1; c < NUM_BANKS; c++) begin : g_other
       grants_distinct :
       assert property (!(grant_valid[b] && grant_valid[c] && grant_idx[b] == grant_idx[c]))
@@ -251,5 +272,39 @@ module sbk_evict_sva
   assert property (wdone_valid |-> wdone_rsp.is_write &&
                    wdone_rsp.resp inside {RESP_OKAY, RESP_SLVERR})
   else $error("sbk_evict: malformed write completion");
+
+  // A new owner is the first wanting bank after the last owner, also after a time without one.
+  logic                 prev_owner_valid;
+  logic [    SEL_W-1:0] prev_owner_q;
+  logic [NUM_BANKS-1:0] prev_want_q;
+  logic                 owner_skipped;
+
+  always_ff @(posedge clk) begin
+    prev_owner_valid <= owner_valid;
+    prev_owner_q     <= owner_bank;
+    prev_want_q      <= want;
+  end
+
+  always_comb begin
+    logic             between;
+    logic [SEL_W-1:0] bank;
+    owner_skipped = 1'b0;
+    between       = 1'b1;
+    for (int k = 1; k < NUM_BANKS; k++) begin
+      bank = SEL_W'((int'(prev_owner_q) + k) & (NUM_BANKS - 1));
+      if (bank == owner_bank) between = 1'b0;
+      if (between && prev_want_q[bank]) owner_skipped = 1'b1;
+    end
+  end
+
+  owner_in_turn :
+  assert property (owner_valid && (owner_bank != prev_owner_q || !prev_owner_valid) |->
+      prev_want_q[owner_bank] && !owner_skipped)
+  else $error("sbk_evict: bank %0d owns the buffer out of turn", owner_bank);
+
+  cover property (owner_valid && owner_bank != prev_owner_q && prev_owner_valid);
+  cover property (owner_valid && free_vec != '0 && $countones(
+      free_vec
+  ) == 1 && promise_q[owner_bank]);
 
 endmodule

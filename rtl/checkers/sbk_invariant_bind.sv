@@ -35,6 +35,7 @@ bind sbk_port sbk_port_order_sva u_port_order_sva (
 );
 
 bind sbk_llc sbk_progress_sva #(
+    .NUM_BANKS     (NUM_BANKS),
     .MSHRS_PER_BANK(MSHRS_PER_BANK)
 ) u_progress_sva (
     .clk      (clk),

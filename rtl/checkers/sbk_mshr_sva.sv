@@ -41,7 +41,12 @@ module sbk_mshr_sva
     input logic                   fwd_valid,
     input logic [     MSHR_W-1:0] fwd_mshr,
     input logic                   rsp_push,
-    input logic                   rsp_space
+    input logic                   rsp_space,
+
+    // fill pass offer
+    input logic              fill_reject,
+    input logic              offer_q,
+    input logic [MSHR_W-1:0] offer_idx_q
 );
 
   default clocking @(posedge clk);
@@ -180,4 +185,12 @@ module sbk_mshr_sva
 
   quota_reached :
   cover property (|part_full[0]);
+  // a refused fill pass is offered again first, so the fill source keeps its order
+  fill_reoffer :
+  assert property (fill_reject |=> offer_q && offer_idx_q == $past(pass_idx))
+  else
+    $error(
+        "sbk_mshr: the refused fill pass of entry %0d is not offered again first", $past(pass_idx)
+    );
+
 endmodule

@@ -1,6 +1,7 @@
 module sbk_progress_sva
   import sbk_pkg::*;
 #(
+    parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned MSHRS_PER_BANK = 16,
     // open bursts of one ID tracked at once, as in the order checker of the port
     parameter int unsigned READ_DEPTH     = 32,
@@ -61,6 +62,9 @@ module sbk_progress_sva
   localparam int unsigned CORRECTION_SLOTS = 2;
   localparam int unsigned GRANT_CYCLES = 4;
   localparam int unsigned HIT_LATENCY = 8;
+  // from a free unit to its first waiter's request decided at D, past one arbiter round: the wake
+  // registers of the bank and of the engine queue, stages A to C and the holds at D
+  localparam int unsigned TRIP_EXTRA = 8;
 
   // line requests of a burst, as the splitter forms them (an upper bound for WRAP)
   function automatic logic [UNITS_W-1:0] burst_lines(input logic [ADDR_W-1:0] addr,
@@ -167,20 +171,48 @@ module sbk_progress_sva
     else if (weight_sum > weight_max) weight_max <= weight_sum;
   end
 
-  // The bound on a burst is BASE + LINE + units x UNIT cycles, where units counts the line
-  // requests of the burst and of every burst of its port still open when it was accepted.
-  logic [TIME_W-1:0] round;
-  logic [TIME_W-1:0] miss;
-  logic [TIME_W-1:0] line_time;
-  logic [TIME_W-1:0] unit_time;
+  // The bound on a burst is LINE + units x UNIT cycles, where units counts the line requests of
+  // the burst and of every burst of its port still open when it was accepted. It rests on the
+  // banks' wait orders and the buffer's ownership (doc/interface.rst, Progress bound), not on who
+  // wins the arbitration: a refused source is served after the sources that waited longer for the
+  // same resource, and a bank's first waiter for the buffer within one ownership of every other
+  // bank. The terms are wide, because they multiply worst cases.
+  localparam int unsigned BOUND_W = 64;
+  localparam int unsigned ALLOC_SOURCES = NUM_PORTS + 1;
+  localparam int unsigned EB_SOURCES = NUM_PORTS + 2;
 
-  assign round = GRANT_CYCLES * (TIME_W'(weight_max) + MSHRS_PER_BANK + CORRECTION_SLOTS);
-  assign miss = memory_latency + EB_ENTRIES * BEATS_PER_LINE + memory_latency + MAX_TARGETS + round;
-  assign line_time = HIT_LATENCY + round + SOURCES * miss;
-  assign unit_time = round + miss + BEATS_PER_LINE;
+  logic [BOUND_W-1:0] mem;
+  logic [BOUND_W-1:0] round;
+  logic [BOUND_W-1:0] trip;
+  logic [BOUND_W-1:0] eb_free_time;
+  logic [BOUND_W-1:0] tenure;
+  logic [BOUND_W-1:0] eb_wait;
+  logic [BOUND_W-1:0] fill_time;
+  logic [BOUND_W-1:0] miss;
+  logic [BOUND_W-1:0] alloc_wait;
+  logic [BOUND_W-1:0] line_time;
+  logic [BOUND_W-1:0] unit_time;
 
-  function automatic logic [TIME_W-1:0] bound(input logic [UNITS_W-1:0] lines);
-    return line_time + TIME_W'(lines) * unit_time;
+  localparam logic [BOUND_W-1:0] K = BOUND_W'(MSHRS_PER_BANK);
+  localparam logic [BOUND_W-1:0] NB = BOUND_W'(NUM_BANKS);
+  localparam logic [BOUND_W-1:0] EBB = BOUND_W'(EB_ENTRIES * BEATS_PER_LINE);
+  localparam logic [BOUND_W-1:0] T = BOUND_W'(MAX_TARGETS);
+  localparam logic [BOUND_W-1:0] B = BOUND_W'(BEATS_PER_LINE);
+
+  assign mem = BOUND_W'(memory_latency);
+  assign round = BOUND_W'(GRANT_CYCLES) * (BOUND_W'(weight_max) + K + BOUND_W'(CORRECTION_SLOTS));
+  assign trip = round + BOUND_W'(TRIP_EXTRA);
+  assign eb_free_time = EBB + mem + T;
+  assign tenure = eb_free_time + 2 * trip;
+  assign eb_wait = BOUND_W'(EB_SOURCES) * NB * tenure;
+  assign fill_time = K * (eb_wait + trip);
+  assign miss = 2 * mem + NB * K + fill_time + T + trip;
+  assign alloc_wait = BOUND_W'(2 * ALLOC_SOURCES) * (miss + trip);
+  assign line_time = BOUND_W'(HIT_LATENCY) + round;
+  assign unit_time = 2 * trip + ((alloc_wait > eb_wait) ? alloc_wait : eb_wait) + 2 * miss + B;
+
+  function automatic logic [BOUND_W-1:0] bound(input logic [UNITS_W-1:0] lines);
+    return line_time + BOUND_W'(lines) * unit_time;
   endfunction
 
   // open bursts of each port, in acceptance order within an ID
@@ -190,7 +222,7 @@ module sbk_progress_sva
   logic [NUM_PORTS-1:0]              read_room;
   logic [NUM_PORTS-1:0]              write_room;
   logic [NUM_PORTS-1:0][ TIME_W-1:0] oldest;
-  logic [NUM_PORTS-1:0][ TIME_W-1:0] closest;
+  logic [NUM_PORTS-1:0][BOUND_W-1:0] closest;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic                                               ar_take;
@@ -278,10 +310,10 @@ module sbk_progress_sva
 
     // A later burst of an ID cannot be answered before the oldest, so the oldest of each ID is
     // checked, and every burst is the oldest for at least the cycle of its response.
-    logic [NUM_IDS-1:0][TIME_W-1:0] read_age;
-    logic [NUM_IDS-1:0][TIME_W-1:0] read_limit;
-    logic [NUM_IDS-1:0][TIME_W-1:0] write_age;
-    logic [NUM_IDS-1:0][TIME_W-1:0] write_limit;
+    logic [NUM_IDS-1:0][ TIME_W-1:0] read_age;
+    logic [NUM_IDS-1:0][BOUND_W-1:0] read_limit;
+    logic [NUM_IDS-1:0][ TIME_W-1:0] write_age;
+    logic [NUM_IDS-1:0][BOUND_W-1:0] write_limit;
 
     always_comb begin
       read_late[port]  = 1'b0;
@@ -291,16 +323,18 @@ module sbk_progress_sva
         read_limit[id]  = bound(read_units[id][read_head[id]]);
         write_age[id]   = tick[port] - write_stamp[id][write_head[id]];
         write_limit[id] = bound(write_units[id][write_head[id]]);
-        if (read_open[id] != '0 && read_age[id] > read_limit[id]) read_late[port] = 1'b1;
-        if (write_open[id] != '0 && write_age[id] > write_limit[id]) write_late[port] = 1'b1;
+        if (read_open[id] != '0 && BOUND_W'(read_age[id]) > read_limit[id]) read_late[port] = 1'b1;
+        if (write_open[id] != '0 && BOUND_W'(write_age[id]) > write_limit[id]) begin
+          write_late[port] = 1'b1;
+        end
       end
       read_room[port]  = !ar_take || 32'(read_open[ar_id]) < READ_DEPTH;
       write_room[port] = !aw_take || 32'(write_open[aw_id]) < WRITE_DEPTH;
     end
 
     // the oldest and closest bursts of the run, for the test log
-    logic [TIME_W-1:0] cycle_oldest;
-    logic [TIME_W-1:0] cycle_closest;
+    logic [ TIME_W-1:0] cycle_oldest;
+    logic [BOUND_W-1:0] cycle_closest;
 
     always_comb begin
       cycle_oldest  = oldest[port];
@@ -308,11 +342,11 @@ module sbk_progress_sva
       for (int id = 0; id < NUM_IDS; id++) begin
         if (read_open[id] != '0 && read_age[id] > cycle_oldest) cycle_oldest = read_age[id];
         if (write_open[id] != '0 && write_age[id] > cycle_oldest) cycle_oldest = write_age[id];
-        if (read_open[id] != '0 && read_limit[id] - read_age[id] < cycle_closest) begin
-          cycle_closest = read_limit[id] - read_age[id];
+        if (read_open[id] != '0 && read_limit[id] - BOUND_W'(read_age[id]) < cycle_closest) begin
+          cycle_closest = read_limit[id] - BOUND_W'(read_age[id]);
         end
-        if (write_open[id] != '0 && write_limit[id] - write_age[id] < cycle_closest) begin
-          cycle_closest = write_limit[id] - write_age[id];
+        if (write_open[id] != '0 && write_limit[id] - BOUND_W'(write_age[id]) < cycle_closest) begin
+          cycle_closest = write_limit[id] - BOUND_W'(write_age[id]);
         end
       end
     end
@@ -344,6 +378,7 @@ module sbk_progress_sva
       if (oldest[port] != '0) begin
         $display("progress: port %0d oldest burst %0d cycles, least margin %0d, memory answer %0d",
                  port, oldest[port], closest[port], memory_seen);
+        $display("progress: port %0d bound of one line alone %0d cycles", port, bound(1));
       end
     end
   end
