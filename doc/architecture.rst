@@ -285,6 +285,35 @@ Other sources keep going, so one partition at quota never blocks another partiti
      - ``eb_free`` (the buffer's promise of a grant, and the victim register empty)
 
 Fill passes that are rejected keep their request and follow the same rule.
+
+Wait order
+~~~~~~~~~~
+
+The wake levels alone let any source take a freed resource, so each bank keeps a wait order (``sbk_bank_rsv``) that gives it to the source that has waited longest.
+A source rejected on ``RSN_MSHR_FULL``, ``RSN_QUOTA`` or ``RSN_EB_FULL`` gets a wait record with the class of the reason and the partition of its request, and it is cleared when the source is accepted at D.
+Records are ordered by an age matrix over the seven sources that can be refused a resource (five ports, the engine input and the fill passes).
+A source joins as the youngest, and keeps its age when its class changes, so it cannot be sent to the back of the MSHR and quota orders in turn.
+A reject on a line wait (``RSN_LINE_BUSY``, ``RSN_TARGETS_FULL``) suspends a record, which keeps its age and hides nothing until the source's next outcome.
+
+The first of an order is its oldest active record.
+Quota orders are kept per partition, and the MSHR order holds the MSHR waiters together with each first of a quota order whose registered quota wake level is high, because that source needs an MSHR as well.
+Three inputs of the decision are gated for the source at D, so that a resource with an active order is seen only by its first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input of the decision
+     - Seen by the source at D as
+   * - ``mshr_free_any``
+     - free only if no other source is first of the MSHR order
+   * - ``mshr_part_full[p]``
+     - full also if another source is first of partition p's quota order
+   * - ``eb_grant_ready``
+     - not ready if another source is first of the buffer order
+
+The gates are one AND term each on the decision's inputs, selected from registers and the stage D source, so the decision logic itself is unchanged.
+The bank also exports, from a register, which sources wait behind an older one, and the port queues, the engine queue and the fill pass requester hold such a source blocked until it is first, so that no source retries at D for a resource it cannot take.
+Units are handed out one at a time to successive firsts, each after its own trip through the arbiter, which costs miss throughput only while the resource is contended by several sources.
 A correction pass needs no MSHR, victim or eviction buffer entry, so it is never rejected, and the correction slot is freed when the pass leaves D (a bound assertion checks that no correction pass is rejected).
 ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight.
 
@@ -355,7 +384,8 @@ Otherwise the write is rejected until the entry retires.
 Fill data fills the bytes that no write has covered.
 
 When the line is complete the entry asks for a fill pass.
-The pass is offered to the arbiter from a register that holds the lowest ready entry, so it is offered one cycle after the entry becomes ready, and the register loads the next one as the arbiter takes it.
+The pass is offered to the arbiter from a register that holds the next ready entry after the last one offered, so it is offered one cycle after the entry becomes ready, and the register loads the next one as the arbiter takes it.
+A pass rejected at D is loaded into the register again at once, so it is the first pass offered when the fill passes wake.
 The pass reads the set, takes the victim from the replacement logic at C, reserves an eviction buffer entry at D for a dirty victim, and writes the tag row and the line.
 It installs the line dirty if any write merged.
 After the pass the entry stays valid in a respond state and emits one read response or write completion per cycle from its line buffer.
@@ -384,6 +414,11 @@ An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, it
   A full match is claimed by the allocating MSHR, which receives the data once it is in the buffer.
   Forwarding reads leave the buffer one per cycle.
 * An entry is freed when its B has returned and no MSHR is still waiting to read it, including an MSHR that claims it in the cycle the B arrives.
+* A bank whose wait order has a first for a buffer entry asks for ownership of the buffer.
+  The wanting banks own it in turn, starting after the last owner in bank order.
+  The owner is dealt slot 0 of the free entries and the other banks the slots above it, so the last free entry is promised to the owner alone.
+  The owner's promise counts its own allocation of the cycle instead of its promise, so one free entry keeps it promised every cycle until it allocates.
+  The ownership ends one cycle after the owner's first waiter is decided at D (accepted, or rejected after taking an entry in a preload's first cycle, or on another reason), or when the bank no longer wants it.
 * Entries for one line go downstream oldest first, and never two at once.
   Entries for different lines go in any order.
 

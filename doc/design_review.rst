@@ -4,6 +4,7 @@ Design review
 The plan was reviewed before design work by working concrete cases through it.
 Each row below is a fault shown with a failing case, the fix now in the plan, and the tests that cover it.
 Rows DR-12 to DR-16 come from a second review of the plan, and DR-17 from the proofs of the invariants.
+Rows DR-18 to DR-20 come from a review of the wait order for MSHRs, quota units and eviction buffer entries (architecture manual, section Wait order).
 
 The status is the result of one run of every test of ``make test`` on a clean clone of the main branch.
 
@@ -119,3 +120,21 @@ The status is the result of one run of every test of ``make test`` on a clean cl
      - A preload whose mask changes while it sits at D chooses its relocation way again and decides again, as a fill pass does.
      - The proof ``pipe.relocation`` (``make formal``) found the case at step 5 and passes after the fix. ``bank_preload_mask_change`` fails on the design before the fix and passes after it. Choosing again cannot starve a request, because a mask changes at most once in 4 cycles (architecture manual, section Array hazards), and ``top_mask_storm`` commits a new mask every 4 cycles under misses, preloads and releases and requires every transaction and lock command to finish.
      - passes in make test and make formal
+   * - DR-18
+     - A port waits for its partition's quota while a port of another partition, never refused, streams misses into the same bank. When the quota frees, the other port's misses take every MSHR that frees during the waiter's trip to D, and the waiter is refused for MSHRs. The order bound does not hold for it.
+     - unbounded wait
+     - The first of a quota order whose quota wake level is high joins the MSHR order by its age, so MSHRs are hidden from every younger source until it is decided.
+     - ``fair.alloc`` (``make formal``) counts the MSHRs taken by other sources while the tracked source waits for its quota with the quota free, and proves the count and the older sources together never exceed 5. ``rsv_mshr_to_first`` of ``sbk_bank_rsv_sva`` checks in every bank of every simulation that only the first of the MSHR order allocates.
+     - proved unbounded; checked in the bank and top-level tests run (see below)
+   * - DR-19
+     - A relocating preload is first in its bank's buffer order and takes an entry in its first cycle at D. A commit of its partition's mask makes it choose again, it has no promise left, and it is rejected on ``RSN_EB_FULL`` with its age kept, after its bank's ownership had already ended at the allocation. The other waiters of the bank wait through every other bank's ownership again, once per such commit.
+     - unbounded wait
+     - The buffer ownership ends when the first waiter is decided at D (accepted, rejected on another reason, or rejected after taking an entry in its first cycle), not at an allocation. The specification states that each such commit adds one entry to its bank's ownership.
+     - ``fair.eb`` (``make formal``) lets the engine take an entry in a cycle without an outcome and proves the order bound with it. ``owner_in_turn`` and ``owner_promise_steady`` of the eviction buffer checker run in every top-level test. No test commits a mask in the cycle after a preload's first cycle.
+     - proved unbounded for one entry per visit; the commit case is not simulated
+   * - DR-20
+     - Every waiter that is not first wakes on the same level, returns to D, is rejected again and kills its own younger requests, so a D slot is lost in each retry and units are handed out one per retry loop.
+     - performance
+     - The bank exports which sources wait behind an older one, and the port queues, the engine queue and the fill pass requester stay blocked until their source is first. Hiding only as many units as there are older waiters was not built, so units are still handed out one per trip while a resource is contended.
+     - ``top_perf_hit_bw`` 5.0 beats per cycle, ``top_dr9_miss_bandwidth`` 100%, ``top_dr9_miss_bandwidth_m4`` 87.7%, ``top_perf_realloc_stall`` 0, ``top_isolation`` 0 and ``top_perf_hit_latency`` 8 cycles, as before the change. The retries saved were not counted.
+     - passes in make test

@@ -532,6 +532,93 @@ The order of these steps in a bank is the order of the cache for every line, for
    * - write-back and a later fill of the same line
      - Memory is read only after every older partial write of the line has its B, so the fill returns the written data (see `Downstream master`_).
 
+Fairness and progress
+---------------------
+
+A line request refused because its bank has no free MSHR, because its partition holds its quota of MSHRs in that bank, or because the eviction buffer has no entry for it, waits in the bank's order for that resource.
+The order is by the time of the first such refusal of its source, and a source keeps its place when its wait changes from one of these resources to another.
+While a source waits, a freed MSHR, quota unit or buffer entry is given to the source that has waited longest for it, and to no source that arrives later.
+A source that waits for an MSHR competes for MSHRs with the first waiter for a quota whose quota is free, by age.
+Quota orders are kept per partition, so a partition at its quota never holds another partition's misses.
+A source that waits for a miss entry of its own line (a merge into a full target list, a write to a line with a read in flight) keeps its place but holds no resource meanwhile.
+The sources of a bank are the five ports and the engine input, and for the eviction buffer also the bank's fill passes.
+The banks whose order has a first waiter for the buffer own it in turn, in bank order, and the owner keeps the last free entry until that first waiter has been decided.
+
+Order bounds
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Resource
+     - Units given to other sources while a source waits
+   * - MSHR or quota unit
+     - at most 5 (one per source that waited longer), then the next unit freed goes to it
+   * - eviction buffer entry
+     - at most 2 x 7 x ``NUM_BANKS`` - 1 entries taken when they were the last free one (55 at 4 banks, 27 at 2 banks)
+
+Burst bound
+~~~~~~~~~~~
+
+A burst is answered within LINE + L x UNIT cycles of its port in which its master does not hold the port up (RVALID or BVALID held against a low ready, or W beats owed with WVALID low).
+L counts the line requests of the burst and of every read and write burst of its port still open when it was accepted.
+The bound holds whatever the arbitration between the sources does, because it rests only on the orders above and on the weighted round-robin round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Term
+     - Value
+     - Reason
+   * - M
+     - the longest memory answer, from ARVALID or AWVALID to the last R beat or the B
+     - the memory's own time
+   * - W
+     - the sum of the six round-robin weights, a weight of 0 counting 1
+     - the grants other sources can take in one round
+   * - ROUND
+     - 4 (W + ``MSHRS_PER_BANK`` + 2)
+     - a round of the arbiter, each grant holding stage A at most 4 cycles
+   * - TRIP
+     - ROUND + 8
+     - from a unit free for the first waiter to its request decided at D
+   * - EBF
+     - 16 x 4 + M + 8
+     - the buffer writes out the entries ahead of one, gets its answer and completes its targets
+   * - TENURE
+     - EBF + 2 TRIP
+     - one bank's ownership of the buffer
+   * - EB_WAIT
+     - 7 x ``NUM_BANKS`` x TENURE
+     - a waiter for a buffer entry, behind at most 6 sources of its bank, each served in one ownership of the bank
+   * - FILL
+     - ``MSHRS_PER_BANK`` (EB_WAIT + TRIP)
+     - an MSHR's fill pass, offered round robin, each pass ahead possibly waiting for an entry
+   * - MISS
+     - 2 M + ``NUM_BANKS`` x ``MSHRS_PER_BANK`` + FILL + 8 + TRIP
+     - an MSHR from its allocation to its release
+   * - ALLOC_WAIT
+     - 12 (MISS + TRIP)
+     - a waiter for an MSHR or a quota unit, behind at most 5 sources, each served after at most two frees
+   * - UNIT
+     - 2 TRIP + the larger of ALLOC_WAIT and EB_WAIT + 2 MISS + 4
+     - one line request: its trip, its wait for a resource, one wait for a miss of its line, its own miss and its beats
+   * - LINE
+     - 8 + ROUND
+     - the hit latency and one round
+
+At the default build with every weight 1 and M = 60 cycles, UNIT is 2,161,380 cycles and a burst of one line alone at its port is given 2,161,484 cycles (22.5 ms at 96 MHz).
+At the proof build the same settings give 197,964 cycles.
+The bound multiplies worst cases that the hardware overlaps, and the order bounds above are the tighter statement.
+
+The bound assumes that the partition's way mask and quota do not change while its line request waits.
+A commit that turns a waiting write into a bypass write or back moves it between the orders with its age, and adds one wait of the new kind.
+A commit that makes a waiting preload choose its relocation way again adds one buffer entry to its bank's ownership.
+A quota lowered below the MSHRs its partition holds adds up to ``MSHRS_PER_BANK`` x MISS.
+A wait for a miss of the request's own line is counted once, and can repeat only if other sources bring the same line in and out again during it.
+
 Downstream master
 -----------------
 

@@ -1568,6 +1568,14 @@ Harnesses
      - as ``pipe``, with the checks of ``pipe`` left out
      - Every outcome at D for a port belongs to a request of that port taken at A in an earlier cycle, and the request at D is the oldest of them. A reject of the port drops its younger requests and the one taken at A in the same cycle, and at most three requests of a port are in T to D. The model is the one of ``sbk_bank_req_sva``, kept for all five ports.
      - BMC, depth 8 from reset
+   * - ``fair.alloc``, ``fair.eb``
+     - ``sbk_bank_rsv`` with a model of stage D and of the frees
+     - While the tracked source (any one of the seven) waits and is not suspended, the units taken by other sources that it competes for, added to the sources whose records are older than its own, never exceed 6 (5 for ``fair.alloc`` in practice, since the fill passes take no MSHR). It competes for MSHRs while it waits for one or for its quota with the quota free, for its partition's quota units, and for buffer entries. The first of an order is never refused a unit of its order that is free.
+     - abc pdr, unbounded
+   * - ``fair.arb``
+     - ``sbk_bank_arb``
+     - While the tracked round-robin source stays valid, the other round-robin sources get at most the sum of their weights in grants before it is granted, with fill and correction passes at most every other cycle.
+     - abc pdr, unbounded, weights fixed at 0 to 3
    * - ``data.word0`` to ``data.word7``
      - ``sbk_bank_data`` with the RAM wrapper and the SECDED codecs
      - Every read of one row of the data array, by a read, a merge, a correction, a scrub, a clean, a victim read or a relocation, returns at E the stored form of the last data that the operations issued at D wrote to one word of that row (its check bits from the code table, XORed with the poison pattern when the word is poisoned). The word is the one that the task's number names. A read response and a victim line carry the decode of that word, and a poisoned word raises the error flag of its beat.
@@ -1596,6 +1604,12 @@ With a fixed part of 4 the write assertion fails in step 9, where a write accept
 Each other burst and the tracked burst itself can take up to K cycles of the one answer per cycle, and a burst accepted later can still go first, because a read goes ahead of a write at the queue and the R and B channels pick among IDs.
 A first version counted only the bursts open at the handshake, and the proof showed a write overtaken that way at step 11.
 The ordering properties of ``port`` are not asserted in this task, because ``port.ci`` proves them with a free bank model.
+
+The ``fair`` harness decides one request of any source at D in any cycle, against an abstract bank of 3 MSHRs, two partitions with a quota of 2 each, or 2 buffer entries, with the reject order of the bank's decision.
+A refused source offers the same request again, as its queue rewinds to it, and any source may be refused for a line wait instead.
+The quota wake levels are free inputs, and in ``fair.eb`` the engine may take an entry in a cycle with no outcome, once per visit at D, after which it is accepted (a preload that no commit makes choose again).
+The two parts give the order bound of the specification (section Fairness and progress): once first, a source takes the next unit freed, and it reaches D within one arbiter round while it stays valid.
+The buffer's ownership across banks is not in the harness, and is checked in simulation by the eviction buffer checker.
 
 The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
 A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
@@ -1896,39 +1910,10 @@ A later burst of another ID can be answered first, and the bound does not count 
 
 A burst is given LINE + L x UNIT cycles, where L counts the line requests of the burst and of every read and write burst of its port that is still open when it is accepted.
 A burst makes one line request per line for INCR, one per beat for FIXED, and at most one more than its lines for WRAP.
-The terms are computed in the checker from the build parameters and two measured values.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 38 50
-
-   * - Term
-     - Value
-     - Reason
-   * - M
-     - the longest downstream answer so far, from the first cycle of ARVALID or AWVALID to the last R beat or the B, open transactions included
-     - the memory's own time, taken as it is seen, so the bound applies at every latency setting of the harness
-   * - W
-     - the sum of the six round-robin weights, the largest since reset (6 after reset)
-     - the grants that other sources can take in one round
-   * - ROUND
-     - 4 (W + ``MSHRS_PER_BANK`` + 2)
-     - Between two grants to one source the arbiter grants every other round-robin source at most its weight, every waiting fill pass and both correction slots. A grant keeps A for at most 4 cycles (the tag write at D, and a set or data array hold of up to two cycles).
-   * - MISS
-     - 2 M + ``EB_ENTRIES`` x ``BEATS_PER_LINE`` + ``MAX_TARGETS`` + ROUND
-     - A request that needs an MSHR or an eviction buffer entry waits for the buffer to write out one entry (at most 64 W beats ahead of it and one answer), for a fill, for the entry's targets and for its fill pass.
-   * - LINE
-     - 8 + ROUND + 6 MISS
-     - the hit latency, one round, and one miss for each of the six round-robin sources that can take a freed MSHR or buffer entry ahead of the burst
-   * - UNIT
-     - ROUND + MISS + ``BEATS_PER_LINE``
-     - every line request ahead of the burst at its port: one round, one miss and its beats on R
-
-At the proof build (4 MSHRs per bank) with weights of 1 and M = 20 cycles, ROUND is 48, MISS 160, LINE 1016 and UNIT 212, so a burst of one line alone at its port is given 1228 cycles.
-At the default build (16 MSHRs per bank) the same settings give ROUND 96, MISS 208, LINE 1352 and UNIT 308.
-The derivation assumes that a source blocked on a full MSHR file, a quota or a full eviction buffer takes a freed entry after at most six misses.
-The arbiter does not ensure it, because the level wake lets any eligible source take a freed entry, so the bound is checked in simulation and not proved.
-Every top-level test prints, for each port that accepted a burst, the oldest burst age of the run, the least margin to its bound and M (``progress:`` lines in the test log).
+The terms are those of the specification (section Fairness and progress), computed in the checker from the build parameters, the largest sum of the six round-robin weights since reset (6 after reset) and M, the longest downstream answer so far, open transactions included.
+They rest on the banks' wait orders and the buffer's ownership, not on who wins the arbitration.
+At the default build with weights of 1 and M = 60 cycles a burst of one line alone at its port is given 2,161,484 cycles, and 197,964 at the proof build.
+Every top-level test prints, for each port that accepted a burst, the oldest burst age of the run, the least margin to its bound, M and the bound of one line alone (``progress:`` lines in the test log).
 
 The change of ``b_completion_dropped`` (see `Deliberate test bugs`_), applied to a copy of ``rtl/`` and never to the design, was run with ``make test-top_smoke_b2s4 RTL=<copy> BUILD=<folder>``.
 ``write_within_bound`` failed in cycle 1593 on a write burst of port 0, which had waited 1285 counted cycles against a bound of 1284 (L = 1, M = 24), and the run stopped there.
@@ -1966,7 +1951,7 @@ Not proved
 
 * Invariant 4 (data read equals the last data written) is proved for every word of a row at the data unit of one bank, to depth 9 by ``make formal-full`` and, for words 1 to 7, only to depth 7 by ``make formal``, so in CI a merge or a relocation ahead of a read is covered for word 0 alone. The bank control's part (which row an operation reads and writes, and the set holds) rests on the assertions listed for ``data``, and the end to end check is the scoreboard against the reference model in every top-level test.
 * The data array starts from any contents in the ``data`` tasks, but no error is injected into the tracked word after its first write, so single-bit errors and their corrections are not covered there.
-* The progress bound is proved only for one port, with a bank model that takes every request at once, never rejects and answers within two cycles, for bursts of one beat and to depth 14 (``port.progress``). The progress of the banks themselves (arbiter, MSHRs, eviction buffer and downstream master) is checked only in simulation by ``sbk_progress_sva``, whose bound rests on an assumption about freed MSHRs and buffer entries that the design does not ensure (see `Progress bound at the top level`_).
+* The progress bound is proved only in parts: for one port with a bank model that takes every request at once (``port.progress``), and for a bank's wait order and arbiter with abstract frees (``fair.alloc``, ``fair.eb``, ``fair.arb``). The buffer's ownership across banks, the downstream master and the composition of the parts into the cycle bound are checked only in simulation by ``sbk_progress_sva`` and the eviction buffer checker.
 * The bank's answers to a port in issue order are proved only to depth 8 (``order.ci``), on the pipeline harness and under its assumptions. The responses owed to a port, and the bank field and way field of a request, which ``port`` and ``pipe`` assume, are checked by ``sbk_port_rsp_sva``, ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` in simulation only. That every accepted request is answered at least once is not asserted.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
 
