@@ -19,6 +19,9 @@ FORMAL_FULL += order.ci
 # one port answered within a bound by a bank model that answers in time
 FORMAL_CI += port.progress
 FORMAL_FULL += port.progress
+# the bank's wait order and its arbiter, with a model of the frees
+FORMAL_CI += fair.alloc fair.eb fair.arb
+FORMAL_FULL += fair.alloc fair.eb fair.arb
 
 .PHONY: formal formal-full formal-bugs
 
