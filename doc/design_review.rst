@@ -125,13 +125,13 @@ The status is the result of one run of every test of ``make test`` on a clean cl
      - unbounded wait
      - The first of a quota order whose quota wake level is high joins the MSHR order by its age, so MSHRs are hidden from every younger source until it is decided.
      - ``fair.alloc`` (``make formal``) counts the MSHRs taken by other sources while the tracked source waits for its quota with the quota free, and proves the count and the older sources together never exceed 5. ``rsv_mshr_to_first`` of ``sbk_bank_rsv_sva`` checks in every bank of every simulation that only the first of the MSHR order allocates.
-     - proved unbounded; checked in the bank and top-level tests run (see below)
+     - passes in make formal (``fair.alloc``, 147 s) and in the bank and top-level tests
    * - DR-19
      - A relocating preload is first in its bank's buffer order and takes an entry in its first cycle at D. A commit of its partition's mask makes it choose again, it has no promise left, and it is rejected on ``RSN_EB_FULL`` with its age kept, after its bank's ownership had already ended at the allocation. The other waiters of the bank wait through every other bank's ownership again, once per such commit.
      - unbounded wait
      - The buffer ownership ends when the first waiter is decided at D (accepted, rejected on another reason, or rejected after taking an entry in its first cycle), not at an allocation. The specification states that each such commit adds one entry to its bank's ownership.
      - ``fair.eb`` (``make formal``) lets the engine take an entry in a cycle without an outcome and proves the order bound with it. ``owner_in_turn`` and ``owner_promise_steady`` of the eviction buffer checker run in every top-level test. No test commits a mask in the cycle after a preload's first cycle.
-     - proved unbounded for one entry per visit; the commit case is not simulated
+     - passes in make formal (``fair.eb``, 58 s) for one entry per visit at D; the commit case is not simulated
    * - DR-20
      - Every waiter that is not first wakes on the same level, returns to D, is rejected again and kills its own younger requests, so a D slot is lost in each retry and units are handed out one per retry loop.
      - performance
