@@ -150,6 +150,7 @@ module tb_evict;
 
   logic [NUM_BANKS-1:0] s_grant_valid;
   logic [EB_W-1:0] s_grant_idx[NUM_BANKS];
+  logic [NUM_BANKS-1:0] s_grant_ready;
   logic [NUM_BANKS-1:0] s_lookup_hit;
   logic [EB_W-1:0] s_lookup_idx[NUM_BANKS];
   logic [NUM_BANKS-1:0] s_lookup_full;
@@ -185,6 +186,7 @@ module tb_evict;
 
     assign s_grant_valid[b] = eb[b].grant_valid;
     assign s_grant_idx[b] = eb[b].grant_idx;
+    assign s_grant_ready[b] = eb[b].grant_ready;
     assign s_lookup_hit[b] = eb[b].lookup_hit;
     assign s_lookup_idx[b] = eb[b].lookup_idx;
     assign s_lookup_full[b] = eb[b].lookup_full;
@@ -683,7 +685,8 @@ module tb_evict;
         cmd_t cmd;
         cmd = cmds[b][0];
         if (cmd.op == CMD_RESERVE) begin
-          if (s_grant_valid[b] && !vreg_busy[b] && !line_mshr_busy(b, cmd.line)) begin
+          // a bank reserves on the registered promise alone, as the interface states
+          if (s_grant_ready[b] && !vreg_busy[b] && !line_mshr_busy(b, cmd.line)) begin
             Entry entry;
             entry = make_entry(b, cmd, int'(s_grant_idx[b]));
             d_alloc[b] = 1'b1;
@@ -1408,7 +1411,15 @@ module tb_evict;
     for (int b = 0; b < NUM_BANKS; b++) begin
       cmds[b].push_back(reserve_cmd(pool_line(b, 5), EB_VICTIM, 3));
     end
-    tick();
+    // each bank reserves on its registered promise, which may come a few cycles after the last
+    // reservation before it
+    for (int step = 0; step < 2 * NUM_BANKS + 2; step++) begin
+      bit pending;
+      tick();
+      pending = 0;
+      for (int b = 0; b < NUM_BANKS; b++) if (cmds[b].size() != 0) pending = 1;
+      if (!pending) break;
+    end
     for (int b = 0; b < NUM_BANKS; b++)
       if (cmds[b].size() != 0) fail("bank could not evict into the last free entries");
     tick();
