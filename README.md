@@ -105,8 +105,8 @@ In the last `.ci/run` on a clean clone of the main branch (sources f417880), eve
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (482,804 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 98.6% of lines, 99.0% of branches | `make coverage` |
 | Cover points of the test plan | every point reached or listed with its reason | 181 of 194 reached, the other 13 listed in the test plan | `make coverage` |
-| Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues); `make formal` took 418 s at two proofs at a time on the shared machine | `make formal`, `make formal-full`, `make formal-bugs` |
-| Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound derived from the build | never exceeded; least margin 926 cycles (b2s4) and 1,354 cycles (default) in the runs measured | `make test` (`sbk_progress_sva`) |
+| Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`); every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal`, `make formal-full`, `make formal-bugs` |
+| Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
 | Size, default build | | 1.24 million cells (179,081 registers, 335 SRAM macros), 68.7 mm2 of which 50.0 mm2 macros | `make synth` (sources 7520a85) |
 
@@ -127,9 +127,9 @@ No test of `make test` is known to fail.
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
 | Protocol models on a loaded machine | `make model` stops a checker at 300 s of wall clock. On the shared machine (load average about 35 on 8 cores) it stopped the unchanged message model after 2.45 million states, and its new figures were not taken. The updated pipeline model took 152 s (313 s of CPU on two threads) for 4,108,754 states, and 148 s for 3,581,502 at the wide size, at a load average of about 12 and with a raised limit, so only the pipeline is shown under five minutes (Protocol models, section Results) |
 | Counterexample tests against faulted designs | `top_model_cex_1` and `top_model_cex_16` pass on a copy of the design that carries the fault of their trace. `top_victim_register_rush` and `top_partial_write_pairs` catch those two faults (rows 25 and 26 of the fault table), first through bound checkers and, in copies built without assertions, through their own checks (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
-| Model order at small builds | the reference model installs the misses of a burst that need a fill after the burst's last line request, so `top_bursts` runs in the b2s4 build. No model-order test checks a burst that waits for a fill of its own set |
-| Proof build in simulation | `top_scrub_idle` does not run in the b2s4 build, because it places its errors in four banks. Tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag |
-| Progress bound | `sbk_progress_sva` checks the bound in simulation only. Its derivation assumes that a blocked source wins a freed miss entry or eviction buffer entry within six misses, which the arbiter does not ensure. `port.progress` proves progress for one port with an idealized bank model and one-beat bursts, to depth 14 |
+| Model order at small builds | the reference model installs the misses of a burst that need a fill after the burst's last line request, unless a test holds the installs until the fills it has timed (`top_fill_same_set` does, at the default and b2s4 builds) |
+| Proof build in simulation | tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag |
+| Progress bound | the bound of the specification (section Fairness and progress) is sound but loose, because it multiplies worst cases that the hardware overlaps (2,161,484 cycles for one line at the default build, against longest waits of 660 cycles (default build) and 944 cycles (4 MSHRs per bank) that `top_progress_starvation` measures for the starved port, which waited up to 1,593 cycles and saw 68 fills of other ports ahead of its own on the design before the wait order). The composition of the proved parts (wait orders, arbiter, one port) into the cycle bound, and the buffer's ownership across banks, are checked in simulation only. A COMMIT of masks or quotas while a request waits adds a stated amount to its bound. The bank bench accepts an MSHR-full or quota refusal when the wait order hid the resource, reading that from the design, because the bench has no model of the order of its own |
 | Longest test | `top_alloc_epochs` took 911 s of wall clock against the runner's limit of 1,200 s per test in a CI run on the shared machine. It now runs in CI only in the coverage run, where Verilator took 620 s of wall clock and 485 s of CPU at two jobs on the shared machine (`make coverage-run`), and the runner's limit is the same there |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
