@@ -1,0 +1,5 @@
+# Top-level tests of a port's wait for an MSHR quota unit and for an eviction buffer entry.
+# This fragment sorts before tb.mk, which expands TB_TESTS; the tests run in the harness builds.
+TB_TESTS += \
+  top_progress_quota:default:441 \
+  top_progress_quota_m4:m4:442:top_progress_quota

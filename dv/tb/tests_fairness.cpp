@@ -1,0 +1,306 @@
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <functional>
+#include <vector>
+
+#include "Vsbk_llc.h"
+#include "sbk_llc_regs.h"
+#include "test_util.h"
+
+namespace sbk {
+
+namespace {
+
+// fixed sizes of the interface specification
+constexpr uint64_t kEvictEntries = 16;
+constexpr uint64_t kBeatsPerLine = 4;
+constexpr uint64_t kMaxTargets = 8;
+constexpr uint64_t kHitLatency = 8;
+constexpr uint64_t kSources = kNumPorts + 1;
+constexpr uint64_t kBufferSources = kNumPorts + 2;
+
+// burst bound of the interface specification (Fairness and progress, Burst bound) for a burst of
+// `units` line requests, with W the weight sum and M the longest memory answer
+uint64_t burst_bound(int num_banks, int mshrs, uint64_t weight_sum, uint64_t memory, uint64_t units) {
+  const uint64_t banks = uint64_t(num_banks), k = uint64_t(mshrs);
+  const uint64_t round = 4 * (weight_sum + k + 2);
+  const uint64_t trip = round + 8;
+  const uint64_t entry_free = kEvictEntries * kBeatsPerLine + memory + kMaxTargets;
+  const uint64_t tenure = entry_free + 2 * trip;
+  const uint64_t buffer_wait = kBufferSources * banks * tenure;
+  const uint64_t fill = k * (buffer_wait + trip);
+  const uint64_t miss = 2 * memory + banks * k + fill + kMaxTargets + trip;
+  const uint64_t alloc_wait = 2 * kSources * (miss + trip);
+  const uint64_t unit = 2 * trip + std::max(alloc_wait, buffer_wait) + 2 * miss + kBeatsPerLine;
+  const uint64_t line = kHitLatency + round;
+  return line + units * unit;
+}
+
+uint64_t weight_sum_of(uint32_t weights) {
+  uint64_t sum = 0;
+  for (int s = 0; s < int(kSources); s++) sum += std::max(1u, (weights >> (4 * s)) & 0xF);
+  return sum;
+}
+
+// the master port seen from outside: the longest memory answer (first cycle of ARVALID or AWVALID
+// of an ID to its last R beat or its B, open ones included), the fills of bank 0 and the writes in
+// the order they are sent, and counts of completed fills of bank 0 and of write responses
+class MasterWatch {
+ public:
+  void sample(Vsbk_llc* d, uint64_t now) {
+    const size_t ar_id = size_t(d->m_arid), aw_id = size_t(d->m_awid);
+    if (d->m_arvalid && !read_open_[ar_id]) {
+      read_open_[ar_id] = true;
+      read_start_[ar_id] = now;
+    }
+    if (d->m_arvalid && d->m_arready && (ar_id >> 4) == 0) bank0_fills.push_back({now, line_of(d->m_araddr)});
+    if (d->m_awvalid && !write_open_[aw_id]) {
+      write_open_[aw_id] = true;
+      write_start_[aw_id] = now;
+    }
+    if (d->m_awvalid && d->m_awready) writes.push_back({now, line_of(d->m_awaddr)});
+    if (d->m_rvalid && d->m_rready && d->m_rlast) {
+      const size_t id = size_t(d->m_rid);
+      read_open_[id] = false;
+      if ((id >> 4) == 0) bank0_fills_done++;
+    }
+    if (d->m_bvalid && d->m_bready) {
+      write_open_[size_t(d->m_bid)] = false;
+      write_responses++;
+    }
+    for (size_t id = 0; id < 64; id++) {
+      if (read_open_[id]) longest = std::max(longest, now - read_start_[id] + 1);
+      if (write_open_[id]) longest = std::max(longest, now - write_start_[id] + 1);
+    }
+  }
+
+  // entries of `sent` after cycle `after` and ahead of the first one of `line`, or -1 when that
+  // line was not sent
+  static int ahead_of(const std::vector<std::pair<uint64_t, uint64_t>>& sent, uint64_t after, uint64_t line) {
+    int n = 0;
+    for (const auto& s : sent) {
+      if (s.first <= after) continue;
+      if (s.second == line) return n;
+      n++;
+    }
+    return -1;
+  }
+
+  uint64_t longest = 0;
+  uint64_t bank0_fills_done = 0;
+  uint64_t write_responses = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> bank0_fills;
+  std::vector<std::pair<uint64_t, uint64_t>> writes;
+
+ private:
+  std::array<bool, 64> read_open_{}, write_open_{};
+  std::array<uint64_t, 64> read_start_{}, write_start_{};
+};
+
+struct WaitResult {
+  uint64_t read_worst = 0, write_worst = 0, worst_bound = 0;
+  uint64_t open_age = 0;
+  int reads = 0, writes = 0, over = 0;
+  int ahead_worst = 0;
+  uint64_t ahead_worst_wait = 0;
+  int ahead_over = 0;
+  uint64_t others = 0;
+  uint64_t cycles = 0;
+};
+
+// What one phase drives. The other ports are fed by `feed_others` every cycle. Port 0 sends
+// `bursts` line requests one at a time, made by `own_burst`, whose downstream trace is the
+// master transaction of `trace_line` in `trace` (a fill of bank 0 or a write). The first half
+// follow each other back to back, and the second half are sent 0 to 7 cycles after the event
+// counted by `frees` moves, which is when a unit of the contended resource is returned.
+struct WaitPhase {
+  const char* name = "";
+  uint32_t weights = 0x111111;
+  int bursts = 32;
+  std::function<void(std::vector<TxnPtr>&, uint64_t&)> feed_others;
+  std::function<TxnPtr(int index, uint64_t& trace_line)> own_burst;
+  bool trace_writes = false;
+  std::function<uint64_t(const MasterWatch&)> frees;
+  // most master transactions allowed ahead of port 0's own, unchecked when negative
+  int ahead_allowed = -1;
+};
+
+// runs one phase and checks port 0's waits against the burst bound; the bursts are returned in
+// the order they were sent for the model
+bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std::vector<TxnPtr>& sent) {
+  const uint64_t weight_sum = weight_sum_of(phase.weights);
+  h.reg_write(SBK_WEIGHT_OFFSET, phase.weights);
+  if (!h.quiesce()) return false;
+  const uint64_t start = h.env.cycle;
+  MasterWatch watch;
+  h.on_cycle = [&] { watch.sample(h.dut(), h.env.cycle); };
+  struct Report {
+    const WaitPhase& p;
+    const WaitResult& r;
+    const MasterWatch& w;
+    ~Report() {
+      printf("%s: port 0 %d reads, longest AR to first R %" PRIu64 "; %d writes, longest AW to B %" PRIu64
+             "; bound at the longest %" PRIu64 "; open burst age %" PRIu64 "; %d over the bound; at most %d %s sent "
+             "after port 0's handshake and ahead of its own (that burst waited %" PRIu64 "), %d bursts over %d; %" PRIu64
+             " bursts of ports 1 to 4; M %" PRIu64 "; %" PRIu64 " cycles\n",
+             p.name, r.reads, r.read_worst, r.writes, r.write_worst, r.worst_bound, r.open_age, r.over, r.ahead_worst,
+             p.trace_writes ? "master writes" : "fills of bank 0", r.ahead_worst_wait, r.ahead_over, p.ahead_allowed, r.others, w.longest, r.cycles);
+    }
+  } report{phase, result, watch};
+
+  TxnPtr current;
+  uint64_t current_line = 0;
+  int issued = 0;
+  uint64_t free_mark = 0;
+  bool wait_free = false;
+  bool stopped = false;
+  while ((issued < phase.bursts || current) && !h.hung() && !stopped) {
+    phase.feed_others(sent, result.others);
+
+    if (current && current->done) {
+      const uint64_t wait = current->write ? current->t_done - current->t_addr : current->t_first - current->t_addr;
+      const uint64_t bound = burst_bound(h.build.num_banks, h.build.mshrs_per_bank, weight_sum, watch.longest, 1);
+      uint64_t& worst = current->write ? result.write_worst : result.read_worst;
+      if (wait > worst) worst = wait;
+      result.worst_bound = std::max(result.worst_bound, bound);
+      (current->write ? result.writes : result.reads)++;
+      if (wait > bound && result.over++ == 0)
+        h.env.fail("%s: port 0 %s of line 0x%llx waited %" PRIu64 " cycles, bound %" PRIu64 " (M %" PRIu64 ")",
+                   phase.name, current->write ? "write" : "read", (unsigned long long)line_of(current->burst.addr), wait,
+                   bound, watch.longest);
+      const int ahead =
+          MasterWatch::ahead_of(phase.trace_writes ? watch.writes : watch.bank0_fills, current->t_addr, current_line);
+      if (ahead < 0)
+        h.env.fail("%s: no master transaction seen for line 0x%llx", phase.name, (unsigned long long)current_line);
+      if (ahead > result.ahead_worst) {
+        result.ahead_worst = ahead;
+        result.ahead_worst_wait = wait;
+      }
+      if (phase.ahead_allowed >= 0 && ahead > phase.ahead_allowed) result.ahead_over++;
+      current.reset();
+      wait_free = issued >= phase.bursts / 2;
+      free_mark = phase.frees(watch);
+    }
+
+    if (!current && issued < phase.bursts && (!wait_free || phase.frees(watch) != free_mark)) {
+      current = phase.own_burst(issued, current_line);
+      if (wait_free) current->not_before = h.env.cycle + uint64_t(issued % 8);
+      h.issue(current);
+      sent.push_back(current);
+      issued++;
+      wait_free = false;
+    }
+
+    // an open burst past its bound ends the phase, since a starved port may wait without end
+    if (current && current->addr_done && !current->done) {
+      result.open_age = std::max(result.open_age, h.env.cycle - current->t_addr);
+      const uint64_t bound = burst_bound(h.build.num_banks, h.build.mshrs_per_bank, weight_sum, watch.longest, 1);
+      if (h.env.cycle - current->t_addr > bound) {
+        result.over++;
+        h.env.fail("%s: port 0 burst to line 0x%llx open for %" PRIu64 " cycles, bound %" PRIu64, phase.name,
+                   (unsigned long long)line_of(current->burst.addr), h.env.cycle - current->t_addr, bound);
+        stopped = true;
+      }
+    }
+    h.tick();
+  }
+  result.cycles = h.env.cycle - start;
+  if (result.ahead_over)
+    h.env.fail("%s: in %d bursts of port 0 more %s were sent after its handshake and ahead of its own than the %d "
+               "the wait order allows, at most %d (that burst waited %" PRIu64 " cycles)",
+               phase.name, result.ahead_over, phase.trace_writes ? "master writes" : "fills of bank 0",
+               phase.ahead_allowed, result.ahead_worst, result.ahead_worst_wait);
+  if (!stopped && result.reads + result.writes != phase.bursts)
+    h.env.fail("%s: %d of %d bursts of port 0 answered", phase.name, result.reads + result.writes, phase.bursts);
+  if (stopped || !h.drain() || !h.quiesce()) return false;
+  h.on_cycle = nullptr;
+  return true;
+}
+
+// the model takes the bursts in the order they were sent, which gives the same end state because
+// no line is written by two bursts and every line of a set is sent in order
+bool compare_with_model(Harness& h, const std::vector<TxnPtr>& sent, size_t mark, const char* what) {
+  replay(h, sent);
+  bool ok = h.compare_downstream(mark, what);
+  const std::string inv = h.model->check_invariants();
+  if (!inv.empty()) {
+    h.env.fail("%s: model invariant: %s", what, inv.c_str());
+    ok = false;
+  }
+  for (const TxnPtr& t : sent) {
+    const uint64_t line = line_of(t->burst.addr);
+    if (t->write && h.mem->image.line(line) != h.model->memory().line(line)) {
+      h.env.fail("%s: memory holds other data for line 0x%llx than the model", what, (unsigned long long)line);
+      ok = false;
+      break;
+    }
+  }
+  return ok;
+}
+
+void quota_phase(Harness& h, int phase, uint32_t weights, int quota) {
+  const int part = 0;
+  const int other_sets = 128;
+  char name[80];
+  snprintf(name, sizeof name, "quota phase %d, quota %d, WEIGHT 0x%06x", phase, quota, weights);
+  if (!h.quiesce()) return;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+
+  WaitPhase p;
+  p.name = name;
+  p.weights = weights;
+  p.bursts = 32;
+  uint64_t other = 0;
+  p.feed_others = [&](std::vector<TxnPtr>& sent, uint64_t& count) {
+    for (int port = 1; port < kNumPorts; port++) {
+      AxiMaster& m = *h.ports[size_t(port)];
+      if (m.queued() >= 2) continue;
+      const uint64_t line = h.line_in(0, int(other % other_sets), 0x4000 + 0x1000 * uint64_t(phase) + other / other_sets);
+      TxnPtr t = h.make_read(port, int(other % 16), part, line_burst(line));
+      m.push(t);
+      sent.push_back(t);
+      other++;
+      count++;
+    }
+  };
+  // port 0 alternates read misses and one-beat write misses, each a fill of its own line, in sets
+  // the other ports never use
+  p.own_burst = [&](int index, uint64_t& trace_line) {
+    const uint64_t line = h.line_in(0, other_sets + index % 64, 0x10 + 0x10 * uint64_t(phase) + uint64_t(index / 64));
+    trace_line = line;
+    if (index % 2) return h.make_write(0, 1, part, burst_at(line << 6, 0, 4, kIncr));
+    return h.make_read(0, 1, part, line_burst(line));
+  };
+  p.frees = [](const MasterWatch& w) { return w.bank0_fills_done; };
+  // the grants of one round to the other sources while port 0's request reaches the bank, the
+  // units that the sources ahead of it in the wait order take, and one fill allocated before its
+  // handshake and sent after it
+  p.ahead_allowed = int(weight_sum_of(weights) - std::max(1u, weights & 0xF) + (kSources - 1) + 1);
+
+  h.reg_write(SBK_PART_CFG_OFFSET(part), uint32_t(quota));
+  h.model->write_part_cfg(part, uint32_t(quota));
+  WaitResult result;
+  std::vector<TxnPtr> sent;
+  if (!run_wait_phase(h, p, result, sent)) return;
+  compare_with_model(h, sent, mark, name);
+  h.exact_line_read(0, 2, part, line_of(sent.front()->burst.addr));
+}
+
+}  // namespace
+
+// Port 0 against ports 1 to 4 of its own partition, whose quota of MSHRs in bank 0 is small and
+// which keep it used with read misses into bank 0. Memory answers fills in 200 cycles. Phases at
+// equal weights and at weight 15 for ports 1 to 4.
+static void progress_quota(Harness& h) {
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 200;
+  h.mem->knobs.write_latency_min = h.mem->knobs.write_latency_max = 10;
+  for (int p = 1; p < kNumPorts; p++) h.ports[size_t(p)]->knobs.max_reads = 8;
+  quota_phase(h, 0, 0x111111, 2);
+  if (!h.failed()) quota_phase(h, 1, 0x1FFFF1, 2);
+  if (!h.failed()) quota_phase(h, 2, 0x111111, 1);
+}
+SBK_TEST("top_progress_quota", progress_quota);
+
+}  // namespace sbk
