@@ -3,3 +3,6 @@
 TB_TESTS += \
   top_progress_quota:default:441 \
   top_progress_quota_m4:m4:442:top_progress_quota
+TB_TESTS += \
+  top_progress_eb:default:443 \
+  top_progress_eb_m4:m4:444:top_progress_eb

@@ -288,6 +288,84 @@ void quota_phase(Harness& h, int phase, uint32_t weights, int quota) {
   h.exact_line_read(0, 2, part, line_of(sent.front()->burst.addr));
 }
 
+// Ports 1 and 2 send bypass writes of partition 2, whose mask is empty, and ports 3 and 4
+// full-line write misses of partition 3, whose mask is one way, into sets that already hold one of
+// their dirty lines. Both take eviction buffer entries in every bank. Port 0 sends bypass writes
+// (kind 0) or full-line write misses of partition 1 that evict its own dirty lines (kind 1) into
+// bank 0.
+void eb_phase(Harness& h, int phase, uint32_t weights, int kind) {
+  const int banks = h.build.num_banks;
+  const int victim_sets = 64;
+  const int own_sets = 8;
+  const int own_set_base = 200;
+  char name[96];
+  snprintf(name, sizeof name, "buffer phase %d, port 0 %s, WEIGHT 0x%06x", phase,
+           kind == 0 ? "bypass writes" : "dirty victims", weights);
+  if (!h.quiesce()) return;
+  h.model->take_down_ops();
+  const size_t mark = h.mem->log.size();
+  std::vector<TxnPtr> sent;
+  const uint64_t own_tag = 0x40 + 0x40 * uint64_t(phase);
+
+  // a dirty line in every set that ports 3 and 4 and port 0 evict from
+  std::vector<TxnPtr> setup;
+  for (int b = 0; b < banks; b++)
+    for (int s = 0; s < victim_sets; s++)
+      setup.push_back(h.make_write(int(setup.size() % kNumPorts), 1, 3, line_burst(h.line_in(b, s, 0x8000 + 0x100 * uint64_t(phase)))));
+  if (kind == 1)
+    for (int s = 0; s < own_sets; s++) setup.push_back(h.make_write(0, 2, 1, line_burst(h.line_in(0, own_set_base + s, own_tag))));
+  for (size_t i = 0; i < setup.size(); i += 40) {
+    std::vector<TxnPtr> group(setup.begin() + long(i), setup.begin() + long(std::min(setup.size(), i + 40)));
+    if (!run_concurrent(h, group)) return;
+  }
+  sent = setup;
+
+  WaitPhase p;
+  p.name = name;
+  p.weights = weights;
+  p.bursts = 32;
+  p.trace_writes = true;
+  uint64_t bypass = 0, victim = 0;
+  p.feed_others = [&](std::vector<TxnPtr>& out, uint64_t& count) {
+    for (int port = 1; port < kNumPorts; port++) {
+      AxiMaster& m = *h.ports[size_t(port)];
+      if (m.queued() >= 2) continue;
+      TxnPtr t;
+      if (port <= 2) {
+        const uint64_t line = h.line_in(int(bypass % uint64_t(banks)), int(bypass / uint64_t(banks) % 128),
+                                        0x9000 + 0x1000 * uint64_t(phase) + bypass / uint64_t(banks * 128));
+        t = h.make_write(port, int(bypass % 16), 2, line_burst(line));
+        bypass++;
+      } else {
+        const uint64_t slots = uint64_t(banks * victim_sets);
+        const uint64_t line = h.line_in(int(victim % uint64_t(banks)), int(victim / uint64_t(banks) % victim_sets),
+                                        0x8000 + 0x100 * uint64_t(phase) + 1 + victim / slots);
+        t = h.make_write(port, int(victim % 16), 3, line_burst(line));
+        victim++;
+      }
+      m.push(t);
+      out.push_back(t);
+      count++;
+    }
+  };
+  p.own_burst = [&](int index, uint64_t& trace_line) {
+    const int set = own_set_base + index % own_sets;
+    if (kind == 0) {
+      const uint64_t line = h.line_in(0, set, 0x7000 + 0x100 * uint64_t(phase) + uint64_t(index));
+      trace_line = line;
+      return h.make_write(0, 1, 2, line_burst(line));
+    }
+    const uint64_t round = uint64_t(index / own_sets);
+    trace_line = h.line_in(0, set, own_tag + round);
+    return h.make_write(0, 1, 1, line_burst(h.line_in(0, set, own_tag + round + 1)));
+  };
+  p.frees = [](const MasterWatch& w) { return w.write_responses; };
+
+  WaitResult result;
+  if (!run_wait_phase(h, p, result, sent)) return;
+  compare_with_model(h, sent, mark, name);
+}
+
 }  // namespace
 
 // Port 0 against ports 1 to 4 of its own partition, whose quota of MSHRs in bank 0 is small and
@@ -302,5 +380,20 @@ static void progress_quota(Harness& h) {
   if (!h.failed()) quota_phase(h, 2, 0x111111, 1);
 }
 SBK_TEST("top_progress_quota", progress_quota);
+
+// Port 0 against ports 1 to 4, which keep the eviction buffer full from every bank with bypass
+// writes and dirty victims. Memory answers writes in 300 cycles. Port 0 sends bypass writes and
+// then dirty-victim misses, at equal weights and at weight 15 for ports 1 to 4.
+static void progress_eb(Harness& h) {
+  set_masks(h, {{1, 0x0001}, {2, 0x0000}, {3, 0x0002}});
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = 20;
+  h.mem->knobs.write_latency_min = h.mem->knobs.write_latency_max = 300;
+  for (int p = 1; p < kNumPorts; p++) h.ports[size_t(p)]->knobs.max_writes = 8;
+  eb_phase(h, 0, 0x111111, 0);
+  if (!h.failed()) eb_phase(h, 1, 0x1FFFF1, 0);
+  if (!h.failed()) eb_phase(h, 2, 0x111111, 1);
+  if (!h.failed()) eb_phase(h, 3, 0x1FFFF1, 1);
+}
+SBK_TEST("top_progress_eb", progress_eb);
 
 }  // namespace sbk
