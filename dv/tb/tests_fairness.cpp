@@ -151,6 +151,10 @@ bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std:
 
   TxnPtr current;
   uint64_t current_line = 0;
+  struct Traced {
+    uint64_t handshake, line, wait;
+  };
+  std::vector<Traced> traced;
   int issued = 0;
   uint64_t free_mark = 0;
   bool wait_free = false;
@@ -169,15 +173,7 @@ bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std:
         h.env.fail("%s: port 0 %s of line 0x%llx waited %" PRIu64 " cycles, bound %" PRIu64 " (M %" PRIu64 ")",
                    phase.name, current->write ? "write" : "read", (unsigned long long)line_of(current->burst.addr), wait,
                    bound, watch.longest);
-      const int ahead =
-          MasterWatch::ahead_of(phase.trace_writes ? watch.writes : watch.bank0_fills, current->t_addr, current_line);
-      if (ahead < 0)
-        h.env.fail("%s: no master transaction seen for line 0x%llx", phase.name, (unsigned long long)current_line);
-      if (ahead > result.ahead_worst) {
-        result.ahead_worst = ahead;
-        result.ahead_worst_wait = wait;
-      }
-      if (phase.ahead_allowed >= 0 && ahead > phase.ahead_allowed) result.ahead_over++;
+      traced.push_back({current->t_addr, current_line, wait});
       current.reset();
       wait_free = issued >= phase.bursts / 2;
       free_mark = phase.frees(watch);
@@ -206,6 +202,23 @@ bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std:
     h.tick();
   }
   result.cycles = h.env.cycle - start;
+  if (stopped || !h.drain() || !h.quiesce()) return false;
+  h.on_cycle = nullptr;
+
+  // a write-back can be sent after the write that made its victim is answered, so the master
+  // transactions ahead of each burst are counted once the phase has drained
+  for (const Traced& t : traced) {
+    const auto& trace = phase.trace_writes ? watch.writes : watch.bank0_fills;
+    const int ahead = MasterWatch::ahead_of(trace, t.handshake, t.line);
+    if (ahead < 0)
+      h.env.fail("%s: no master transaction seen for line 0x%llx after the handshake in cycle %" PRIu64, phase.name,
+                 (unsigned long long)t.line, t.handshake);
+    if (ahead > result.ahead_worst) {
+      result.ahead_worst = ahead;
+      result.ahead_worst_wait = t.wait;
+    }
+    if (phase.ahead_allowed >= 0 && ahead > phase.ahead_allowed) result.ahead_over++;
+  }
   if (result.ahead_over)
     h.env.fail("%s: in %d bursts of port 0 more %s were sent after its handshake and ahead of its own than the %d "
                "the wait order allows, at most %d (that burst waited %" PRIu64 " cycles)",
@@ -213,8 +226,6 @@ bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std:
                phase.ahead_allowed, result.ahead_worst, result.ahead_worst_wait);
   if (!stopped && result.reads + result.writes != phase.bursts)
     h.env.fail("%s: %d of %d bursts of port 0 answered", phase.name, result.reads + result.writes, phase.bursts);
-  if (stopped || !h.drain() || !h.quiesce()) return false;
-  h.on_cycle = nullptr;
   return true;
 }
 
