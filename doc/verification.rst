@@ -765,6 +765,22 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - min
      - 414
      - ``top_partial_write_pairs``
+   * - ``top_progress_quota``
+     - default
+     - 441
+     - Ports 1 to 4 keep the MSHR quota of partition 0 in bank 0 used with read misses into sets 0 to 127 of that bank, each port with one or two reads queued and up to 8 open, while port 0 sends 32 misses of the same partition into sets of its own in bank 0, one at a time, reads and one-beat partial writes in turn. Its first 16 bursts follow each other back to back, and the last 16 are sent 0 to 7 cycles after a fill of bank 0 returns on the master port, when a quota unit is about to be freed. Fills are answered in 200 cycles. The test runs three phases: quota 2 at the reset weights, quota 2 at weight 15 for ports 1 to 4, and quota 1 at the reset weights. Each wait of port 0 (AR handshake to the first R beat, AW handshake to B) must stay within the burst bound of the interface specification (Fairness and progress), LINE + L x UNIT with L = 1, which the test computes from the build, the weights and the longest downstream answer that it sees on the master port, and a burst still open past that bound ends the run. The fills of bank 0 sent after port 0's handshake and ahead of its own fill must number at most the weights of the other sources, plus the 5 units that the sources ahead of it in the wait order may take, plus one fill allocated before the handshake (11 at the reset weights, 67 at weight 15). The data is checked by the scoreboard, the downstream traffic and memory against the model, and one line of port 0 is read back in model order. On the design before the wait order it failed in cycle 31,941: in the first phase port 0 waited at most 860 cycles, and in the second phase its first read, and reads of ports 3 and 4, were still open after 6,281 counted cycles while ports 1 and 2 were answered, and ``read_within_bound`` of the progress checker ended the run. The test's own bound (3.1 to 5.9 million cycles) was not reached. With the wait order it passed in 112,715 cycles, with longest waits of 849 and 850 cycles (quota 2, reset weights), 857 and 850 (weight 15) and 1,280 and 1,283 (quota 1), and at most 5, 6 and 5 fills ahead
+   * - ``top_progress_quota_m4``
+     - m4
+     - 442
+     - ``top_progress_quota`` at 4 MSHRs per bank. On the design before the wait order it failed in the same way in cycle 31,509, with port 0's first read of the second phase open for 5,849 counted cycles. With the wait order it passed with the same waits and fills ahead as at the default build, since the quota and not the MSHR count limits the partition
+   * - ``top_progress_eb``
+     - default
+     - 443
+     - Ports 1 and 2 send full-line bypass writes of partition 2, whose mask is empty, to every bank, and ports 3 and 4 full-line write misses of partition 3, whose mask is one way, into sets 0 to 63 of every bank that hold one of their dirty lines, so that every miss makes a dirty victim. Each of these ports keeps one or two bursts queued and up to 8 open, which keeps the 16-entry eviction buffer full. Memory answers writes in 300 cycles. Port 0 sends 32 bursts into bank 0 one at a time, the first 16 back to back and the last 16 sent 0 to 7 cycles after a B returns on the master port, when a buffer entry is about to be freed. The test runs four phases: port 0's bypass writes of partition 2 at the reset weights and at weight 15 for ports 1 to 4, then its full-line write misses of partition 1 (one way) that evict its own dirty lines, at the same two weight settings. Each wait of port 0 (AW handshake to B) must stay within the burst bound computed as in ``top_progress_quota``. The master writes sent after port 0's handshake and ahead of its own bypass write or write-back are counted and printed but not checked, because the order bound for buffer entries counts only entries taken as the last free one, which the ports do not show. The downstream writes and memory are checked against the model after each phase. On the design before the wait order it failed in cycle 13,059 of the first phase: port 0 waited at most 1,884 cycles, and a bypass write of port 2 was still open after 11,853 cycles when ``write_within_bound`` of the progress checker ended the run. With the wait order it passed in 209,586 cycles. Port 0 waited at most 638 and 639 cycles for its bypass writes, with at most 17 and 18 master writes ahead of each, and at most 3,205 and 3,147 cycles for its dirty-victim misses, with up to 163 and 156 master writes sent between its handshake and the write-back of its victim
+   * - ``top_progress_eb_m4``
+     - m4
+     - 444
+     - ``top_progress_eb`` at 4 MSHRs per bank. On the design before the wait order it failed in cycle 11,624 of the first phase, with a bypass write of port 0 open for 5,247 counted cycles (``write_within_bound``), after its earlier writes had waited up to 4,200 cycles. With the wait order it passed in 140,539 cycles, with longest waits of 640, 644, 1,562 and 1,588 cycles in the four phases and at most 17, 18, 76 and 79 master writes ahead
 
 Cover point tests at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
