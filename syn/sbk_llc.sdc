@@ -106,16 +106,27 @@ set top_ports [concat $axi_slave_inputs $axi_slave_outputs $master_inputs $maste
 set unit_inputs [sbk_without [all_inputs] $top_ports]
 set unit_outputs [sbk_without [all_outputs] $top_ports]
 
-# neighbour clock of a unit with macros
+# unit clock reference
 # The block's clock tree is balanced to the SRAM macros' clock pins, which puts every register of
-# the block about 2 ns after the clock port at the slow corner. A unit with macros laid out alone
-# gets the same insertion delay from its own tree, so its neighbours are taken to launch and
-# capture when the clock reaches its own registers. Its port delays then count from the clock's
-# arrival at one of its registers (UNIT_CLOCK_REFERENCE names the cell), at each corner, and from
-# the ideal edge before the tree is built.
+# the block about 2 ns after the clock port at the slow corner. A unit laid out alone builds its
+# own tree, whose insertion delay differs from unit to unit, so the port delays of every unit
+# count from the clock's arrival at one of its own registers (UNIT_CLOCK_REFERENCE names the cell)
+# at each corner. Both ends of a boundary then refer to the same edge, the one that reaches the
+# registers of the block. Before the tree is built the reference is the ideal edge.
 set unit_reference {}
 if {[info exists ::env(UNIT_CLOCK_REFERENCE)] && $::env(UNIT_CLOCK_REFERENCE) ne ""} {
-  set unit_reference [get_pins -of_objects [get_cells $::env(UNIT_CLOCK_REFERENCE)] -filter "name == CLK"]
+  set candidates {}
+  foreach cell [get_cells -quiet $::env(UNIT_CLOCK_REFERENCE)] {
+    set pins [get_pins -quiet -of_objects $cell -filter "name == CLK"]
+    if {[llength $pins] == 1} {
+      lappend candidates [list [get_full_name $cell] $pins]
+    }
+  }
+  if {[llength $candidates] == 0} {
+    error "no register matches UNIT_CLOCK_REFERENCE $::env(UNIT_CLOCK_REFERENCE)"
+  }
+  # the first match by name, so that every stage takes the same register
+  set unit_reference [lindex [lsort -index 0 $candidates] 0 1]
 }
 
 set unit_share 0.5
@@ -125,7 +136,7 @@ sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs $unit_re
 # In a unit laid out alone, rst_n arrives through the upper levels of the block's reset tree,
 # which are given 1.5 ns on top of the block's own input delay.
 if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
-  sbk_delay input 2.5 0.3 $reset_input
+  sbk_delay input 2.5 0.3 $reset_input $unit_reference
 }
 
 # Unit ports whose split differs, as name patterns with the input and the output share. Each
