@@ -47,9 +47,6 @@ endif
 # eviction buffer's 7,163 ports need about 6,900 um of die edge at the usual spacing, and its die
 # is 3,300 um wide to give them 7,440 um. Pins on neighbouring tracks broke the Metal3 and Via3
 # spacing rules.
-# The clock tree of both units is balanced to the macros' clock pins, which puts their registers
-# about 2 ns after the clock port. The block's tree will do the same to every unit, so their port
-# delays count from the clock at one of their own registers, a single-bit one chosen by name.
 ifneq ($(filter evict bank,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION =
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place.tcl
@@ -60,15 +57,26 @@ export DIE_AREA = 0 0 3300 2400
 export CORE_AREA = 20 20 3280 2380
 export PLACE_DENSITY = 0.35
 export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-780 -exclude bottom:0-780
-export UNIT_CLOCK_REFERENCE = u_dnm.capture_q?_DFF_P_
 endif
 ifeq ($(DESIGN_NICKNAME),bank)
-export DIE_AREA = 0 0 2400 2400
-export CORE_AREA = 20 20 2380 2380
+export DIE_AREA = 0 0 3000 3000
+export CORE_AREA = 20 20 2980 2980
 export PLACE_DENSITY = 0.45
 export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-860 -exclude bottom:0-860
-export UNIT_CLOCK_REFERENCE = u_bank.mshr_free_q?_SDFF_PP0_
 endif
+
+# The port delays of every unit count from the clock at one of its own registers, the first by
+# name that matches the unit's pattern, because the block's tree reaches all of them together.
+UNIT_CLOCK_REFERENCE_regs = u_mask.*
+UNIT_CLOCK_REFERENCE_alloc = u_alloc.busy_q*
+UNIT_CLOCK_REFERENCE_umon_ctr = u_umon_ctr.low_full_q*
+UNIT_CLOCK_REFERENCE_umon_atd = sweep_q*
+UNIT_CLOCK_REFERENCE_engines = u_maint.running*
+UNIT_CLOCK_REFERENCE_frontend = u_router.*
+UNIT_CLOCK_REFERENCE_port = u_port.write_turn_q*
+UNIT_CLOCK_REFERENCE_evict = u_dnm.capture_q*
+UNIT_CLOCK_REFERENCE_bank = u_bank.mshr_free_q*
+export UNIT_CLOCK_REFERENCE = $(UNIT_CLOCK_REFERENCE_$(DESIGN_NICKNAME))
 
 # Hold is repaired to 0.2 ns above zero, so that the fast corner keeps its margin after
 # extraction from the routed wires.

@@ -21,3 +21,37 @@ foreach instance [$block getInsts] {
 puts $figures "cells $cells"
 puts $figures [format "area_um2 %.0f" $area]
 close $figures
+
+# worst setup slack of each same-cycle crossing, from its input ports and to its output ports
+set crossings {
+  dres stat_dres eb_alloc eb_lookup eb_claim fill_ar eb_fwd eb_data eb_grant_ready umon_read_slot umon_read_index umon_read_data umon_bind_write
+  wake stat_wake xmon_hit xmon_commit wdone eb_rsp queue_issue engine_q_issue req_valid
+  bank_req_valid cfg_mask cfg_quota
+}
+set crossing_file [open $::env(REPORTS_DIR)/6_crossings.txt w]
+foreach crossing $crossings {
+  set inputs {}
+  set outputs {}
+  foreach port [get_ports -quiet ${crossing}*] {
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  foreach corner $::env(CORNERS) {
+    foreach {side ports option} [list in $inputs -from out $outputs -to] {
+      if {[llength $ports] == 0} {
+        continue
+      }
+      set paths [find_timing_paths $option $ports -path_delay max -corner $corner]
+      if {[llength $paths] == 0} {
+        puts $crossing_file [format "%s %s %s unconstrained" $crossing $side $corner]
+        continue
+      }
+      puts $crossing_file [format "%s %s %s %.3f" $crossing $side $corner \
+        [get_property [lindex $paths 0] slack]]
+    }
+  }
+}
+close $crossing_file

@@ -11,7 +11,9 @@ LAYOUT_TOP_port := sbk_port_layout
 LAYOUT_TOP_evict := sbk_evict_layout
 LAYOUT_TOP_bank := sbk_bank_layout
 
-# The bank is laid out at 32 sets, the smallest build whose data and tag arrays are both past
-# the wrappers' flop limit and so map to SRAM macros. The default build does not fit the time.
-LAYOUT_BUILD_NAME_bank := s32
-LAYOUT_PARAMS_bank := NUM_WAYS=4 SETS_PER_BANK=32 MSHRS_PER_BANK=4 NUM_PARTITIONS=8
+# The bank is laid out at its default 16 ways and miss entries with 8 sets, the fewest sets for
+# which its tag array (8 rows of 688 bits) passes the wrappers' flop limit of 4,096 bits and maps
+# to SRAM macros, as its data array (128 rows of 576 bits) does. At 4 sets the tag array would be
+# flops. The default build of 256 sets does not fit the time.
+LAYOUT_BUILD_NAME_bank := w16s8
+LAYOUT_PARAMS_bank := NUM_WAYS=16 SETS_PER_BANK=8 MSHRS_PER_BANK=16 NUM_PARTITIONS=16
