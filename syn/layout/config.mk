@@ -46,7 +46,8 @@ endif
 # and the macros, which did not route in a die of 1,900 um with the macros in the middle. The
 # eviction buffer's 7,163 ports need about 6,900 um of die edge at the usual spacing, and its die
 # is 3,300 um wide to give them 7,440 um. Pins on neighbouring tracks broke the Metal3 and Via3
-# spacing rules.
+# spacing rules. The bank's column of 9 data and 11 tag macros with their channels is 2,689 um
+# tall, which sets its die at 3,000 um.
 ifneq ($(filter evict bank,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION =
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place.tcl
