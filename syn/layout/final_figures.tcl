@@ -25,7 +25,7 @@ close $figures
 # worst setup slack of each same-cycle crossing, from its input ports and to its output ports
 set crossings {
   dres stat_dres eb_alloc eb_lookup eb_claim fill_ar eb_fwd eb_data eb_grant_ready umon_read_slot umon_read_index umon_read_data umon_bind_write
-  wake stat_wake xmon_hit xmon_commit wdone eb_rsp queue_issue engine_q_issue req_valid
+  ctl_lock ctl_maint wake stat_wake xmon_hit xmon_commit wdone eb_rsp queue_issue engine_q_issue req_valid
   bank_req_valid cfg_mask cfg_quota
 }
 set crossing_file [open $::env(REPORTS_DIR)/6_crossings.txt w]
