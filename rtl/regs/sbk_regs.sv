@@ -584,8 +584,10 @@ module sbk_regs
   assign umon_word = UMON_WORD[address[UMON_TABLE_W+1:2]];
   assign umon_hit = umon_block && umon_word.hit;
 
-  assign umon.read_slot = umon_hit ? umon_word.slot : '0;
-  assign umon.read_index = umon_hit ? umon_word.index : '0;
+  // The slot and counter go out straight from the table, because the counter block selects in
+  // the same cycle and the block compare would only delay it. The data is used on a hit alone.
+  assign umon.read_slot = umon_word.slot;
+  assign umon.read_index = umon_word.index;
 
   // registered read data of the address in paddr; the decodes are exclusive, so the terms are ORed
   always_comb begin
