@@ -145,9 +145,9 @@ set unit_budgets {
   {evt_perf* 0.25 0.75}
   {evt_err* 0.25 0.75}
   {perf* 0.25 0.75}
-  {umon_read_slot* 0.55 0.45}
-  {umon_read_index* 0.55 0.45}
-  {umon_read_data* 0.8 0.2}
+  {umon_read_slot* 0.53 0.47}
+  {umon_read_index* 0.53 0.47}
+  {umon_read_data* 0.81 0.19}
   {umon_bind_write* 0.55 0.45}
   {ctl_* 0.25 0.75}
   {ctl_lock_cmd* 0.55 0.45}
@@ -212,8 +212,8 @@ set unit_budgets {
 # the register block drive them from registers, so the receiving unit sees them a clock-to-output,
 # a wire and one gate after the edge.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
-# one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
-# counter by 0.8, and the register block captures it in the rest.
+# one cycle. The register block looks the slot and counter up from paddr by 0.53 of the cycle, the
+# counter block selects the counter by 0.81, and the register block captures it in the rest.
 # umon_bind_write and the engine command fields: the register block forms slot clears and
 # commands from the APB access in the same cycle, by 0.55 of it. The other engine settings and
 # the engines' status are registers, so they take the split of registered events.
