@@ -645,6 +645,153 @@ Reset clears control state only.
 After reset each bank walks its rows, writing each tag row invalid with correct check bits and each LRU and directory row in identity order.
 ``sbk_bank_stat_if.init_done`` rises at the end, and the top level holds every port ready low until all banks report it.
 
+Same-cycle crossings
+--------------------
+
+Most signals between units leave one unit from a register and are captured by a register of the next.
+The crossings below pass logic of two or three units in one cycle, and the constraints split that cycle between the units (Verification plan, section Layout).
+Each split is given as the share of the cycle by which the driving unit presents the signal, and the receiving unit has the rest, the wire between them included.
+
+A crossing is kept where a target needs the same-cycle path.
+The others carry no target and could take a register, at the cost of one cycle on a path that no target counts and of the hazard logic that the later arrival needs.
+Those registers have not been added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 36 10
+
+   * - Crossing
+     - Units
+     - Why it has no register
+     - Split
+   * - Arbitration (``queue_valid``, ``queue_req`` and ``engine_q_*`` to ``bank_req_*``, and ``queue_issue``, ``engine_q_issue``)
+     - port, engines, front end, bank
+     - The 8-cycle hit latency. The first cycle holds the burst split, the queue bypass and stage A, so the arbiter's choice must reach the tag array address in that cycle.
+     - 0.5, 0.7, issue 0.75
+   * - Responses (``rsp_*``, ``wdone_*`` to ``port_rsp``)
+     - bank, eviction buffer, front end, port
+     - The 8-cycle hit latency. In cycle 7 the line moves from the bank's E register through the response router into the port's R output register. The eviction buffer's write-done channel leaves from registers as well and shares the router.
+     - 0.2, write-done 0.25
+   * - Write buffer read (``wbuf_rd_*``)
+     - bank, write buffer multiplexer, port
+     - Stage C reads the collected write line of the request it holds. Moving the read to T was not examined.
+     - 0.5
+   * - Counter read (``umon_read_*``)
+     - registers, counter block, registers
+     - APB accesses complete without wait states, and ``paddr`` arrives at 0.4 of the setup phase, in which the read data is registered.
+     - 0.53, 0.81
+   * - Wake levels and grant (``wake``, ``stat_wake``, ``eb_grant_ready``)
+     - eviction buffer, bank, port, engines
+     - The levels are registers. The free flag of the eviction buffer is one gate past its registered grant, and the bank passes it on through one gate.
+     - 0.2, 0.3
+   * - Masks and quotas (``cfg_mask``, ``cfg_quota``)
+     - mask table, registers, bank
+     - The masks are registers, and the quota passes a clamp after its register. The one-cycle mask commit keeps the reallocation stall at 0.
+     - 0.25
+   * - Monitor update (``xmon_commit``, ``xmon_hold``)
+     - bank, front end
+     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the next request is current. A registered update would need a bypass into that answer.
+     - 0.55, hold 0.5
+   * - Decision result (``dres``, ``stat_dres``)
+     - bank, port, engines
+     - No target. A register would let a rejected source issue once more, and the bank would have to kill that request in A.
+     - 0.55
+   * - Victim allocation (``eb_alloc*``)
+     - bank, eviction buffer
+     - No target. A registered record would need a bypass compare for the lookups of the next cycle.
+     - 0.63
+   * - Lookup and claim (``eb_lookup_*``, ``eb_claim*``)
+     - bank, eviction buffer
+     - No target. The lookup could move to C and be corrected at D, as the MSHR compare is.
+     - 0.25, 0.6, claim 0.75
+   * - Fill read grant (``fill_ar_*``)
+     - bank, downstream master
+     - No target. A register would add one cycle to a miss, within the miss bandwidth's margin.
+     - 0.35, 0.7
+   * - Forwarded line (``eb_fwd*``)
+     - eviction buffer, bank
+     - No target. A register on the buffer's read data would add one cycle to a miss served from the buffer.
+     - 0.76
+   * - Victim data (``eb_data*``)
+     - bank, eviction buffer
+     - No target. A grant registered from the offers of the cycle before would replace the same-cycle pick.
+     - 0.3, ready 0.65
+   * - Engine commands and slot clears (``ctl_lock_*``, ``ctl_maint_*``, ``umon_bind_write``)
+     - registers, engines, counter block
+     - No target. A register in the register block would start the engine one cycle after the APB write.
+     - 0.55
+
+The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
+The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
+A unit that has not been laid out under the unit clock reference is marked as not run.
+The synthesis figures come from sources b76bb5c, the port's from 5aacfab, the counter block's from 4cd5b1c and the engines' from 3383e53.
+The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Crossing
+     - Synthesis, worst path between the units (ns)
+     - Layout, driving unit (ns)
+     - Layout, receiving unit (ns)
+   * - Arbitration
+     - -0.382 (port queue to tag array address)
+     - port 0.221 (``queue_valid``), engines not measured
+     - front end not run, bank 0.130 (``req_valid``)
+   * - Responses
+     - -3.213 (bank), -3.300 (eviction buffer), both into the port's read return buffer
+     - bank 0.756 (``rsp_valid``), eviction buffer not run
+     - front end not run, port 0.314 (``port_rsp``)
+   * - Write buffer read
+     - no row
+     - port 3.961 (``wbuf_*``)
+     - bank 3.602 (``wbuf_rd_*``)
+   * - Counter read
+     - -0.123 (``paddr`` to ``read_q``, the whole crossing)
+     - registers not run
+     - counter block 0.165 (``umon_read_*``)
+   * - Wake levels and grant
+     - no row
+     - bank 0.212 (``stat_wake``), eviction buffer not run
+     - port 0.221 (``wake``), engines 5.499 (``stat_wake``), bank 0.212 (``eb_grant_ready``)
+   * - Masks and quotas
+     - no row
+     - registers not run
+     - bank 0.156 (``cfg_mask``), 0.129 (``cfg_quota``)
+   * - Monitor update
+     - no row
+     - bank 0.275 (``xmon_commit``, at the earlier split of 0.7)
+     - front end not run
+   * - Decision result
+     - -1.472 (bank MSHR state to a port's queue)
+     - bank 0.129 (``stat_dres``, at the earlier split of 0.68)
+     - port 1.574 (``dres``), engines 1.386 (``stat_dres``, at the earlier share of 0.32)
+   * - Victim allocation
+     - -3.584 (bank D to the eviction buffer, any crossing)
+     - bank 0.058 (``eb_alloc``)
+     - eviction buffer not run
+   * - Lookup and claim
+     - -3.584 and 0.796 (each direction between bank and eviction buffer, any crossing)
+     - bank 0.793 (``eb_lookup`` out), 0.445 (``eb_claim``)
+     - eviction buffer not run, bank 0.445 (``eb_lookup`` in)
+   * - Fill read grant
+     - -2.382 (bank MSHR to the master), 2.320 (master to bank)
+     - bank 0.141 (``fill_ar`` out)
+     - eviction buffer not run, bank 0.493 (``fill_ar`` in)
+   * - Forwarded line
+     - 0.796 (eviction buffer to bank, any crossing)
+     - eviction buffer not run
+     - bank 0.084 (``eb_fwd``)
+   * - Victim data
+     - -3.584 (bank to eviction buffer, any crossing)
+     - bank 1.153 (``eb_data`` out)
+     - eviction buffer not run, bank 2.696 (``eb_data_ready``)
+   * - Engine commands and slot clears
+     - -0.647 (APB inputs to the engines and the counter block)
+     - registers not run
+     - engines not measured, counter block 1.299 (``umon_bind_write``)
+
 Budgets
 -------
 

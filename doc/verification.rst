@@ -2121,7 +2121,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 9 9 9 9 9 9 9 6 7 12
+   :widths: 10 9 9 8 8 8 8 8 5 7 11 9
 
    * - Unit
      - Build
@@ -2134,28 +2134,31 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - DRC
      - Unrouted
      - Equivalence
+     - Sources
    * - alloc
      - default
-     - 95,697
-     - 1.235
-     - 1.784
-     - 0.493
-     - 3.653
-     - 0.179
+     - 87,724
+     - 1.112
+     - 2.031
+     - 0.455
+     - 3.731
+     - 0.184
      - 0
      - 0
      - proved (exit 0)
+     - b66cba3
    * - umon_atd
      - default
-     - 9,703
-     - 0.744
-     - 0.837
-     - 0.307
-     - 1.642
-     - 0.109
+     - 9,663
+     - 0.743
+     - 1.580
+     - 0.245
+     - 2.000
+     - 0.114
      - 0
      - 0
      - proved (exit 0)
+     - 326479b
    * - regs
      - default
      - 35,082
@@ -2167,28 +2170,31 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
+     - earlier run, ports counted from the clock port
    * - umon_ctr
      - default
-     - 48,956
-     - 0.603
-     - 0.023
-     - 0.516
-     - 1.335
-     - 0.195
+     - 50,297
+     - 0.612
+     - 0.165
+     - 0.392
+     - 1.585
+     - 0.184
      - 0
      - 0
      - proved (exit 0)
+     - 4cd5b1c
    * - engines
      - default
-     - 21,168
-     - 0.321
-     - 0.388
-     - 0.401
-     - 1.536
-     - 0.188
+     - 21,078
+     - 0.318
+     - 0.670
+     - 0.330
+     - 1.615
+     - 0.189
      - 0
      - 0
      - proved (exit 0)
+     - 3383e53
    * - frontend
      - default
      - 42,258
@@ -2200,17 +2206,19 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
+     - earlier run, ports counted from the clock port
    * - port
      - default
-     - 83,348
-     - 2.010
-     - -0.050
-     - 0.422
-     - 1.087
-     - 0.184
+     - 81,167
+     - 1.991
+     - 0.221
+     - 0.448
+     - 1.100
+     - 0.185
      - 0
      - 0
      - proved (exit 0)
+     - 5aacfab
    * - evict
      - default
      - 77,991
@@ -2222,17 +2230,19 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
+     - earlier run, ports counted from the clock port
    * - bank
-     - 4 ways, 32 sets
-     - 102,799
-     - 2.411
-     - 0.176
-     - 0.314
-     - 0.506
-     - 0.141
+     - 16 ways, 8 sets
+     - 248,319
+     - 4.633
+     - 0.058
+     - 0.237
+     - 0.522
+     - 0.153
      - 0
      - 0
      - proved (exit 0)
+     - 326479b
 
 The units hold these modules:
 
@@ -2259,30 +2269,43 @@ The units hold these modules:
    * - evict
      - ``sbk_evict`` and ``sbk_dnm``, with their 19 macros
    * - bank
-     - ``sbk_bank`` of bank 0 at 4 ways, 32 sets, 4 miss entries and 8 partitions, with 9 data macros (256x64) and 3 tag macros (64x64)
+     - ``sbk_bank`` of bank 0 at 16 ways, 8 sets, 16 miss entries and 16 partitions, with 9 data macros (256x64) and 11 tag macros (64x64)
 
-The bank is laid out at 32 sets because that is the smallest build in which both its data and its tag arrays are SRAM macros, so that the layout holds the macros and their timing. The default bank (16 ways, 256 sets) was not tried.
+The bank is laid out with the default 16 ways, 16 miss entries and 16 partitions, and with 8 sets.
+Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits) is past the RAM wrappers' flop limit of 4,096 bits and maps to SRAM macros, as the data array (128 rows of 576 bits) does, so that the layout holds the macros and their timing.
+At 4 sets the tag array would have 2,816 bits and be built from flops.
+The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
-The figures of alloc and umon_atd come from the first runs of ``make pnr``. The RTL of both units and of the packages and wrappers they use has not changed since.
-regs had a formatting change only after its last run.
-The figures of the other units come from runs on RTL equal to the final sources of the unit and on the final constraints, or on constraints that differ from them at no port of the unit.
+The last column gives the sources of each run.
+The RTL of alloc, umon_atd, umon_ctr and engines and of the packages and wrappers they use is the same in those sources as in the final ones.
+The constraints of engines differ from the final ones at ``stat_dres`` only, which the final split gives 0.45 of the cycle in place of 0.32.
+The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
+Rows marked as earlier runs come from the runs described below, whose port delays still counted from the clock port.
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
-The port budgets of evict and bank are therefore counted from the clock at one of the unit's own registers (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``, chosen by ``UNIT_CLOCK_REFERENCE`` in the configuration), because the neighbouring units receive the clock from the same balanced tree of the whole block. The other units keep the clock port as their reference.
+The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
+The port delays of every unit, ``rst_n`` included, are therefore counted from the clock at one of the unit's own registers (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``), so that both ends of a boundary refer to the edge that reaches the registers.
+The register is the first by name that matches the unit's pattern ``UNIT_CLOCK_REFERENCE_<unit>`` in the configuration, and a pattern that matches no register stops the run.
+Before the clock tree is built the reference is the ideal edge.
+
+Each unit's reports also hold the worst setup slack of every same-cycle crossing at its ports (``6_crossings.txt``), which the microarchitecture manual lists in its section Same-cycle crossings.
 
 Units that needed more than two runs:
 
 * frontend first stopped at pin placement, because its 8,109 ports did not fit the die perimeter at 40% utilization. At 25% utilization, with pins on two layers in each direction, it meets every criterion.
 * port, frontend and engines needed unit budgets for the paths that cross the front end without a register (responses, exclusive checks and arbitration), and engines an RTL register on the wake level of its queue, after a first run at -1.515 ns on ``stat_wake`` to ``engine_q_valid``.
-* umon_ctr missed by -0.069 ns on its first run on the current RTL (``umon_read_slot`` to ``umon_read_data``) and met once its ports were left without port buffers.
+* umon_ctr missed by -0.069 ns on its first run on the current RTL (``umon_read_slot`` to ``umon_read_data``) and met once its ports were left without port buffers. Under the reference at its own register it missed by 0.031 ns on the same path at the split of 0.55 and 0.8. The register block now sends the slot and counter straight from its word table, without the compare of the block address, and the split moved to 0.53 and 0.81, which gave +0.165 ns.
+* bank met every criterion on its first run at 16 ways and 8 sets, on a die of 3,000 um whose macro column is 2,689 um tall.
+* port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
 * regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
 * evict failed global routing with its macros in a block at the middle of the die, then routed with 8,088 DRC violations at pins placed one track apart on a die edge too short for its 7,163 ports, and then met every criterion on a 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
 * bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup by -1.361 ns (slow) from the eviction buffer's promise of a free entry, then by -1.027 ns from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and by -1.174 ns on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
-* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion (port +0.191 ns slow setup, engines +0.459 ns). The split of 0.68 and 0.32 leaves their queues the last 0.32 of the cycle, and static timing of their synthesized netlists gave +1.29 ns and +1.36 ns on it at ideal clocks, without wires. Laid out again under the final constraints, engines meets, and port misses setup at the slow corner by 0.050 ns from ``dres`` into the write collector's free mask (``u_wcol.free_mask``), the figure in the table. A further run with the split at 0.67 and 0.33 gave the port -0.062 ns setup and -0.150 ns hold at the slow corner, the bank +0.016 ns and the engines +0.473 ns, so the constraints kept 0.68. The port is the one unit that fails ``make pnr``.
-The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45. No unit has been laid out under that split, so the figures of this section are those of the runs described above.
+* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion (port +0.191 ns slow setup, engines +0.459 ns). The split of 0.68 and 0.32 leaves their queues the last 0.32 of the cycle, and static timing of their synthesized netlists gave +1.29 ns and +1.36 ns on it at ideal clocks, without wires. Laid out again under the final constraints, engines meets, and port misses setup at the slow corner by 0.050 ns from ``dres`` into the write collector's free mask (``u_wcol.free_mask``). A further run with the split at 0.67 and 0.33 gave the port -0.062 ns setup and -0.150 ns hold at the slow corner, the bank +0.016 ns and the engines +0.473 ns, so the constraints kept 0.68. The port then failed ``make pnr``.
 
-Note that the synthesis of most units reported negative slack on its own estimate of the wires, which layout closed. The register block forms ``prdata`` from its inputs without a register, which is why ``prdata`` paths appear among its worst ones.
+The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45.
+
+Note that the synthesis of most units reported negative slack on its own estimate of the wires, which layout closed.
 
 The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets and 8 partitions) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
 It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
@@ -2319,6 +2342,8 @@ Not run yet
      - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
+   * - layout of the bank on the final RTL, and of the front end, the eviction buffer and the registers under the unit clock reference
+     - The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it was run once, before the exclusive monitor's answer was registered. The other three units were not laid out again in the time available, so their rows in the table of section Layout come from runs whose port delays counted from the clock port.
 
 Known weaknesses
 ----------------

@@ -162,6 +162,8 @@ set unit_budgets {
   {init_done 0.25 0.75}
   {evt 0.25 0.75}
   {umon_epoch_len* 0.25 0.75}
+  {umon_alloc* 0.25 0.75}
+  {umon_epoch_irq 0.25 0.75}
   {rsp_valid 0.2 0.8}
   {rsp_rsp* 0.2 0.8}
   {bank_rsp_valid 0.2 0.8}
@@ -213,9 +215,10 @@ set unit_budgets {
   {cfg_mask* 0.25 0.75}
   {cfg_quota* 0.25 0.75}
 }
-# evt_perf, evt_err, perf, evt, init_done and umon_epoch_len: the banks, the slices, the master and
-# the register block drive them from registers, so the receiving unit sees them a clock-to-output,
-# a wire and one gate after the edge.
+# evt_perf, evt_err, perf, evt, init_done, umon_epoch_len, umon_alloc_busy, umon_alloc_err and
+# umon_epoch_irq: the banks, the slices, the master, the allocation engine and the register block
+# drive them from registers, so the receiving unit sees them a clock-to-output, a wire and one gate
+# after the edge. The status levels among them reach prdata in the access phase.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block looks the slot and counter up from paddr by 0.53 of the cycle, the
 # counter block selects the counter by 0.81, and the register block captures it in the rest.
