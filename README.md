@@ -97,17 +97,17 @@ In the last `.ci/run` on a clean clone of the main branch (sources f417880), eve
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test` (`top_isolation_umon`) |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test` (`top_perf_realloc_stall`) |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
-| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | not met at the default build on the final RTL: -0.368 ns from the eviction buffer's write-done pick through the response router into a port's R register, -0.061 ns on the APB read path `pwrite` to `prdata` (it met with +0.028 ns before the last changes); met with 0.02 ns to spare at the smallest build | `make synth` (sources 7520a85), `make pnr-top-synth` |
-| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.34 ns at the default build (inside the exclusive monitor), -3.01 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit but the port: allocation engine, monitor directory slice and counter block, registers, engines, front end, eviction buffer with the master, and bank (4 ways, 32 sets, with its 12 macros), no DRC violation, every net routed; the port misses setup at the slow corner by 0.050 ns under the final constraints (see Known issues) | `make pnr` |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, the port included | `make pnr` |
-| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (482,804 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`) |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | not met at the default build: -0.314 ns inside a bank's miss entries, from one entry's state (`u_mshr.g_entry[0].u_entry.state_q`) to another entry's partial-word mask (`partial_q`); ports +0.178 ns in and +0.525 ns out, and the eviction buffer's write-done path and `pwrite` to `prdata` no longer lead. Met with 0.007 ns to spare at the smallest build | `make synth` (sources b76bb5c), `make pnr-top-synth` (sources b76bb5c) |
+| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.584 ns at the default build (from a bank's D stage into the eviction buffer), -2.586 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` (sources b76bb5c) |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, engines, port and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros, on the RTL before the registered monitor answer); the register block missed setup by 0.286 ns at the slow corner on the allocation engine's busy level into `prdata` before that level was given the split of registered signals, and was not run again; front end and eviction buffer not laid out again, their earlier runs met with ports counted from the clock port (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit laid out, the bank's 248,319 cells included | `make pnr` |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (485,688 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources b76bb5c) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 98.6% of lines, 99.0% of branches | `make coverage` |
 | Cover points of the test plan | every point reached or listed with its reason | 181 of 194 reached, the other 13 listed in the test plan | `make coverage` |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; every proof's deliberate test bug caught; `make formal-full` does not pass (see Known issues) | `make formal`, `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound derived from the build | never exceeded; least margin 926 cycles (b2s4) and 1,354 cycles (default) in the runs measured | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
-| Size, default build | | 1.24 million cells (179,081 registers, 335 SRAM macros), 68.7 mm2 of which 50.0 mm2 macros | `make synth` (sources 7520a85) |
+| Size, default build | | 1.25 million cells (179,087 registers, 335 SRAM macros), 68.9 mm2 of which 50.0 mm2 macros | `make synth` (sources b76bb5c) |
 
 ## Known issues
 
@@ -116,8 +116,8 @@ No test of `make test` is known to fail.
 
 | Item | State and reason |
 | --- | --- |
-| Clock at the top level | The layout estimate of `make synth` at the default build on the final RTL (sources 7520a85, 1,237,228 cells, 335 macros) misses 96 MHz by 0.368 ns on the write response chain from the eviction buffer's pick of the next done entry (`done_valid_q`) through the response router into a port's R register, a path across three units that the unit layouts meet only through their budgets, and by 0.061 ns on `pwrite` to `prdata`, which the register block forms without a register. Registering the pick of the next done target in the eviction buffer would cut the first path and was not done. The synthesis timing report before repair misses by up to 3.34 ns at that build (exclusive monitor -3.34, port R path -3.06, bank D stage -2.54 ns) and by 3.01 ns at the smallest build (`make pnr-top-synth`, sources 7accd76). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | `make pnr` meets every criterion for every unit but the port (table in the test plan, section Layout). The port met every criterion (+0.191 ns slow setup) while the bank's decision result (`dres`) had half of the cycle on each side. The bank needs that result by 0.68 of the cycle, and under that split the port misses setup at the slow corner by 0.050 ns from `dres` into its write collector's free mask; a run at 0.67 gave -0.062 ns setup and -0.150 ns hold. A register on the decision result, or on the port's use of it, would remove the shared boundary and was not done. The bank was laid out at 4 ways and 32 sets, the smallest build whose data and tag arrays are SRAM macros, and not at the default 16 ways and 256 sets. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints. The port delays of the units with macros (eviction buffer, bank) count from the clock at one of their registers, on the reasoning that the block's balanced clock tree reaches the neighbours' registers at the same time; the other units count from the clock port. No layout of the whole block was run |
+| Clock at the top level | The layout estimate of `make synth` at the default build (sources b76bb5c, 1,248,836 cells, 335 macros) misses 96 MHz by 0.314 ns on a path inside a bank's miss entries, from one entry's state register to another entry's partial-word mask, 49 gate levels deep. The bank's own layout at 16 ways, 8 sets and 16 miss entries met on the RTL before the last merges (+0.058 ns), and its synthesis had estimated that path at -0.114 ns, so the top level's estimate is the more pessimistic one. No change to the miss entries' RTL was made for it. The synthesis timing report before repair misses by up to 3.584 ns at that build (bank D stage into the eviction buffer -3.584, the eviction buffer's write-done into a port's read return buffer -3.300, exclusive monitor -2.841 ns) and by 2.586 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, engines, port and bank meet every criterion. The register block missed setup at the slow corner by 0.286 ns from the allocation engine's busy level into `prdata`, a level that left its register with half of the cycle as its budget. The constraints now give it the split of registered signals, and the register block has not been laid out under them. The front end and the eviction buffer were not laid out again and keep the figures of earlier runs whose ports counted from the clock port. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` fails: the unbounded pipeline proof leaves 9 of its 17 assertions undecided under abc pdr, and the deeper port proof did not reach depth 12. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
 | CI time | CI aims at half an hour. All checks now start together and share one job slot per core. The last run took 2,744 s (46 minutes) on 8 cores while two layout runs of 2 cores each shared the machine, with `make test` at 2,031 s, the coverage builds at 2,421 s at a lowered priority, `make formal` at 1,840 s and lint at 1,667 s. Its time on an idle machine was not measured. On 2 cores it would take well over an hour |
