@@ -7,7 +7,7 @@ Testbenches of their own check the units with the most state: the port front end
 The reference model and the benches' own models are written from the interface specification, so no expected value is taken from the RTL.
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
-Every test is a make target (``make test-NAME``), and ``make test`` runs them all.
+Every test is a make target (``make test-NAME``), and ``make test`` runs them all but the long forms of `Long forms`_, which ``make test-long`` runs outside CI.
 The status of each test is the result of the last full ``make test`` run, as reported in the README.
 
 Testbenches
@@ -126,6 +126,43 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
    * - ``dv/unit/common``
      - SECDED codecs, RAM wrappers, FIFO
      - Code checks against the construction rule, array models, a queue model and one proof.
+
+Simulators
+~~~~~~~~~~
+
+The simulator of ``make test`` runs every test and gives its result.
+Verilator runs the top-level tests a second time for line, branch and cover point coverage, because the simulator records none.
+Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and concurrent assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Runs
+     - Tool
+     - Assertions
+   * - ``make test``, top-level harness at the default, m4, p8, min, max and b2s4 builds
+     - the simulator, through its Verilator-compatible build
+     - every checker of ``rtl/sbk_sva.f``, bound into the design of each build
+   * - ``make test``, unit testbenches
+     - the simulator
+     - the checkers of the unit under test, bound by each bench
+   * - ``make test-long``
+     - the simulator, as ``make test``
+     - as ``make test``
+   * - ``make coverage-run``, in CI at the default and min builds
+     - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``)
+     - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass there, because Verilator holds no unknown values.
+   * - ``bank_verilator`` in ``make test``
+     - Verilator (``--assert``)
+     - the checkers of the bank bench
+   * - ``make formal``
+     - SymbiYosys
+     - the properties of the proof harnesses (see `Formal proofs`_)
+
+The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
+The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
+The six long forms that CI runs only in the coverage run (see `Long forms`_) therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
 
 Tests
 -----
@@ -336,6 +373,7 @@ Monitors and allocation at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Requests to one sampled set are issued one at a time, so that the model sees them in the order of the monitor.
+Eleven of these tests are long forms, which ``make test`` leaves to ``make test-long``, and six of them run in CI in the coverage run (see `Long forms`_).
 
 .. list-table::
    :header-rows: 1
@@ -1227,6 +1265,56 @@ Every request an engine sends must be one that its command makes, and only once.
      - 19
      - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
 
+Long forms
+~~~~~~~~~~
+
+``make test`` leaves out the tests below, and ``make test-long`` runs them in the simulator.
+A monitor or allocation test at the top level spends most of its cycles waiting for epoch ends, because an epoch lasts at least 65,536 cycles (interface specification, section Counters and epochs), and EPOCH_LEN cannot make it shorter, so each build of such a test costs minutes in the simulator.
+``top_umon_counters`` runs 136,460 cycles at the default build, most of them waiting for its two epoch ends (the first at cycle 65,536 after INIT_DONE, the second 70,004 cycles later), and ``top_alloc_epochs`` runs six epochs, about 400,000 cycles.
+The six epochs of ``top_alloc_epochs`` are not repeats, because each one has reuse depths or a case of its own (minima above the pool, a recovery, ties), so the test keeps all six.
+
+Six of them stay in CI in another form.
+At the default and min builds, the coverage run of ``.ci/run`` (``make coverage-run`` with ``COV_BUILDS="default min"``) runs the same test with its own seed in the Verilator build of the harness, with the same bound checkers and a failed run failing the step (see `Simulators`_ and `Coverage`_).
+That run gives both the result and the coverage of the test, so only its second run, in the simulator, leaves CI.
+Verilator ran ``top_umon_counters`` in 90 s of CPU where the simulator took 262 s, both at sources b2db2b3 on the shared machine at a load average of 8 to 15.
+In the simulator ``top_isolation_umon`` took 358 s of CPU and ``top_perf_realloc_stall`` 309 s (``make test JOBS=2`` on those two and two other tests at sources 8e7a351, load average 21 to 35).
+
+The other builds leave CI where their state is the same as that of a build or a unit test that stays, and a build stays where it adds a shape that no other test in CI checks.
+``top_umon_counters_b2s4`` stays in ``make test``, because it is the only monitor counter test at two banks and the only one in which every set is sampled.
+``make test-long`` was run for ``top_umon_counters_p8`` alone (``TESTS_LONG=top_umon_counters_p8``, passed in 190 s at sources f1e5c03), and the other long forms have not been run through it yet. Each of them passed in the last full ``make test`` before it moved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 32 42
+
+   * - Test
+     - What runs in CI instead
+     - Why the long form adds no new state
+   * - ``top_umon_counters``, ``top_umon_counters_min``
+     - the same tests in the coverage run of the default and min builds
+     - The checks and seeds are those of ``make test``, and the coverage step fails on a failed run. The assertions that use ``$isunknown`` have no effect there (see `Simulators`_).
+   * - ``top_alloc_epochs``, ``top_alloc_epochs_min``
+     - the same tests in the coverage run of the default and min builds
+     - As above.
+   * - ``top_isolation_umon``, ``top_perf_realloc_stall``
+     - the same tests in the coverage run of the default build
+     - As above. Their targets are checked there as in ``make test`` (no extra miss, no stall cycle), and the figures of `Measurements`_ come from ``make test-NAME`` in the simulator.
+   * - ``top_umon_counters_max``
+     - ``top_umon_counters`` at default and min in the coverage run and at b2s4 in ``make test``, ``top_dr7_sampling_all_banks_max``, ``umon_atd_random_b4_s64``, ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``
+     - The 64 sampled sets change only the set decode and the number of rows of the monitor slice, which the unit tests check at 64 sampled sets against the reference directories, and ``top_dr7_sampling_all_banks_max`` checks the counters of that build at the top level. The path from the banks to the counters and the register reads are the same RTL at every build.
+   * - ``top_umon_counters_p8``
+     - ``top_umon_counters_min`` and ``top_umon_counters_b2s4``, both at 8 partitions
+     - The min and b2s4 builds also have 8 partitions, so they bind slot 6 to partition 9, above the build, as the p8 build does.
+   * - ``top_umon_counters_b1``
+     - ``top_umon_counters_min`` (one bank), ``umon_atd_random_b1_s64``, ``umon_atd_directed_b1_s64``, ``umon_atd_reset_b1_s64``, ``umon_ctr_random_b1``
+     - One bank at the top level runs in the min build. One bank at 64 sampled sets is checked by the unit tests of both monitor blocks.
+   * - ``top_umon_counters_s16``
+     - ``top_umon_counters_min`` (16 sampled sets, 8 ways), ``umon_atd_random_b4_s16``
+     - A directory has 16 entries whatever ``NUM_WAYS`` is, so 8 ways change nothing in the monitor, and 16 sampled sets at four banks are checked by the unit test.
+   * - ``top_alloc_epochs_b2s4``
+     - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
+     - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
+
 Cover points
 ------------
 
@@ -1534,6 +1622,11 @@ Every proof uses the proof build (2 banks, 4 ways, 4 sets, 4 MSHRs per bank, 8 p
 A whole bank from reset was tried first and dropped: the reset sweep and the miss path put the first install at about step 20, and the solver took over three minutes for step 18.
 Reading the whole block into the proof tool was stopped before the solver started, after ten minutes at 256 sets and after several minutes at the proof build, so the top level is not used.
 
+The bounded runs of ``pipe``, ``port`` and ``order`` use abc bmc3, which unrolls the and-inverter graph of the model and keeps only the logic that the assertions depend on.
+The ``data`` tasks use smtbmc with bitwuzla, because abc bmc3 and smtbmc with yices were far slower on them.
+The engine of each proof was chosen by the comparison at the end of Results.
+Both engines replay a counterexample in simulation, and the summary of the run names the failing assertion and its step.
+
 Harnesses
 ~~~~~~~~~
 
@@ -1552,27 +1645,27 @@ Harnesses
    * - ``pipe``
      - ``sbk_bank_pipe`` and ``sbk_bank_ctl``, with the replacement unit and the bank's engine decisions
      - The D row equals the tag array as written since reset with the write decided one cycle earlier applied. The hit vector at D is the compare of the D row. A tag write leaves no line in two ways of its row, given a D row without one and no fill pass whose line already hits. A fill pass never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth 7 from reset, with the tag and LRU arrays starting from any contents
+     - BMC (abc bmc3), depth 7 from reset, with the tag and LRU arrays starting from any contents
    * - ``pipe.relocation``
      - as ``pipe``
      - A preload relocation never overwrites a valid locked line or a valid line outside the requester's active mask at D.
-     - BMC, depth 7, as ``pipe``
+     - BMC (abc bmc3), depth 7, as ``pipe``
    * - ``port``
      - ``sbk_port`` (one port of two banks) and a bank model
      - No R beat or B response with an ID that has no open burst, and no more R bursts or B responses than bursts accepted for that ID. The n-th R burst of an ID has the length of the n-th AR of that ID, with RLAST on its last beat only. Its first beat is SLVERR exactly when the n-th AR had a partition error or starts in the failing line. The n-th B response of an ID is SLVERR exactly when the n-th AW had a partition error or covers the failing line. Every line request carries this port's index, a read or write opcode and a partition below ``NUM_PARTITIONS``, and read tags are unique while owed.
-     - BMC, depth 8 from reset
+     - BMC (abc bmc3), depth 8 from reset
    * - ``port.progress``
      - as ``port``, with a bank model that takes and answers every request in time
      - Every read or write burst of one beat is answered (its R beat or its B taken) within 6 + 2 (n + 1) cycles of its address handshake, where n counts the other bursts open at the port while it is open.
-     - BMC, depth 14 from reset
+     - BMC (abc bmc3), depth 14 from reset
    * - ``order.ci``
      - as ``pipe``, with the checks of ``pipe`` left out
      - Every outcome at D for a port belongs to a request of that port taken at A in an earlier cycle, and the request at D is the oldest of them. A reject of the port drops its younger requests and the one taken at A in the same cycle, and at most three requests of a port are in T to D. The model is the one of ``sbk_bank_req_sva``, kept for all five ports.
-     - BMC, depth 8 from reset
+     - BMC (abc bmc3), depth 8 from reset
    * - ``data.word0`` to ``data.word7``
      - ``sbk_bank_data`` with the RAM wrapper and the SECDED codecs
      - Every read of one row of the data array, by a read, a merge, a correction, a scrub, a clean, a victim read or a relocation, returns at E the stored form of the last data that the operations issued at D wrote to one word of that row (its check bits from the code table, XORed with the poison pattern when the word is poisoned). The word is the one that the task's number names. A read response and a victim line carry the decode of that word, and a poisoned word raises the error flag of its beat.
-     - BMC, depth 9 from reset, with the data array starting from any contents
+     - BMC (smtbmc with bitwuzla), depth 9 from reset, with the data array starting from any contents
    * - ``data.short1`` to ``data.short7``
      - as ``data.word1`` to ``data.word7``
      - as ``data.word1`` to ``data.word7``
@@ -1602,13 +1695,23 @@ The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold 
 A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
 The three stages T, C and D and the array write one cycle after D hold at most four requests that can meet on one set, and 7 cycles let three of them pass D after reset.
 Longer holds at D are not covered.
-``make formal-full`` runs ``pipe`` as an unbounded proof with abc pdr and ``port`` to depth 12.
-Neither has finished, so the target fails.
-``make formal-pipe.full`` at commit 9cfae8b proved 8 of the 17 assertions and left the other 9 undecided. Each pass of the prover timed them out, and its last complete pass ended in frame 8.
+``make formal-full`` runs ``pipe`` to depth 8 and ``port`` to depth 9 (``pipe.full`` and ``port.full``), each one step deeper than in CI, with abc bmc3.
+Both tasks pass at these depths (see Results). ``port`` did not complete step 9 in the time given to it below, and ``pipe`` has not been tried at depth 9.
+``pipe.full`` also assumes that a fill pass leaving D never hits its line (``FILL_MISSES``), which ``pipe.ci`` assumes only for the one-way step.
+Without it, abc bmc3 found a counterexample in step 7 that the design cannot reach.
+The free array held the line of a fill pass in way 0, the fill pass failed (its downstream read failed) and installed nothing, and a preload of the same line behind it in C took the fill's victim way (way 2) as its own, as a request behind a fill does.
+The preload then relocated the line of way 2 into way 0, and the release behind it was given a hit in way 0, whose new tag is not its line.
+Because a fill pass never finds its line installed, a request behind a failed fill misses and does not relocate.
+The same run without the assumption passes at depth 7, the depth of ``pipe.ci``.
+``pipe.full`` was an unbounded proof under abc pdr before, and it never finished.
+``make formal-pipe.full`` under abc pdr at commit 9cfae8b proved 8 of the 17 assertions and left the other 9 undecided. Each pass of the prover timed them out, and its last complete pass ended in frame 8.
 It was stopped after 5693 s, of which about 47 minutes were a pause while simulations used the machine, and the prover had used 24 minutes of processor time.
-k-induction and a strengthened invariant for ``pipe`` have not been tried.
-``make formal-port.full`` at commit 1e45ee7 found no counterexample in steps 0 to 9, then spent over 20 minutes on step 10 and was stopped after 2338 s at a load average of about 30, so depth 12 has not been reached.
 An earlier ``pipe`` harness, which checked the install rule on relocations as well, ran under abc pdr for twelve minutes and was stopped with 8 of its 17 assertions proved and the rest undecided.
+Under abc bmc3 with the assumption, the ``pipe`` harness took 207 s of solver time for steps 0 to 7, of which 161 s went to step 7.
+k-induction and a strengthened invariant for ``pipe`` have not been tried.
+``port.full`` was set to depth 12 before and never reached it.
+Under smtbmc with bitwuzla, ``make formal-port.full`` at commit 1e45ee7 found no counterexample in steps 0 to 9, then spent over 20 minutes on step 10 and was stopped after 2338 s at a load average of about 30.
+Under abc bmc3, steps 0 to 8 took 420 s of solver time at a load average of about 20, and step 9 had not finished after 6 minutes, when the run was stopped.
 
 The ``order`` harness binds its model into the ``pipe`` harness and keeps that harness's assumptions, among them the line's bank and the way field, which ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` assert in simulation.
 The assertions of ``pipe`` are removed from it (``chformal``), because ``pipe.ci`` proves them.
@@ -1658,6 +1761,9 @@ Assumptions
    * - ``pipe``
      - A fill pass whose line already hits in its row is left out of the one-way step.
      - bank checker (``d_leave && cls == CLS_FILL |-> !(|d_hit)``), in every simulation
+   * - ``pipe.full``
+     - A fill pass that leaves D never hits its line (``FILL_MISSES``), for every assertion.
+     - as above
    * - ``port``
      - The AXI master keeps VALID and the payload stable until READY, drives no VALID in reset, and sends only bursts that the interface specification allows (AxSIZE at most 4, no AxBURST 3, WRAP of 2, 4, 8 or 16 beats from an aligned address, INCR within 4 KiB).
      - AXI4 rules as the interface specification states them
@@ -1689,109 +1795,279 @@ Assumptions
 Results
 ~~~~~~~
 
-The times in the table below come from single runs of each proof, most of them on a machine shared with other jobs (load average 30 to 40 on 8 cores), and they vary by a factor of two or more with the load.
-In the last ``.ci/run`` (sources f417880, eight proofs at a time at a lowered priority beside the tests and two layout runs), every proof of ``make formal`` passed and the target took 1,840 s. The longest were ``port.ci`` (1,553 s), ``data.word0`` (1,422 s) and ``port.progress`` (1,078 s). The times on an idle machine have not been measured.
+``make formal`` at commit 8aace6d took 1,344 s with ``FORMAL_JOBS=2`` under ``nice -n 5`` on the shared machine (8 cores), at a load average of 20 to 40 (27 on average), and used 971 s of processor time.
+Before the port, order and pipeline proofs moved to abc bmc3, the same target took 1,423 s on an idle machine with eight proofs at a time.
+In the last ``.ci/run`` (sources f417880, eight proofs at a time at a lowered priority beside the tests and two layout runs) it took 1,840 s.
+The table gives each task of that run, the wall clock time and the processor time of its processes, which the load held to a third to a half of the wall clock.
+The earlier time is a single run with the engine that the proof used before (smtbmc with bitwuzla for every bounded proof), most of them at a load average of 30 to 40, and for the four longest proofs also the time in the idle run.
+Times vary by a factor of two or more with the load.
+Each ``port`` task spends most of its time in the proof front end: ``port.progress`` took 175 s to read the design, 221 s to write the and-inverter graph and 27 s in the solver.
+In the first run the return buffer lines were still part of the ``port`` model, because the ``cutpoint`` selection named them as a module and matched nothing.
+With the selection fixed (commit 479587f), the and-inverter graph of ``port.ci`` took 84 s instead of 251 s, and the task took 352 s (153 s of processor time) at a load average of about 23.
+``port.progress`` then took 143 s (120 s of processor time, 35 s of it for the and-inverter graph) at a load average of about 15.
+A second run of ``make formal``, at the sources of commit faa59f7 with the cut fixed, took 418 s at a load average of 6 to 12 (9 on average) and used 686 s of processor time. The table gives its wall clock time with the processor time in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 15 16 11 8 8 12 15 15
 
    * - Proof
      - Result
+     - Engine
      - Time
+     - CPU
+     - Second run
+     - Earlier time
      - Note
    * - ``repl.ways4``
      - proved
+     - abc pdr
+     - 2 s
+     - under 1 s
+     - 1 s (under 1 s)
      - 7 s
      -
    * - ``repl.ways8``
      - proved
+     - abc pdr
+     - 19 s
+     - 9 s
+     - 8 s (6 s)
      - 50 s
      -
    * - ``pipe.ci``
      - no counterexample to depth 7
+     - abc bmc3
+     - 100 s
+     - 37 s
+     - 34 s (32 s)
      - 202 s
-     -
-   * - ``port.ci``
-     - no counterexample to depth 8
-     - 650 s
      -
    * - ``pipe.relocation``
      - no counterexample to depth 7
+     - abc bmc3
+     - 98 s
+     - 36 s
+     - 31 s (31 s)
      - 194 s
      - failed at step 5 before the fix below
+   * - ``port.ci``
+     - no counterexample to depth 8
+     - abc bmc3
+     - 516 s
+     - 215 s
+     - 136 s (120 s)
+     - 650 s, 1,239 s on the idle machine
+     -
+   * - ``port.progress``
+     - no counterexample to depth 14
+     - abc bmc3
+     - 431 s
+     - 210 s
+     - 122 s (122 s)
+     - 346 s, 805 s on the idle machine
+     - earlier time alone with ``make formal-port.progress`` at commit 088a855, load average about 30
+   * - ``order.ci``
+     - no counterexample to depth 8
+     - abc bmc3
+     - 97 s
+     - 38 s
+     - 27 s (29 s)
+     - 102 s, 307 s on the idle machine
+     - 16 assertions; an earlier run passed with none (see below)
    * - ``data.word0``
      - no counterexample to depth 9
-     - 166 s
-     - run with one other task, load average about 25
-   * - ``data.word1``
-     - no counterexample to depth 9
-     - 453 s
-     -
-   * - ``data.word2``
-     - no counterexample to depth 9
-     - 531 s
-     -
-   * - ``data.word3``
-     - no counterexample to depth 9
-     - 345 s
-     -
-   * - ``data.word4``
-     - no counterexample to depth 9
-     - 307 s
-     -
-   * - ``data.word5``
-     - no counterexample to depth 9
-     - 398 s
-     -
-   * - ``data.word6``
-     - no counterexample to depth 9
-     - 410 s
-     -
-   * - ``data.word7``
-     - no counterexample to depth 9
-     - 226 s
-     -
+     - smtbmc bitwuzla
+     - 336 s
+     - 126 s
+     - 119 s (99 s)
+     - 166 s, 1,104 s on the idle machine
+     - earlier time with one other task, load average about 25
    * - ``data.short1``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 113 s
+     - 33 s
+     - 29 s (26 s)
      - 110 s
      -
    * - ``data.short2``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 79 s
+     - 40 s
+     - 36 s (33 s)
      - 119 s
      -
    * - ``data.short3``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 79 s
+     - 39 s
+     - 31 s (30 s)
      - 48 s
-     - run with one other task, load average about 25
+     - earlier time with one other task, load average about 25
    * - ``data.short4``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 105 s
+     - 47 s
+     - 38 s (36 s)
      - 148 s
      -
    * - ``data.short5``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 95 s
+     - 39 s
+     - 35 s (34 s)
      - 131 s
      -
    * - ``data.short6``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 123 s
+     - 43 s
+     - 35 s (35 s)
      - 153 s
      -
    * - ``data.short7``
      - no counterexample to depth 7
+     - smtbmc bitwuzla
+     - 110 s
+     - 38 s
+     - 32 s (33 s)
      - 136 s
      -
    * - ``data.codec``
      - proved
+     - abc pdr
+     - 2 s
+     - under 1 s
+     - under 1 s (under 1 s)
      - 5 s
      -
-   * - ``order.ci``
+
+``make formal-full`` runs the tasks below besides those of ``make formal`` that it shares (``repl``, ``pipe.relocation``, ``data.word0``, ``data.codec``, ``order.ci`` and ``port.progress``).
+They were run at commit faa59f7 with ``make formal-TASK``, one or two at a time under ``nice -n 5``, at a load average of 7 to 28 (17 on average), and every one passed.
+The shared tasks passed in the ``make formal`` run above, and ``port.progress`` passed again after the ``port`` cut was fixed. ``make formal-full`` as one target was not run.
+The earlier time of ``data.word1`` to ``data.word7`` is a single run at a load average of 30 to 40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 10 10 30
+
+   * - Proof
+     - Result
+     - Engine
+     - Time
+     - CPU
+     - Earlier time
+   * - ``pipe.full``
      - no counterexample to depth 8
-     - 102 s
-     - 16 assertions; an earlier run passed with none (see below)
+     - abc bmc3
+     - 252 s
+     - 112 s
+     - abc pdr, 9 of 17 assertions undecided, stopped after 5,693 s
+   * - ``port.full``
+     - no counterexample to depth 9
+     - abc bmc3
+     - 606 s
+     - 324 s
+     - depth 12 with bitwuzla, stopped in step 10 after 2,338 s
+   * - ``data.word1``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 327 s
+     - 138 s
+     - 453 s
+   * - ``data.word2``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 311 s
+     - 149 s
+     - 531 s
+   * - ``data.word3``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 232 s
+     - 128 s
+     - 345 s
+   * - ``data.word4``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 258 s
+     - 130 s
+     - 307 s
+   * - ``data.word5``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 193 s
+     - 155 s
+     - 398 s
+   * - ``data.word6``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 165 s
+     - 144 s
+     - 410 s
+   * - ``data.word7``
+     - no counterexample to depth 9
+     - smtbmc bitwuzla
+     - 101 s
+     - 101 s
+     - 226 s
+
+The engines were compared on single tasks before the change, on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 44 18
+
+   * - Task
+     - Engine
+     - Result
+     - Load average
+   * - ``port.ci``
+     - abc bmc3
+     - depth 8 in 169 s, of which 17 s in the solver
+     - 3 to 10
+   * - ``port.ci``
+     - smtbmc with yices
+     - steps 0 to 6 in 32 s, step 7 not finished after 90 s, stopped
+     - about 10
    * - ``port.progress``
-     - no counterexample to depth 14
-     - 346 s
-     - run alone with ``make formal-port.progress`` at commit 088a855, load average about 30
+     - abc bmc3
+     - depth 14 in 180 s, of which 6 s in the solver
+     - 10 to 13
+   * - ``order.ci``
+     - abc bmc3
+     - depth 8 in 75 s
+     - about 21
+   * - ``pipe.ci``
+     - abc bmc3
+     - depth 7 in 80 s
+     - about 18
+   * - ``pipe.relocation``
+     - abc bmc3
+     - depth 7 in 76 s
+     - about 18
+   * - ``data.word0``
+     - abc bmc3
+     - step 6 alone took 261 s, stopped in step 7
+     - 10 to 16
+   * - ``data.word0``
+     - smtbmc with yices
+     - step 6 took 166 s, step 7 not finished after 160 s, stopped
+     - 20 to 27
+   * - ``data.short1``
+     - smtbmc with bitwuzla
+     - depth 7 in 30 s
+     - about 15
+   * - ``data.short1``
+     - smtbmc with yices
+     - step 6 not finished after 160 s, stopped
+     - 15 to 20
 
 The first run of ``order.ci`` passed with no assertion in its model.
 The front end flattens the bound model into the harness, so the step that removes the harness's own assertions removed the model's as well.
@@ -1814,6 +2090,7 @@ The last four rows are for the simulation checkers.
 Their proof column names a top-level test, which ``plant.py`` runs on the copy, and the row passes only when the test fails on the assertion that the table names.
 Their counterexample is the cycle of the first failing assertion.
 ``b_completion_dropped`` was run on its own with ``plant.py --only`` at commit 088a855 and was caught in step 11, the first step in which a write burst accepted in step 1 is past its bound.
+After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives. ``b_order_ignored`` and ``b_completion_dropped`` were caught in the same steps again at commit faa59f7, after the ``port`` cut was fixed.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
@@ -1968,6 +2245,7 @@ Not proved
 * Invariant 4 (data read equals the last data written) is proved for every word of a row at the data unit of one bank, to depth 9 by ``make formal-full`` and, for words 1 to 7, only to depth 7 by ``make formal``, so in CI a merge or a relocation ahead of a read is covered for word 0 alone. The bank control's part (which row an operation reads and writes, and the set holds) rests on the assertions listed for ``data``, and the end to end check is the scoreboard against the reference model in every top-level test.
 * The data array starts from any contents in the ``data`` tasks, but no error is injected into the tracked word after its first write, so single-bit errors and their corrections are not covered there.
 * The progress bound is proved only for one port, with a bank model that takes every request at once, never rejects and answers within two cycles, for bursts of one beat and to depth 14 (``port.progress``). The progress of the banks themselves (arbiter, MSHRs, eviction buffer and downstream master) is checked only in simulation by ``sbk_progress_sva``, whose bound rests on an assumption about freed MSHRs and buffer entries that the design does not ensure (see `Progress bound at the top level`_).
+* The step of invariants 1 to 3 at stage D (``pipe``) and the order of a port's responses (``port``) are bounded proofs, to depths 7 and 8 in ``make formal`` and to depths 8 and 9 in ``make formal-full``, where ``pipe`` also assumes that a fill pass leaving D never hits its line. No unbounded proof of either has finished (see Harnesses).
 * The bank's answers to a port in issue order are proved only to depth 8 (``order.ci``), on the pipeline harness and under its assumptions. The responses owed to a port, and the bank field and way field of a request, which ``port`` and ``pipe`` assume, are checked by ``sbk_port_rsp_sva``, ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` in simulation only. That every accepted request is answered at least once is not asserted.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
 
@@ -1976,7 +2254,7 @@ Measurements
 ------------
 
 Each target is measured by a top-level test at the default build.
-The figures below were taken from runs of ``make test-NAME``, which runs the test with the same seed and build as ``make test``.
+The figures below were taken from runs of ``make test-NAME``, which runs the test in the simulator with the seed and build of its row in the test tables. ``top_isolation_umon`` and ``top_perf_realloc_stall`` are long forms (see `Long forms`_), which CI runs in the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -2029,6 +2307,7 @@ Coverage
 ``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
 ``make coverage`` is ``make coverage-build``, which copies the sources and makes the builds side by side, followed by ``make coverage-run``, which runs the tests and writes the summary.
 CI makes the builds while ``make test`` runs, since they share nothing.
+Its runs of the default and min builds are also the CI runs of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon`` and ``top_perf_realloc_stall``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
 ``COV_BUILD_JOBS`` (2 unless set) sets the compile jobs of each build and ``COV_JOBS`` (3 unless set) the tests run at once.
 ``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
@@ -2096,6 +2375,47 @@ Eleven of the register block's lines are the bodies of two functions added since
 The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, because the register block turns a field of 0 into 1 before the arbiter.
 
 The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
+
+CI time
+-------
+
+``.ci/run`` starts every check at once on a job count equal to the machine's cores.
+``make test``, the coverage runs and the planted faults share one job slot per core.
+Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one.
+The steps are bound by CPU, so on a machine of two cores the run takes about half the CPU seconds of all its steps, and the last steps to finish add to that.
+
+The figures of the table were measured on the shared 8-core machine, with the load average given, so wall-clock times are longer than on an idle machine and CPU seconds are the better measure.
+"Before" is the run of ``.ci/run`` at sources b2db2b3 on an idle 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Step
+     - Before
+     - Now
+   * - ``make test``
+     - 315 tests, 1,527 s on 8 jobs, 9,772 s of CPU, of which ``top_alloc_epochs`` in three builds took 1,289 s and ``top_umon_counters`` in seven builds 1,332 s
+     - 304 tests. The 11 long forms leave it (see `Long forms`_), together with the simulator builds ``umon_b1`` and ``umon_s16`` that only they use (93 s of CPU each, as measured for the default build). By the figures of that run and the runs below, that takes about 3,200 s of CPU off, leaving about 6,500 s.
+   * - ``make lint``
+     - 1,322 s at the lowest priority beside the tests
+     - 261 s of CPU and 341 s of wall clock at one job (``make lint -j1``, load average about 13), 292 s of CPU and 167 s of wall clock at two jobs (``make lint -j2``, load average 9 to 15). Verilator takes 240 s of it on the seven builds and the checkers (about 30 s each), 13 s on the 13 leaves, and slang 8 s on all 21. Verilator and slang now run in targets of their own, and lint runs at the normal priority, so it no longer waits for a core behind the tests.
+   * - coverage builds
+     - 1,871 s at the lowest priority
+     - unchanged: 1,135 s of CPU for the default build (1,253 s of wall clock at two compile jobs, load average 11 to 30, 140 MB of generated C++) and 530 s for the min build (515 s)
+   * - coverage runs
+     - 292 s
+     - the same 112 tests, now the only CI runs of six long forms: 3,062 s of CPU and 1,890 s of wall clock at two jobs (``make coverage-run COV_BUILDS="default min" COV_JOBS=2`` at sources 8e7a351, load average 14 to 27), every run passed and every target met. The six long forms took 1,127 s of that CPU, ``top_alloc_epochs`` the most with 485 s (620 s of wall clock).
+   * - planted faults
+     - 132 s
+     - unchanged in time. The runs now read a copy of the Makefile and testbenches taken at the start.
+
+Estimate for two cores, in CPU seconds: ``make test`` about 6,500, coverage builds 1,665 and runs 3,062 (2,336 at most on the idle machine, 292 s on 8 jobs), lint 261, synthesis lint about 24, planted faults at most 1,056 (132 s on 8 jobs), and the proofs at least 3,455 (``port.ci``, ``data.word0``, ``port.progress`` and ``order.ci`` as measured in the run before, the other 12 proofs not measured).
+The sum, 15,300 to 16,000 s, halved gives 127 to 134 minutes on two cores, above the 120-minute limit of a CI run even before the 12 proofs that were not measured. The same sum for the run before gives 155 to 161 minutes.
+CPU seconds measured under a high load are longer than on an idle machine (``top_umon_counters`` in Verilator took 90 s at a load average of about 13 and 144 s at about 22), so the estimate is high by some part of that.
+
+The largest parts left are ``make test`` (about 6,500 s), the proofs (at least 3,455 s) and the coverage runs (3,062 s).
+Apart from the six long forms, the coverage run repeats in Verilator about 106 top-level tests that ``make test`` runs in the simulator. They took 1,921 s of CPU in the coverage run, and the simulator took 1.9 to 2.9 times the CPU of Verilator on the tests measured in both, so their runs in the simulator take roughly 3,700 to 5,500 s, 30 to 45 minutes on two cores. Running them only in the coverage run would bring the estimate to about 81 to 103 minutes before the unmeasured proofs, but would leave the default build's top-level tests without a run in the simulator in CI, so it was not done.
 
 Layout
 ------
@@ -2339,7 +2659,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs``, ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - patrol scrub with no traffic in the b2s4 build
      - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
    * - layout of the whole block in one run

@@ -23,3 +23,22 @@ UMON_TESTS := \
   top_perf_realloc_stall:default:53 \
   top_isolation_umon:default:54
 $(foreach t,$(UMON_TESTS),$(eval $(call tb_test,$(call tb_field,$(t),1),$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4))))
+
+# Long forms, run by make test-long and left out of make test. The test plan gives each one's
+# reason and where the test now runs in CI.
+TESTS_LONG += \
+  top_umon_counters_max \
+  top_umon_counters_p8 \
+  top_umon_counters_b1 \
+  top_umon_counters_s16 \
+  top_alloc_epochs_b2s4
+
+# Their simulator runs are long forms too, while CI runs each of them once in the coverage run of
+# its harness build, which gives both its result and its coverage.
+TESTS_LONG += \
+  top_umon_counters \
+  top_umon_counters_min \
+  top_alloc_epochs \
+  top_alloc_epochs_min \
+  top_perf_realloc_stall \
+  top_isolation_umon
