@@ -649,11 +649,11 @@ Same-cycle crossings
 --------------------
 
 Most signals between units leave one unit from a register and are captured by a register of the next.
-The crossings below pass logic of two or three units in one cycle, and the constraints split that cycle between the units (Verification plan, section Layout).
+The crossings below pass logic of two or three units in one cycle, and the constraints split that cycle between the units (test plan, section Layout).
 Each split is given as the share of the cycle by which the driving unit presents the signal, and the receiving unit has the rest, the wire between them included.
 
-A crossing is kept where a target needs the same-cycle path.
-The others carry no target and could take a register, at the cost of one cycle on a path that no target counts and of the hazard logic that the later arrival needs.
+A crossing is kept where a target or the specification needs the same-cycle path, or where it starts at a register and passes only a gate or two.
+The rows marked as having no target could take a register, at the cost of one cycle on a path that no target counts and of the hazard logic that the later arrival needs.
 Those registers have not been added.
 
 .. list-table::
