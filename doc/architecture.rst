@@ -724,7 +724,7 @@ Those registers have not been added.
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
 A unit that has not been laid out under the unit clock reference is marked as not run.
-The synthesis figures come from sources b76bb5c, the register block's and the port's from b76bb5c and 5aacfab, the counter block's from 4cd5b1c and the engines' from 3383e53.
+The synthesis figures come from sources b76bb5c, the register block's from d6435c9, the port's from 5aacfab, the counter block's from 4cd5b1c and the engines' from 3383e53.
 The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
 
 .. list-table::
@@ -749,7 +749,7 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
      - bank 3.602 (``wbuf_rd_*``)
    * - Counter read
      - -0.123 (``paddr`` to ``read_q``, the whole crossing)
-     - registers 0.367 (``umon_read_slot``), 1.043 (``umon_read_data`` back in)
+     - registers 0.547 (``umon_read_slot``), 0.860 (``umon_read_data`` back in)
      - counter block 0.165 (``umon_read_*``)
    * - Wake levels and grant
      - no row
@@ -757,7 +757,7 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
      - port 0.221 (``wake``), engines 5.499 (``stat_wake``), bank 0.212 (``eb_grant_ready``)
    * - Masks and quotas
      - no row
-     - registers 1.454 (``cfg_mask``), 1.144 (``cfg_quota``)
+     - registers 1.410 (``cfg_mask``), 1.230 (``cfg_quota``)
      - bank 0.156 (``cfg_mask``), 0.129 (``cfg_quota``)
    * - Monitor update
      - no row
@@ -789,7 +789,7 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
      - eviction buffer not run, bank 2.696 (``eb_data_ready``)
    * - Engine commands and slot clears
      - -0.647 (APB inputs to the engines and the counter block)
-     - registers 0.660 (``ctl_lock_*``), 0.530 (``ctl_maint_*``), 0.479 (``umon_bind_write``)
+     - registers 0.673 (``ctl_lock_*``), 0.738 (``ctl_maint_*``), 0.598 (``umon_bind_write``)
      - engines not measured, counter block 1.299 (``umon_bind_write``)
 
 Budgets

@@ -2481,16 +2481,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 326479b
    * - regs
      - default
-     - 34,452
-     - 0.467
-     - -0.286
-     - 0.301
-     - 0.273
-     - 0.191
+     - 35,296
+     - 0.469
+     - 0.547
+     - 0.269
+     - 0.870
+     - 0.187
      - 0
      - 0
      - proved (exit 0)
-     - b76bb5c
+     - d6435c9
    * - umon_ctr
      - default
      - 50,297
@@ -2602,7 +2602,6 @@ The RTL of alloc, umon_atd, umon_ctr and engines and of the packages and wrapper
 The constraints of engines differ from the final ones at ``stat_dres`` only, which the final split gives 0.45 of the cycle in place of 0.32.
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 Rows marked as earlier runs come from the runs described below, whose port delays still counted from the clock port.
-The regs row is the run before the last change of the constraints, and it fails.
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
@@ -2620,7 +2619,7 @@ Units that needed more than two runs:
 * bank met every criterion on its first run at 16 ways and 8 sets, on a die of 3,000 um whose macro column is 2,689 um tall.
 * port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
 * regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
-* regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals.
+* regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs meets every criterion (+0.547 ns slow setup, sources d6435c9).
 * evict failed global routing with its macros in a block at the middle of the die, then routed with 8,088 DRC violations at pins placed one track apart on a die edge too short for its 7,163 ports, and then met every criterion on a 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
 * bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup by -1.361 ns (slow) from the eviction buffer's promise of a free entry, then by -1.027 ns from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and by -1.174 ns on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
 * port and engines were first laid out with the decision result at half of the cycle, where both met every criterion (port +0.191 ns slow setup, engines +0.459 ns). The split of 0.68 and 0.32 leaves their queues the last 0.32 of the cycle, and static timing of their synthesized netlists gave +1.29 ns and +1.36 ns on it at ideal clocks, without wires. Laid out again under the final constraints, engines meets, and port misses setup at the slow corner by 0.050 ns from ``dres`` into the write collector's free mask (``u_wcol.free_mask``). A further run with the split at 0.67 and 0.33 gave the port -0.062 ns setup and -0.150 ns hold at the slow corner, the bank +0.016 ns and the engines +0.473 ns, so the constraints kept 0.68. The port then failed ``make pnr``.
