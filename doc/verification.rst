@@ -36,7 +36,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR, and EXOKAY answers. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
@@ -489,7 +489,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_maint_ops``
      - default
      - 50
-     - every operation and scope against dirty, clean, locked, locked dirty and absent lines and another partition's line in the same sets, in model order
+     - every operation and scope against dirty, clean, locked, locked dirty and absent lines and another partition's line in the same sets, in model order. Each combination of operation and scope takes its own tag, and the test requires its four present lines to be held by the combination's partition and the absent line to be absent before the command
    * - ``top_maint_traffic``
      - default
      - 51
@@ -616,7 +616,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_scrub_idle``
      - default
      - 64
-     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY
+     - one patrol without port traffic correcting, invalidating and logging planted errors in patrol order, and SCRUB_BUSY. The correctable tag error is in way 0 of set 0 of bank 1 (bank 0 at one bank), so that it is the event the log captures, the uncorrectable tag error in set 0 of bank 2 (set 1 of the last bank below three banks, so that it never shares a set with the first), the correctable data error in way 3 of set 0 of bank 0, and the uncorrectable data error in the last way of the last set of the last bank
    * - ``top_scrub_traffic``
      - default
      - 65
@@ -629,10 +629,10 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - default
      - 66
      - single tag and data errors under random traffic and double errors in lines that are only read, with no data lost and no downstream, fatal or partition error
-   * - ``top_array_map_b2s4``, ``top_ecc_data_b2s4``, ``top_ecc_tag_b2s4``, ``top_dr8_poison_round_trip_b2s4``, ``top_tag_stuck_b2s4``, ``top_scrub_traffic_b2s4``, ``top_ecc_traffic_b2s4``
+   * - ``top_array_map_b2s4``, ``top_ecc_data_b2s4``, ``top_ecc_tag_b2s4``, ``top_dr8_poison_round_trip_b2s4``, ``top_tag_stuck_b2s4``, ``top_scrub_idle_b2s4``, ``top_scrub_traffic_b2s4``, ``top_ecc_traffic_b2s4``
      - b2s4
      - 401 to 408
-     - the tests of the same names without the suffix, in the build whose tag array is built from flops. Where a test names a set or way past this build, it takes the set of its line, and for an invalid way the highest way of the build. ``top_scrub_traffic`` and ``top_ecc_traffic`` keep their lines apart in a build whose sets do not fill a 4 KiB page by placing the quiet or read-only lines in the last set and keeping every burst inside one line
+     - the tests of the same names without the suffix, in the build whose tag array is built from flops. Where a test names a set or way past this build, it takes the set of its line, and for an invalid way the highest way of the build. ``top_scrub_traffic`` and ``top_ecc_traffic`` keep their lines apart in a build whose sets do not fill a 4 KiB page by placing the quiet or read-only lines in the last set and keeping every burst inside one line. ``top_scrub_idle`` places its errors from the build's banks and sets (see its entry)
    * - ``top_dr6_tag_flip_fills_pending``
      - m4
      - 67
@@ -640,7 +640,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_poison_merge``
      - default
      - 301
-     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write; the error log is not compared for the merge itself, which the specification leaves open
+     - partial writes into a word that the poison table marks while the line's fill is out (a partial write miss, a partial write merged behind a write miss, a write behind a read miss) answer SLVERR on B, and the word stays poisoned until a whole-word write. The model is told of the table's mark and holds the installs while the fill is out, so it predicts the responses and the error log, which is read over APB after each case from a cleared log: nothing for a write merged into the miss, and an uncorrectable data error at the installed line's way for the write that waits behind the read. The reads and byte writes of the word after the merge are compared with the model's log in the same way
    * - ``top_poison_merge_min``
      - min
      - 302
@@ -803,6 +803,21 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - min
      - 414
      - ``top_partial_write_pairs``
+   * - ``top_fill_same_set``
+     - default
+     - 419
+     - Bursts that meet a fill of their own set, in model order, in a set full of dirty lines with fills answered in 300 cycles. A partial write misses on X, and while its fill is out port 2 sends with one ID a burst of two lines whose first line misses in the same set, a hit on the oldest line of the set and a read of X, which merges into X's miss, while port 3 hits a third line of the set with another ID. The test requires every one of these bursts to be accepted at least 100 cycles before X's data returns. The hits come before X's fill pass and move its victim, so the model holds the installs until the fills and takes the hits first. The responses and data of every burst (those of one ID in AR order), the write-backs of the victims and the set read back afterwards are compared with the model
+   * - ``top_fill_same_set_b2s4``
+     - b2s4
+     - 420
+     - ``top_fill_same_set``, then a write burst from line L to the next line of L's set (nine lines, partial strobes in each), with its W beats held before that line until the fill of L has installed L and evicted that very line and its write-back has its B. The later line request must miss on the line its own burst evicted (one write-back and then one fill of it), and the response, the downstream traffic and the nine lines read back are compared with the model, which installs the earlier misses before that line request. The default build has too many sets for one burst to reach a set twice, and the test skips this part there
+     - default
+     - 417
+     - Ports 1 to 4 keep bank 0 full of read misses of partition 0, each with up to twice ``MSHRS_PER_BANK`` reads open, while port 0 sends 64 misses of partition 1 into the same bank one at a time, reads and one-beat partial writes in turn. Its first 32 bursts follow each other back to back, so that port 0 always has a request waiting, and the last 32 are sent 0 to 7 cycles after a fill of bank 0 returns on the master port. The partitions own disjoint halves of the ways, and fills are answered in 300 cycles. The test runs three phases, at the reset weights, at weight 4 for ports 1 to 4, and at weight 15 for them. Each wait of port 0 (AR handshake to the first R beat, AW handshake to B) must stay within the bound on a burst's wait that the reservation of freed entries brings, LINE + L x UNIT with L = 1, which the test computes from the build, the weights and the longest downstream answer that it sees on the master port. The fills of bank 0 sent after port 0's handshake and ahead of its own fill must number at most the weights of the other sources (one round before its request reaches the bank), plus the 5 units that the sources ahead of it in the wait order may take, plus one fill allocated before the handshake. The data is checked by the scoreboard, the downstream traffic against the model, and every seventh line of port 0 is read back in model order. The number of times a request is refused is not visible at the ports, and the fills sent ahead of it stand for it. On the design before the reservation change it measured, in 129,896 cycles: at the reset weights a longest wait of 595 cycles for a read and 571 for a write, with at most 8 fills ahead (11 allowed). At weight 4, 1,593 and 1,230 cycles, with up to 68 fills ahead of one read and 11 of the 64 bursts past the 23 allowed, so the test fails. At weight 15, 986 and 937 cycles, with at most 42 fills ahead (67 allowed). The cycle bound, between 3.9 and 6.8 million cycles, was never approached
+   * - ``top_progress_starvation_m4``
+     - m4
+     - 418
+     - ``top_progress_starvation`` at 4 MSHRs per bank. On the design before the reservation change it measured at the reset weights a longest wait of 952 cycles for a read and 634 for a write with at most 9 fills ahead (11 allowed), and at weight 4, 1,585 and 1,250 cycles with at most 19 (23 allowed). At weight 15 the progress checker ended the run in cycle 130,949 (``write_within_bound``), with a write of port 0 open for 7,305 counted cycles against its bound of 7,304 (L = 1, M = 310)
 
 Cover point tests at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1662,6 +1677,14 @@ Harnesses
      - as ``pipe``, with the checks of ``pipe`` left out
      - Every outcome at D for a port belongs to a request of that port taken at A in an earlier cycle, and the request at D is the oldest of them. A reject of the port drops its younger requests and the one taken at A in the same cycle, and at most three requests of a port are in T to D. The model is the one of ``sbk_bank_req_sva``, kept for all five ports.
      - BMC (abc bmc3), depth 8 from reset
+   * - ``fair.alloc``, ``fair.eb``
+     - ``sbk_bank_rsv`` with a model of stage D and of the frees
+     - While the tracked source (any one of the seven) waits and is not suspended, the units taken by other sources that it competes for, added to the sources whose records are older than its own, never exceed 6 (5 for ``fair.alloc`` in practice, since the fill passes take no MSHR). It competes for MSHRs while it waits for one or for its quota with the quota free, for its partition's quota units, and for buffer entries. The first of an order is never refused a unit of its order that is free.
+     - abc pdr, unbounded
+   * - ``fair.arb``
+     - ``sbk_bank_arb``
+     - While the tracked round-robin source stays valid, the other round-robin sources get at most the sum of their weights in grants before it is granted, with fill and correction passes at most every other cycle.
+     - abc pdr, unbounded, weights fixed at 0 to 3
    * - ``data.word0`` to ``data.word7``
      - ``sbk_bank_data`` with the RAM wrapper and the SECDED codecs
      - Every read of one row of the data array, by a read, a merge, a correction, a scrub, a clean, a victim read or a relocation, returns at E the stored form of the last data that the operations issued at D wrote to one word of that row (its check bits from the code table, XORed with the poison pattern when the word is poisoned). The word is the one that the task's number names. A read response and a victim line carry the decode of that word, and a poisoned word raises the error flag of its beat.
@@ -1690,6 +1713,12 @@ With a fixed part of 4 the write assertion fails in step 9, where a write accept
 Each other burst and the tracked burst itself can take up to K cycles of the one answer per cycle, and a burst accepted later can still go first, because a read goes ahead of a write at the queue and the R and B channels pick among IDs.
 A first version counted only the bursts open at the handshake, and the proof showed a write overtaken that way at step 11.
 The ordering properties of ``port`` are not asserted in this task, because ``port.ci`` proves them with a free bank model.
+
+The ``fair`` harness decides one request of any source at D in any cycle, against an abstract bank of 3 MSHRs, two partitions with a quota of 2 each, or 2 buffer entries, with the reject order of the bank's decision.
+A refused source offers the same request again, as its queue rewinds to it, and any source may be refused for a line wait instead.
+The quota wake levels are free inputs, and in ``fair.eb`` the engine may take an entry in a cycle with no outcome, once per visit at D, after which it is accepted (a preload that no commit makes choose again).
+The two parts give the order bound of the specification (section Fairness and progress): once first, a source takes the next unit freed, and it reaches D within one arbiter round while it stays valid.
+The buffer's ownership across banks is not in the harness, and is checked in simulation by the eviction buffer checker.
 
 The ``pipe`` harness leaves out the reset sweep, so the tag and LRU arrays hold any contents when the first request arrives, including codes with tag errors.
 A bounded run from there covers every state of the arrays, and the depth bounds only the pipeline history.
@@ -2174,39 +2203,10 @@ A later burst of another ID can be answered first, and the bound does not count 
 
 A burst is given LINE + L x UNIT cycles, where L counts the line requests of the burst and of every read and write burst of its port that is still open when it is accepted.
 A burst makes one line request per line for INCR, one per beat for FIXED, and at most one more than its lines for WRAP.
-The terms are computed in the checker from the build parameters and two measured values.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 38 50
-
-   * - Term
-     - Value
-     - Reason
-   * - M
-     - the longest downstream answer so far, from the first cycle of ARVALID or AWVALID to the last R beat or the B, open transactions included
-     - the memory's own time, taken as it is seen, so the bound applies at every latency setting of the harness
-   * - W
-     - the sum of the six round-robin weights, the largest since reset (6 after reset)
-     - the grants that other sources can take in one round
-   * - ROUND
-     - 4 (W + ``MSHRS_PER_BANK`` + 2)
-     - Between two grants to one source the arbiter grants every other round-robin source at most its weight, every waiting fill pass and both correction slots. A grant keeps A for at most 4 cycles (the tag write at D, and a set or data array hold of up to two cycles).
-   * - MISS
-     - 2 M + ``EB_ENTRIES`` x ``BEATS_PER_LINE`` + ``MAX_TARGETS`` + ROUND
-     - A request that needs an MSHR or an eviction buffer entry waits for the buffer to write out one entry (at most 64 W beats ahead of it and one answer), for a fill, for the entry's targets and for its fill pass.
-   * - LINE
-     - 8 + ROUND + 6 MISS
-     - the hit latency, one round, and one miss for each of the six round-robin sources that can take a freed MSHR or buffer entry ahead of the burst
-   * - UNIT
-     - ROUND + MISS + ``BEATS_PER_LINE``
-     - every line request ahead of the burst at its port: one round, one miss and its beats on R
-
-At the proof build (4 MSHRs per bank) with weights of 1 and M = 20 cycles, ROUND is 48, MISS 160, LINE 1016 and UNIT 212, so a burst of one line alone at its port is given 1228 cycles.
-At the default build (16 MSHRs per bank) the same settings give ROUND 96, MISS 208, LINE 1352 and UNIT 308.
-The derivation assumes that a source blocked on a full MSHR file, a quota or a full eviction buffer takes a freed entry after at most six misses.
-The arbiter does not ensure it, because the level wake lets any eligible source take a freed entry, so the bound is checked in simulation and not proved.
-Every top-level test prints, for each port that accepted a burst, the oldest burst age of the run, the least margin to its bound and M (``progress:`` lines in the test log).
+The terms are those of the specification (section Fairness and progress), computed in the checker from the build parameters, the largest sum of the six round-robin weights since reset (6 after reset) and M, the longest downstream answer so far, open transactions included.
+They rest on the banks' wait orders and the buffer's ownership, not on who wins the arbitration.
+At the default build with weights of 1 and M = 60 cycles a burst of one line alone at its port is given 2,161,484 cycles, and 197,964 at the proof build.
+Every top-level test prints, for each port that accepted a burst, the oldest burst age of the run, the least margin to its bound, M and the bound of one line alone (``progress:`` lines in the test log).
 
 The change of ``b_completion_dropped`` (see `Deliberate test bugs`_), applied to a copy of ``rtl/`` and never to the design, was run with ``make test-top_smoke_b2s4 RTL=<copy> BUILD=<folder>``.
 ``write_within_bound`` failed in cycle 1593 on a write burst of port 0, which had waited 1285 counted cycles against a bound of 1284 (L = 1, M = 24), and the run stopped there.
@@ -2244,7 +2244,7 @@ Not proved
 
 * Invariant 4 (data read equals the last data written) is proved for every word of a row at the data unit of one bank, to depth 9 by ``make formal-full`` and, for words 1 to 7, only to depth 7 by ``make formal``, so in CI a merge or a relocation ahead of a read is covered for word 0 alone. The bank control's part (which row an operation reads and writes, and the set holds) rests on the assertions listed for ``data``, and the end to end check is the scoreboard against the reference model in every top-level test.
 * The data array starts from any contents in the ``data`` tasks, but no error is injected into the tracked word after its first write, so single-bit errors and their corrections are not covered there.
-* The progress bound is proved only for one port, with a bank model that takes every request at once, never rejects and answers within two cycles, for bursts of one beat and to depth 14 (``port.progress``). The progress of the banks themselves (arbiter, MSHRs, eviction buffer and downstream master) is checked only in simulation by ``sbk_progress_sva``, whose bound rests on an assumption about freed MSHRs and buffer entries that the design does not ensure (see `Progress bound at the top level`_).
+* The progress bound is proved only in parts: for one port with a bank model that takes every request at once (``port.progress``), and for a bank's wait order and arbiter with abstract frees (``fair.alloc``, ``fair.eb``, ``fair.arb``). The buffer's ownership across banks, the downstream master and the composition of the parts into the cycle bound are checked only in simulation by ``sbk_progress_sva`` and the eviction buffer checker.
 * The step of invariants 1 to 3 at stage D (``pipe``) and the order of a port's responses (``port``) are bounded proofs, to depths 7 and 8 in ``make formal`` and to depths 8 and 9 in ``make formal-full``, where ``pipe`` also assumes that a fill pass leaving D never hits its line. No unbounded proof of either has finished (see Harnesses).
 * The bank's answers to a port in issue order are proved only to depth 8 (``order.ci``), on the pipeline harness and under its assumptions. The responses owed to a port, and the bank field and way field of a request, which ``port`` and ``pipe`` assume, are checked by ``sbk_port_rsp_sva``, ``sbk_bank_req_sva`` and ``sbk_bank_way_sva`` in simulation only. That every accepted request is answered at least once is not asserted.
 * The ``pipe`` proof covers the step of invariants 1 and 2 at stage D. The base (the reset sweep clears every set) and the link between the miss entries and the array (a fill's line is never already in the array) rest on simulation: ``sbk_tag_array_sva`` checks every row as it is written, and the bank checker checks the fill pass.
@@ -2328,6 +2328,7 @@ The figures below come from the coverage step of one ``.ci/run`` on a clean clon
 All 112 harness tests of the two builds passed, and the summary passed.
 Both figures are above the 90% target, and 181 of the 194 cover points were reached. The other 13 are listed under `Cover points not reached`_, from which two points that this run reached (``cp_eb_full_relocation``, ``cp_poison_entry_updated``) were then taken off.
 The three maintenance cases against a locked line that earlier runs missed (the covergroup's sampling recorded every bank's instance as the last bank) are reached since the sampling was changed.
+CLEAN_INVALIDATE by partition against a dirty line was still missed, because of the stimulus and not the sampling. ``top_maint_ops`` placed the five lines of each combination of operation and scope on consecutive lines from one tag, so the last lines of a combination reached the set of the next one's first. The dirty line of the partition case was the clean line of the set-and-way case before it, which that case had read back for its own partition, and the write left its owner unchanged, so the partition command did not act on it. A run of ``top_maint_ops`` alone in the default coverage build (seed 50, the Verilator build of ``make coverage-build COV_BUILDS=default``) recorded 35 of the 36 bins of ``operation_scope_line`` before the test gave each combination its own tag, and all 36 after it. The full ``make coverage`` run has not been repeated since.
 The coverage builds took 2,421 s of wall clock in that run at a lowered priority beside the tests, and the runs and the summary 323 s.
 The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their compile time and were not run with coverage.
 
@@ -2658,9 +2659,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave`` and ``top_banks_random`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests other than ``top_scrub_idle`` also run there. The other directed, monitor and allocation tests run at one and four banks only.
-   * - patrol scrub with no traffic in the b2s4 build
-     - ``top_scrub_idle`` places its errors in four banks and relies on the patrol order of that placement, so it runs at four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
    * - layout of the bank on the final RTL, and of the front end, the eviction buffer and the registers under the unit clock reference
@@ -2676,6 +2675,6 @@ Known weaknesses
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
-* The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. No test in model order checks a burst that waits for a fill of its own set.
+* The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
-* ``top_poison_merge`` does not compare the error log for the merged write itself, and ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
+* ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
