@@ -759,7 +759,7 @@ Those registers have not been added.
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
 A unit that has not been laid out under the unit clock reference is marked as not run.
-The synthesis figures come from sources b76bb5c, the register block's from d6435c9, the port's from 5aacfab, the counter block's from 4cd5b1c and the engines' from 3383e53.
+The synthesis figures come from sources b76bb5c, the register block's from d6435c9, the front end's from b76bb5c, the port's from 5aacfab, the counter block's from 4cd5b1c and the engines' from 3383e53.
 The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
 
 .. list-table::
@@ -773,11 +773,11 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
    * - Arbitration
      - -0.382 (port queue to tag array address)
      - port 0.221 (``queue_valid``), engines not measured
-     - front end not run, bank 0.130 (``req_valid``)
+     - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.130 (``req_valid``)
    * - Responses
      - -3.213 (bank), -3.300 (eviction buffer), both into the port's read return buffer
      - bank 0.756 (``rsp_valid``), eviction buffer not run
-     - front end not run, port 0.314 (``port_rsp``)
+     - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.314 (``port_rsp``)
    * - Write buffer read
      - no row
      - port 3.961 (``wbuf_*``)
@@ -797,7 +797,7 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
    * - Monitor update
      - no row
      - bank 0.275 (``xmon_commit``, at the earlier split of 0.7)
-     - front end not run
+     - front end 0.289 (``xmon_commit``, ``xmon_c_*``)
    * - Decision result
      - -1.472 (bank MSHR state to a port's queue)
      - bank 0.129 (``stat_dres``, at the earlier split of 0.68)

@@ -2518,16 +2518,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 3383e53
    * - frontend
      - default
-     - 42,258
-     - 0.421
-     - 0.039
-     - 0.464
-     - 1.063
-     - 0.197
+     - 51,432
+     - 0.508
+     - 0.111
+     - 0.524
+     - 1.085
+     - 0.195
      - 0
      - 0
      - proved (exit 0)
-     - earlier run, ports counted from the clock port
+     - b76bb5c
    * - port
      - default
      - 81,167
@@ -2619,6 +2619,7 @@ Units that needed more than two runs:
 * umon_ctr missed by -0.069 ns on its first run on the current RTL (``umon_read_slot`` to ``umon_read_data``) and met once its ports were left without port buffers. Under the reference at its own register it missed by 0.031 ns on the same path at the split of 0.55 and 0.8. The register block now sends the slot and counter straight from its word table, without the compare of the block address, and the split moved to 0.53 and 0.81, which gave +0.165 ns.
 * bank met every criterion on its first run at 16 ways and 8 sets, on a die of 3,000 um whose macro column is 2,689 um tall.
 * port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
+* frontend met every criterion (+0.111 ns slow setup) on its first run under the unit clock reference, with the monitor's registered answer.
 * regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
 * regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs meets every criterion (+0.547 ns slow setup, sources d6435c9).
 * evict failed global routing with its macros in a block at the middle of the die, then routed with 8,088 DRC violations at pins placed one track apart on a die edge too short for its 7,163 ports, and then met every criterion on a 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
@@ -2662,8 +2663,8 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
-   * - layout of the bank on the final RTL, and of the front end, the eviction buffer and the registers under the unit clock reference
-     - The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it was run once, before the exclusive monitor's answer was registered. The other three units were not laid out again in the time available, so their rows in the table of section Layout come from runs whose port delays counted from the clock port.
+   * - layout of the bank, the port, the engines and the eviction buffer on the final RTL
+     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the RTL of these four units after their last runs, and no unit was laid out again after it. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered.
 
 Known weaknesses
 ----------------
