@@ -100,7 +100,7 @@ In the last `.ci/run` on a clean clone of the main branch (sources f417880), eve
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | not met at the default build: -0.314 ns inside a bank's miss entries, from one entry's state (`u_mshr.g_entry[0].u_entry.state_q`) to another entry's partial-word mask (`partial_q`); ports +0.178 ns in and +0.525 ns out, and the eviction buffer's write-done path and `pwrite` to `prdata` no longer lead. Met with 0.007 ns to spare at the smallest build | `make synth` (sources b76bb5c), `make pnr-top-synth` (sources b76bb5c) |
 | Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.584 ns at the default build (from a bank's D stage into the eviction buffer), -2.586 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` (sources b76bb5c) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); port, bank and eviction buffer not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer (timing, routing and DRC) and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); port, bank and eviction buffer not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit but the eviction buffer, the bank's 248,319 cells included; the eviction buffer's last run (sources d6435c9) ended without an answer (exit 2, see Known issues) | `make pnr` |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (485,688 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources b76bb5c) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 98.6% of lines, 99.0% of branches | `make coverage` |
