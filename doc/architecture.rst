@@ -758,7 +758,7 @@ Those registers have not been added.
 
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The synthesis figures come from sources b76bb5c, the register block's from d6435c9, the front end's from b76bb5c, the port's from 5aacfab, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from d6435c9.
+The synthesis figures come from sources b76bb5c, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from d6435c9.
 The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
 
 .. list-table::
@@ -771,15 +771,15 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
      - Layout, receiving unit (ns)
    * - Arbitration
      - -0.382 (port queue to tag array address)
-     - port 0.221 (``queue_valid``), engines 0.720 (``engine_q_valid``)
+     - port 0.394 (``queue_valid``), engines 0.720 (``engine_q_valid``)
      - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.130 (``req_valid``)
    * - Responses
      - -3.213 (bank), -3.300 (eviction buffer), both into the port's read return buffer
      - bank 0.756 (``rsp_valid``), eviction buffer 0.484 (``wdone_*``)
-     - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.314 (``port_rsp``)
+     - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.457 (``port_rsp``)
    * - Write buffer read
      - no row
-     - port 3.961 (``wbuf_*``)
+     - port 2.542 (``wbuf_*``)
      - bank 3.602 (``wbuf_rd_*``)
    * - Counter read
      - -0.123 (``paddr`` to ``read_q``, the whole crossing)
@@ -788,7 +788,7 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
    * - Wake levels and grant
      - no row
      - bank 0.212 (``stat_wake``), eviction buffer 0.675 (``eb_grant_ready``)
-     - port 0.221 (``wake``), engines 5.141 (``stat_wake``), bank 0.212 (``eb_grant_ready``)
+     - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.212 (``eb_grant_ready``)
    * - Masks and quotas
      - no row
      - registers 1.410 (``cfg_mask``), 1.230 (``cfg_quota``)
@@ -800,7 +800,7 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
    * - Decision result
      - -1.472 (bank MSHR state to a port's queue)
      - bank 0.129 (``stat_dres``, at the earlier split of 0.68)
-     - port 1.574 (``dres``), engines 2.318 (``stat_dres``)
+     - port 1.987 (``dres``), engines 2.318 (``stat_dres``)
    * - Victim allocation
      - -3.584 (bank D to the eviction buffer, any crossing)
      - bank 0.058 (``eb_alloc``)

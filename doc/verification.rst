@@ -2530,16 +2530,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - b76bb5c
    * - port
      - default
-     - 81,167
-     - 1.991
-     - 0.221
-     - 0.448
-     - 1.100
-     - 0.185
+     - 81,472
+     - 1.977
+     - 0.394
+     - 0.338
+     - 1.213
+     - 0.146
      - 0
      - 0
      - proved (exit 0)
-     - 5aacfab
+     - a3fb13e
    * - evict
      - default
      - 76,574
@@ -2599,7 +2599,7 @@ The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
 The last column gives the sources of each run.
-The RTL of alloc, umon_atd, umon_ctr, regs and frontend and of the packages and wrappers they use is the same in those sources as in the final ones, and engines ran on the final sources.
+The RTL of alloc, umon_atd, umon_ctr, regs and frontend and of the packages and wrappers they use is the same in those sources as in the final ones, and engines and port ran on the final sources.
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
@@ -2618,7 +2618,7 @@ Units that needed more than two runs:
 * bank met every criterion on its first run at 16 ways and 8 sets, on a die of 3,000 um whose macro column is 2,689 um tall.
 * port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
 * frontend met every criterion (+0.111 ns slow setup) on its first run under the unit clock reference, with the monitor's registered answer.
-* engines met every criterion (+0.582 ns slow setup) on the final sources, with the wait order.
+* engines met every criterion (+0.582 ns slow setup) on the final sources, with the wait order, and so did port (+0.394 ns).
 * evict met timing, routing and DRC under the unit clock reference on sources d6435c9 (+0.289 ns slow setup), with its write-done pick a cycle ahead, but the equivalence checker ended without an answer (exit 2): it found no relation for 2,066 registers of the RTL and compared 2,472 points that rest on registers without a partner only in part. A run with the reset named to the checker, or with ``golden_x: dont_care``, was not tried, so evict fails ``make pnr``.
 * regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
 * regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs meets every criterion (+0.547 ns slow setup, sources d6435c9).
@@ -2663,8 +2663,8 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
-   * - layout of the bank, the port and the eviction buffer on the final RTL
-     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the RTL of these three units after their last runs. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered.
+   * - layout of the bank and the eviction buffer on the final RTL
+     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the RTL of these two units after their last runs. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered.
 
 Known weaknesses
 ----------------

@@ -100,7 +100,7 @@ In the last `.ci/run` on a clean clone of the main branch (sources f417880), eve
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | not met at the default build: -0.314 ns inside a bank's miss entries, from one entry's state (`u_mshr.g_entry[0].u_entry.state_q`) to another entry's partial-word mask (`partial_q`); ports +0.178 ns in and +0.525 ns out, and the eviction buffer's write-done path and `pwrite` to `prdata` no longer lead. Met with 0.007 ns to spare at the smallest build | `make synth` (sources b76bb5c), `make pnr-top-synth` (sources b76bb5c) |
 | Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.584 ns at the default build (from a bank's D stage into the eviction buffer), -2.586 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` (sources b76bb5c) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer (timing, routing and DRC) and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); port, bank and eviction buffer not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer (timing, routing and DRC) and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); bank and eviction buffer not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit but the eviction buffer, the bank's 248,319 cells included; the eviction buffer's last run (sources d6435c9) ended without an answer (exit 2, see Known issues) | `make pnr` |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (485,688 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources b76bb5c) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 98.6% of lines, 99.0% of branches | `make coverage` |
@@ -118,7 +118,7 @@ No test of `make test` is known to fail.
 | Item | State and reason |
 | --- | --- |
 | Clock at the top level | The layout estimate of `make synth` at the default build (sources b76bb5c, before the wait order of the miss entries was merged in 57d24e6, 1,248,836 cells, 335 macros) misses 96 MHz by 0.314 ns on a path inside a bank's miss entries, from one entry's state register to another entry's partial-word mask, 49 gate levels deep. The bank's own layout at 16 ways, 8 sets and 16 miss entries met on the RTL before the last merges (+0.058 ns), and its synthesis had estimated that path at -0.114 ns, so the top level's estimate is the more pessimistic one. No change to the miss entries' RTL was made for it. The synthesis timing report before repair misses by up to 3.584 ns at that build (bank D stage into the eviction buffer -3.584, the eviction buffer's write-done into a port's read return buffer -3.300, exclusive monitor -2.841 ns) and by 2.586 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the port, the bank and the eviction buffer after their last runs, and none of them was laid out on that RTL. The engines, which it also changed, meet on it. The eviction buffer met timing, routing and DRC on sources d6435c9 (+0.289 ns slow setup), but its equivalence proof ended without an answer (exit 2) after its write-done pick moved a cycle ahead, so it fails `make pnr`. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank and the eviction buffer after their last runs, and neither was laid out on that RTL. The engines and the port, which it also changed, meet on it. The eviction buffer met timing, routing and DRC on sources d6435c9 (+0.289 ns slow setup), but its equivalence proof ended without an answer (exit 2) after its write-done pick moved a cycle ahead, so it fails `make pnr`. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. With the port, pipeline and order proofs on abc bmc3, `make formal` took 418 s at two proofs at a time on the shared machine (load average about 9, 686 s of processor time) and 1,344 s at a load average of about 27, against 1,423 s before on an idle machine at eight at a time. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
 | CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources b2db2b3 `.ci/run` took 2,163 s (36 minutes) on an idle 8-core machine, with `make test` at 1,527 s (9,772 s of CPU), the coverage builds at 1,871 s, `make formal` at 1,423 s and lint at 1,322 s at the lowest priority. Since then 11 long monitor and allocation tests have left `make test` for `make test-long`, six of them still running in CI in the coverage run, which takes about 3,200 s of CPU off `make test`, and lint runs at the normal priority (167 s of wall clock and 292 s of CPU at two jobs on the shared machine). A whole run has not been timed since. From the CPU seconds of every step, a 2-core machine would take 127 to 134 minutes, above the 120-minute limit, before the 12 proofs that were not measured (test plan, section CI time) |
