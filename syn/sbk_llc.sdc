@@ -106,16 +106,27 @@ set top_ports [concat $axi_slave_inputs $axi_slave_outputs $master_inputs $maste
 set unit_inputs [sbk_without [all_inputs] $top_ports]
 set unit_outputs [sbk_without [all_outputs] $top_ports]
 
-# neighbour clock of a unit with macros
+# unit clock reference
 # The block's clock tree is balanced to the SRAM macros' clock pins, which puts every register of
-# the block about 2 ns after the clock port at the slow corner. A unit with macros laid out alone
-# gets the same insertion delay from its own tree, so its neighbours are taken to launch and
-# capture when the clock reaches its own registers. Its port delays then count from the clock's
-# arrival at one of its registers (UNIT_CLOCK_REFERENCE names the cell), at each corner, and from
-# the ideal edge before the tree is built.
+# the block about 2 ns after the clock port at the slow corner. A unit laid out alone builds its
+# own tree, whose insertion delay differs from unit to unit, so the port delays of every unit
+# count from the clock's arrival at one of its own registers (UNIT_CLOCK_REFERENCE names the cell)
+# at each corner. Both ends of a boundary then refer to the same edge, the one that reaches the
+# registers of the block. Before the tree is built the reference is the ideal edge.
 set unit_reference {}
 if {[info exists ::env(UNIT_CLOCK_REFERENCE)] && $::env(UNIT_CLOCK_REFERENCE) ne ""} {
-  set unit_reference [get_pins -of_objects [get_cells $::env(UNIT_CLOCK_REFERENCE)] -filter "name == CLK"]
+  set candidates {}
+  foreach cell [get_cells -quiet $::env(UNIT_CLOCK_REFERENCE)] {
+    set pins [get_pins -quiet -of_objects $cell -filter "name == CLK"]
+    if {[llength $pins] == 1} {
+      lappend candidates [list [get_full_name $cell] $pins]
+    }
+  }
+  if {[llength $candidates] == 0} {
+    error "no register matches UNIT_CLOCK_REFERENCE $::env(UNIT_CLOCK_REFERENCE)"
+  }
+  # the first match by name, so that every stage takes the same register
+  set unit_reference [lindex [lsort -index 0 $candidates] 0 1]
 }
 
 set unit_share 0.5
@@ -125,7 +136,7 @@ sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs $unit_re
 # In a unit laid out alone, rst_n arrives through the upper levels of the block's reset tree,
 # which are given 1.5 ns on top of the block's own input delay.
 if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
-  sbk_delay input 2.5 0.3 $reset_input
+  sbk_delay input 2.5 0.3 $reset_input $unit_reference
 }
 
 # Unit ports whose split differs, as name patterns with the input and the output share. Each
@@ -134,9 +145,9 @@ set unit_budgets {
   {evt_perf* 0.25 0.75}
   {evt_err* 0.25 0.75}
   {perf* 0.25 0.75}
-  {umon_read_slot* 0.55 0.45}
-  {umon_read_index* 0.55 0.45}
-  {umon_read_data* 0.8 0.2}
+  {umon_read_slot* 0.53 0.47}
+  {umon_read_index* 0.53 0.47}
+  {umon_read_data* 0.81 0.19}
   {umon_bind_write* 0.55 0.45}
   {ctl_* 0.25 0.75}
   {ctl_lock_cmd* 0.55 0.45}
@@ -151,6 +162,8 @@ set unit_budgets {
   {init_done 0.25 0.75}
   {evt 0.25 0.75}
   {umon_epoch_len* 0.25 0.75}
+  {umon_alloc* 0.25 0.75}
+  {umon_epoch_irq 0.25 0.75}
   {rsp_valid 0.2 0.8}
   {rsp_rsp* 0.2 0.8}
   {bank_rsp_valid 0.2 0.8}
@@ -202,12 +215,13 @@ set unit_budgets {
   {cfg_mask* 0.25 0.75}
   {cfg_quota* 0.25 0.75}
 }
-# evt_perf, evt_err, perf, evt, init_done and umon_epoch_len: the banks, the slices, the master and
-# the register block drive them from registers, so the receiving unit sees them a clock-to-output,
-# a wire and one gate after the edge.
+# evt_perf, evt_err, perf, evt, init_done, umon_epoch_len, umon_alloc_busy, umon_alloc_err and
+# umon_epoch_irq: the banks, the slices, the master, the allocation engine and the register block
+# drive them from registers, so the receiving unit sees them a clock-to-output, a wire and one gate
+# after the edge. The status levels among them reach prdata in the access phase.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
-# one cycle. The register block decodes paddr by 0.55 of the cycle, the counter block selects the
-# counter by 0.8, and the register block captures it in the rest.
+# one cycle. The register block looks the slot and counter up from paddr by 0.53 of the cycle, the
+# counter block selects the counter by 0.81, and the register block captures it in the rest.
 # umon_bind_write and the engine command fields: the register block forms slot clears and
 # commands from the APB access in the same cycle, by 0.55 of it. The other engine settings and
 # the engines' status are registers, so they take the split of registered events.
