@@ -78,6 +78,8 @@ module sbk_bank_layout
     // eviction buffer
     input  logic                               eb_grant_ready,
     input  logic          [          EB_W-1:0] eb_grant_idx,
+    output logic                               eb_want,
+    output logic                               eb_done,
     output logic                               eb_alloc,
     output sbk_eb_alloc_t                      eb_alloc_rec,
     output logic          [   LINE_ADDR_W-1:0] eb_lookup_line,
@@ -168,6 +170,8 @@ module sbk_bank_layout
   assign eb.grant_valid  = eb_grant_ready;
   assign eb.grant_ready  = eb_grant_ready;
   assign eb.grant_idx    = eb_grant_idx;
+  assign eb_want         = eb.want;
+  assign eb_done         = eb.done;
   assign eb_alloc        = eb.alloc;
   assign eb_alloc_rec    = eb.alloc_rec;
   assign eb_lookup_line  = eb.lookup_line;

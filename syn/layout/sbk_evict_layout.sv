@@ -12,6 +12,8 @@ module sbk_evict_layout
     output logic          [NUM_BANKS-1:0]                     eb_grant_valid,
     output logic          [NUM_BANKS-1:0][          EB_W-1:0] eb_grant_idx,
     output logic          [NUM_BANKS-1:0]                     eb_grant_ready,
+    input  logic          [NUM_BANKS-1:0]                     eb_want,
+    input  logic          [NUM_BANKS-1:0]                     eb_done,
     input  logic          [NUM_BANKS-1:0]                     eb_alloc,
     input  sbk_eb_alloc_t [NUM_BANKS-1:0]                     eb_alloc_rec,
     input  logic          [NUM_BANKS-1:0][   LINE_ADDR_W-1:0] eb_lookup_line,
@@ -105,6 +107,8 @@ module sbk_evict_layout
     assign eb_grant_valid[i] = eb[i].grant_valid;
     assign eb_grant_idx[i]   = eb[i].grant_idx;
     assign eb_grant_ready[i] = eb[i].grant_ready;
+    assign eb[i].want        = eb_want[i];
+    assign eb[i].done        = eb_done[i];
     assign eb[i].alloc       = eb_alloc[i];
     assign eb[i].alloc_rec   = eb_alloc_rec[i];
     assign eb[i].lookup_line = eb_lookup_line[i];
