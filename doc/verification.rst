@@ -2559,16 +2559,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - a3fb13e
    * - evict
      - default
-     - 76,574
-     - 1.922
-     - 0.289
-     - 0.259
-     - 1.313
-     - 0.179
+     - 79,335
+     - 1.950
+     - 0.234
+     - 0.460
+     - 1.345
+     - 0.181
      - 0
      - 0
-     - exit 2
-     - d6435c9
+     - proved (exit 0)
+     - 5f19143
    * - bank
      - 16 ways, 8 sets
      - 248,319
@@ -2617,6 +2617,7 @@ The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``
 
 The last column gives the sources of each run.
 The RTL of alloc, umon_atd, umon_ctr, regs and frontend and of the packages and wrappers they use is the same in those sources as in the final ones, and engines and port ran on the final sources.
+The RTL of 5f19143 is that of the final sources (145c8d3), and its bank and eviction buffer wrappers carry the wait order's ownership signals (``eb_want``, ``eb_done``), which the wrappers of 145c8d3 lacked.
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
@@ -2636,7 +2637,8 @@ Units that needed more than two runs:
 * port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
 * frontend met every criterion (+0.111 ns slow setup) on its first run under the unit clock reference, with the monitor's registered answer.
 * engines met every criterion (+0.582 ns slow setup) on the final sources, with the wait order, and so did port (+0.394 ns).
-* evict met timing, routing and DRC under the unit clock reference on sources d6435c9 (+0.289 ns slow setup), with its write-done pick a cycle ahead, but the equivalence checker ended without an answer (exit 2): it found no relation for 2,066 registers of the RTL and compared 2,472 points that rest on registers without a partner only in part. A run with the reset named to the checker, or with ``golden_x: dont_care``, was not tried, so evict fails ``make pnr``.
+* evict met timing, routing and DRC under the unit clock reference on sources d6435c9 (+0.289 ns slow setup), with its write-done pick a cycle ahead, but the equivalence checker ended without an answer (exit 2) after 217 s of its 3,600 s limit. The wait order was merged into the working tree while that run was in layout, so the netlist came from the RTL of d6435c9 and the reference from the RTL of the wait order. The four registers of the reference without a partner were the buffer's ownership state (``owner_valid_q``, ``owner_q``, ``owner_done_q``), and its inputs ``want`` and ``done`` had no driver in the wrapper.
+* evict met every criterion on sources 5f19143 (+0.234 ns slow setup), the first run whose wrapper carries ``eb_want`` and ``eb_done``.
 * regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
 * regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs meets every criterion (+0.547 ns slow setup, sources d6435c9).
 * evict failed global routing with its macros in a block at the middle of the die, then routed with 8,088 DRC violations at pins placed one track apart on a die edge too short for its 7,163 ports, and then met every criterion on a 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
