@@ -118,7 +118,7 @@ No test of `make test` is known to fail.
 | Item | State and reason |
 | --- | --- |
 | Clock at the top level | The layout estimate of `make synth` at the default build (sources 145c8d3, 1,259,877 cells, 335 macros) meets 96 MHz with no margin. Its worst path runs inside a bank's pipeline from the D stage request register to the C stage row, 47 cells deep, with a slack of 0.000 ns. On sources b76bb5c, before the wait order was merged, the estimate missed by 0.314 ns inside a bank's miss entries, and that path no longer leads. The synthesis timing report before repair misses by up to 3.206 ns at that build (a port's read channel -3.206, exclusive monitor -2.562, response into a port's read return buffer -2.478 ns) and by 2.586 ns at the smallest build (`make pnr-top-synth`, sources b76bb5c). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. The bank presents `eb_done` from its D stage decision, and the constraints give it no split of its own, so it takes half of the cycle. The bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimates `eb_done` at -0.636 ns under that split (`make pnr-synth-bank`), and the bank has not been laid out with it. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. `make pnr` elaborates the RTL for the equivalence proof from the working tree when the proof starts, after layout, so a tree changed during a run pairs a netlist with other sources. The eviction buffer's earlier proof ended without an answer (exit 2) for that reason. The bank presents `eb_done` from its D stage decision, and the constraints give it no split of its own, so it takes half of the cycle. The bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimates `eb_done` at -0.636 ns under that split (`make pnr-synth-bank`), and the bank has not been laid out with it. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. With the port, pipeline and order proofs on abc bmc3, `make formal` took 418 s at two proofs at a time on the shared machine (load average about 9, 686 s of processor time) and 1,344 s at a load average of about 27, against 1,423 s before on an idle machine at eight at a time. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
 | CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources b2db2b3 `.ci/run` took 2,163 s (36 minutes) on an idle 8-core machine, with `make test` at 1,527 s (9,772 s of CPU), the coverage builds at 1,871 s, `make formal` at 1,423 s and lint at 1,322 s at the lowest priority. Since then 11 long monitor and allocation tests have left `make test` for `make test-long`, six of them still running in CI in the coverage run, which takes about 3,200 s of CPU off `make test`, and lint runs at the normal priority (167 s of wall clock and 292 s of CPU at two jobs on the shared machine). A whole run has not been timed since. From the CPU seconds of every step, a 2-core machine would take 127 to 134 minutes, above the 120-minute limit, before the 12 proofs that were not measured (test plan, section CI time) |
