@@ -188,6 +188,7 @@ set unit_budgets {
   {stat_wake* 0.3 0.7}
   {stat_dres* 0.55 0.45}
   {eb_alloc* 0.63 0.37}
+  {eb_done* 0.63 0.37}
   {dres* 0.55 0.45}
   {wake* 0.3 0.7}
   {req_valid 0.7 0.3}
@@ -252,6 +253,9 @@ set unit_budgets {
 # eb_alloc: the same decision, past the buffer's promise, allocates the victim's entry without a
 # register, and the buffer writes the record into that entry's registers in the last 0.37 of the
 # cycle. This split was set while the decision still waited for the monitor's hit.
+# eb_done: the decision of the bank's first waiter for a buffer entry, taken from the same D stage
+# outcome as eb_alloc, and registered by the buffer as the end of the bank's ownership with one
+# gate before its register, so it takes the split of eb_alloc.
 # eb_lookup and eb_claim: a miss looks its line up in the eviction buffer and claims the entry in
 # the same cycle. The bank drives the line from its D stage register, the buffer compares it with
 # every entry by 0.6 of the cycle, the bank forms the claim by 0.75, and the buffer registers it.
