@@ -2682,8 +2682,8 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
-   * - layout of the bank and the eviction buffer on the final RTL
-     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the RTL of these two units after their last runs. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered.
+   * - layout of the bank on the final RTL
+     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank's RTL after its last run. The eviction buffer was laid out again on the final RTL (sources 5f19143) and the bank was not. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered. Its synthesis on the final RTL estimates -0.280 ns to ``req_ready`` and -0.094 ns to ``xmon_hold`` (``make pnr-synth-bank``, sources 138d1c4).
 
 Known weaknesses
 ----------------
