@@ -48,6 +48,7 @@ the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the desig
 | Bank pipeline A T C D M E, true LRU, 8-cycle hit | built, tested |
 | 4 to 16 MSHRs per bank with read and write merging and per-partition quotas | built, tested |
 | 16-entry eviction buffer with forwarding, one AXI4 master, poison table | built, tested |
+| Wait order per bank for freed MSHRs, quota units and eviction buffer entries, with a bound on every request's wait | built, tested |
 | Way masks with shadow registers and COMMIT, victim inside the mask, bypass | built, tested |
 | SECDED on data words and tag entries, inline tag correction, data correction passes | built, tested |
 | APB4 registers, error log, interrupts | built, tested |
