@@ -87,7 +87,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In the last complete `.ci/run` on a clean clone of the main branch (sources 145c8d3), lint, all 313 tests of `make test`, the synthesis lint, every proof of `make formal`, the planted faults of every unit (38 rows, 37 killed and 1 waived) and all 116 coverage runs passed, and the coverage summary failed on one waiver whose line had moved. With the waiver corrected (c72aa1b), the summary run again on the data of that run passed. The run took 2,604 s on 8 cores, with one layout run of up to 3 cores on the machine at the same time.
+In the last `.ci/run` on a clean clone of the main branch (sources 138d1c4), every check passed: lint, all 313 tests of `make test`, the synthesis lint, coverage (116 runs), every proof of `make formal` and the planted faults of every unit (38 rows, 37 killed and 1 waived). It took 2,151 s on 8 cores with no other work on the machine.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -122,7 +122,7 @@ No test of `make test` is known to fail.
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. `make pnr` elaborates the RTL for the equivalence proof from the working tree when the proof starts, after layout, so a tree changed during a run pairs a netlist with other sources. The eviction buffer's earlier proof ended without an answer (exit 2) for that reason. The bank presents `eb_done` from its D stage decision. Under the default half-cycle split, the bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimated it at -0.636 ns. The constraints now give it the split of `eb_alloc` (0.63 of the cycle to the bank), under which the same synthesis estimates the bank at -0.280 ns, from its C stage row to `req_ready`, and -0.094 ns from the masks to `xmon_hold` (`make pnr-synth-bank`, sources 138d1c4). The bank has not been laid out on the final RTL, so these two ports are the first to look at. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. With the port, pipeline and order proofs on abc bmc3, `make formal` took 418 s at two proofs at a time on the shared machine (load average about 9, 686 s of processor time) and 1,344 s at a load average of about 27, against 1,423 s before on an idle machine at eight at a time. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
-| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources 145c8d3 `.ci/run` took 2,604 s (43 minutes) on 8 cores with a layout run of up to 3 cores beside it: `make test` 1,607 s (313 tests, 9,377 s of CPU), lint 769 s, synthesis lint 17 s, `make formal` 1,582 s, planted faults 157 s, the coverage builds 2,178 s and the coverage runs 410 s (116 runs, 2,615 s of CPU). The coverage builds and runs, which follow each other, set the length of the run. Since b2db2b3, 11 long monitor and allocation tests have left `make test` for `make test-long` (six of them still run in CI in the coverage run), lint runs at the normal priority, and the port, order and pipeline proofs run abc bmc3, but the new starvation, fairness and fill tests added 1,649 s of CPU to `make test`. From the CPU seconds of every stage, a 2-core machine would need about 130 minutes, above the 120-minute limit, so CI would not land there. A run pinned to two cores was not made |
+| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources 138d1c4 `.ci/run` took 2,151 s (36 minutes) on 8 cores: `make test` 1,254 s (313 tests, 8,048 s of CPU), lint 597 s, synthesis lint 15 s, `make formal` 1,349 s, planted faults 136 s, the coverage builds 1,796 s and the coverage runs 355 s. The coverage builds and runs, which follow each other, set the length of the run. Since b2db2b3, 11 long monitor and allocation tests have left `make test` for `make test-long` (six of them still run in CI in the coverage run), lint runs at the normal priority, and the port, order and pipeline proofs run abc bmc3, but the new starvation, fairness and fill tests added about 1,650 s of CPU to `make test`. From the CPU seconds of every stage, a 2-core machine would need about two hours, at or above the 120-minute limit, so CI may not land there. A run pinned to two cores was not made |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
