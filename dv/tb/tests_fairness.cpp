@@ -5,43 +5,13 @@
 #include <vector>
 
 #include "Vsbk_llc.h"
+#include "progress_bound.h"
 #include "sbk_llc_regs.h"
 #include "test_util.h"
 
 namespace sbk {
 
 namespace {
-
-// fixed sizes of the interface specification
-constexpr uint64_t kEvictEntries = 16;
-constexpr uint64_t kBeatsPerLine = 4;
-constexpr uint64_t kMaxTargets = 8;
-constexpr uint64_t kHitLatency = 8;
-constexpr uint64_t kSources = kNumPorts + 1;
-constexpr uint64_t kBufferSources = kNumPorts + 2;
-
-// burst bound of the interface specification (Fairness and progress, Burst bound) for a burst of
-// `units` line requests, with W the weight sum and M the longest memory answer
-uint64_t burst_bound(int num_banks, int mshrs, uint64_t weight_sum, uint64_t memory, uint64_t units) {
-  const uint64_t banks = uint64_t(num_banks), k = uint64_t(mshrs);
-  const uint64_t round = 4 * (weight_sum + k + 2);
-  const uint64_t trip = round + 8;
-  const uint64_t entry_free = kEvictEntries * kBeatsPerLine + memory + kMaxTargets;
-  const uint64_t tenure = entry_free + 2 * trip;
-  const uint64_t buffer_wait = kBufferSources * banks * tenure;
-  const uint64_t fill = k * (buffer_wait + trip);
-  const uint64_t miss = 2 * memory + banks * k + fill + kMaxTargets + trip;
-  const uint64_t alloc_wait = 2 * kSources * (miss + trip);
-  const uint64_t unit = 2 * trip + std::max(alloc_wait, buffer_wait) + 2 * miss + kBeatsPerLine;
-  const uint64_t line = kHitLatency + round;
-  return line + units * unit;
-}
-
-uint64_t weight_sum_of(uint32_t weights) {
-  uint64_t sum = 0;
-  for (int s = 0; s < int(kSources); s++) sum += std::max(1u, (weights >> (4 * s)) & 0xF);
-  return sum;
-}
 
 // the master port seen from outside: the longest memory answer (first cycle of ARVALID or AWVALID
 // of an ID to its last R beat or its B, open ones included), the fills of bank 0 and the writes in
@@ -164,7 +134,7 @@ bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std:
 
     if (current && current->done) {
       const uint64_t wait = current->write ? current->t_done - current->t_addr : current->t_first - current->t_addr;
-      const uint64_t bound = burst_bound(h.build.num_banks, h.build.mshrs_per_bank, weight_sum, watch.longest, 1);
+      const uint64_t bound = wait_bound(h.build.num_banks, h.build.mshrs_per_bank, weight_sum, watch.longest, 1);
       uint64_t& worst = current->write ? result.write_worst : result.read_worst;
       if (wait > worst) worst = wait;
       result.worst_bound = std::max(result.worst_bound, bound);
@@ -191,7 +161,7 @@ bool run_wait_phase(Harness& h, const WaitPhase& phase, WaitResult& result, std:
     // an open burst past its bound ends the phase, since a starved port may wait without end
     if (current && current->addr_done && !current->done) {
       result.open_age = std::max(result.open_age, h.env.cycle - current->t_addr);
-      const uint64_t bound = burst_bound(h.build.num_banks, h.build.mshrs_per_bank, weight_sum, watch.longest, 1);
+      const uint64_t bound = wait_bound(h.build.num_banks, h.build.mshrs_per_bank, weight_sum, watch.longest, 1);
       if (h.env.cycle - current->t_addr > bound) {
         result.over++;
         h.env.fail("%s: port 0 burst to line 0x%llx open for %" PRIu64 " cycles, bound %" PRIu64, phase.name,
@@ -288,7 +258,7 @@ void quota_phase(Harness& h, int phase, uint32_t weights, int quota) {
   // the grants of one round to the other sources while port 0's request reaches the bank, the
   // units that the sources ahead of it in the wait order take, and one fill allocated before its
   // handshake and sent after it
-  p.ahead_allowed = int(weight_sum_of(weights) - std::max(1u, weights & 0xF) + (kSources - 1) + 1);
+  p.ahead_allowed = int(overtake_bound(weight_sum_of(weights), std::max(1u, weights & 0xF)));
 
   h.reg_write(SBK_PART_CFG_OFFSET(part), uint32_t(quota));
   h.model->write_part_cfg(part, uint32_t(quota));

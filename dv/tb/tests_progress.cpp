@@ -5,46 +5,13 @@
 
 #include "Vsbk_llc.h"
 #include "dut_io.h"
+#include "progress_bound.h"
 #include "sbk_llc_regs.h"
 #include "test_util.h"
 
 namespace sbk {
 
 namespace {
-
-// fixed sizes of the interface specification and the architecture manual
-constexpr uint64_t kEvictEntries = 16;
-constexpr uint64_t kBeatsPerLine = 4;
-constexpr uint64_t kMaxTargets = 8;
-constexpr uint64_t kHitLatency = 8;
-// round-robin sources of a bank (the ports and the engine input), and the sources of the
-// eviction buffer's order (those and the fill passes)
-constexpr uint64_t kSources = kNumPorts + 1;
-constexpr uint64_t kBufferSources = kNumPorts + 2;
-
-// Bound on the wait of a burst of `units` line requests (its own and those of the bursts of its
-// port open when it was accepted), from the build, the weight sum and the longest downstream
-// answer seen so far, as the fairness rule of freed entries gives it.
-uint64_t wait_bound(int num_banks, int mshrs, uint64_t weight_sum, uint64_t memory, uint64_t units) {
-  const uint64_t banks = uint64_t(num_banks), k = uint64_t(mshrs);
-  const uint64_t round = 4 * (weight_sum + k + 2);
-  const uint64_t trip = round + 8;
-  const uint64_t entry_free = kEvictEntries * kBeatsPerLine + memory + kMaxTargets;
-  const uint64_t tenure = entry_free + 2 * trip;
-  const uint64_t buffer_wait = kBufferSources * banks * tenure;
-  const uint64_t fill = k * (buffer_wait + trip);
-  const uint64_t miss = 2 * memory + banks * k + fill + kMaxTargets + trip;
-  const uint64_t alloc_wait = 2 * kSources * (miss + trip);
-  const uint64_t unit = 2 * trip + std::max(alloc_wait, buffer_wait) + 2 * miss + kBeatsPerLine;
-  const uint64_t line = kHitLatency + round;
-  return line + units * unit;
-}
-
-// Fills of its bank that may be sent after a burst's AR or AW handshake and ahead of its own fill:
-// the grants of one round to the other round-robin sources while its request reaches the bank,
-// the units that the sources ahead of it in the wait order take (S_A - 1), and one fill allocated
-// before the handshake but sent after it.
-uint64_t overtake_bound(uint64_t weight_sum, uint64_t own_weight) { return weight_sum - own_weight + kSources - 1 + 1; }
 
 // the longest downstream answer, from the first cycle of ARVALID or AWVALID of an ID to its last
 // R beat or its B, open transactions included, and the fills of bank 0 in the order they are sent,
@@ -126,8 +93,7 @@ void print_starvation(const char* phase, const StarvationResult& r, const Downst
 void starvation_phase(Harness& h, int phase, uint32_t weights) {
   const int mshrs = h.build.mshrs_per_bank;
   const int sets = h.build.sets_per_bank;
-  uint64_t weight_sum = 0;
-  for (int s = 0; s < int(kSources); s++) weight_sum += std::max(1u, (weights >> (4 * s)) & 0xF);
+  const uint64_t weight_sum = weight_sum_of(weights);
   const uint64_t overtakes_allowed = overtake_bound(weight_sum, std::max(1u, weights & 0xF));
   h.reg_write(SBK_WEIGHT_OFFSET, weights);
   if (!h.quiesce()) return;
