@@ -32,6 +32,14 @@ TEST_PREREQS :=
 FRAGMENTS := $(sort $(shell find dv -name '*.mk' 2>/dev/null))
 include $(FRAGMENTS)
 
+# the register table, the generated header and package, and the specification's register map
+TESTS += registers_spec
+
+.PHONY: test-registers_spec
+test-registers_spec:
+	@python3 sw/gen_regs.py --check
+	@python3 sw/check_regs.py --package $(RTL)/common/sbk_regs_pkg.sv
+
 .PHONY: help lint test elab synth census mutants clean
 
 help:

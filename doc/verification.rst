@@ -1124,6 +1124,9 @@ Registers and shared leaves
    * - ``regs_minima``
      - 36
      - every register test at the smallest build, 4 sets per bank included
+   * - ``registers_spec``
+     - none
+     - the register table, the C header and the register package field by field against the register map of the interface specification (offset, array shape, access, reset, field positions and named values), the header and package against a fresh run of their generator, and the widths, resets, command and status lists, error types and interrupt bits that the specification's text gives for its registers
    * - ``secded64``, ``secded_tag``
      - 1
      - the data and tag codes against their construction rule, every single error corrected and double error detected
