@@ -6,7 +6,9 @@ Each row below is a fault shown with a failing case, the fix now in the plan, an
 Rows DR-12 to DR-16 come from a second review of the plan, and DR-17 from the proofs of the invariants.
 Rows DR-18 to DR-20 come from a review of the wait order for MSHRs, quota units and eviction buffer entries (architecture manual, section Wait order).
 
-The status is the result of one run of every test of ``make test`` on a clean clone of the main branch.
+The status is the result of the last complete CI run on a clean clone of the main branch.
+Four of the named tests are long forms, which ``make test`` leaves to ``make test-long`` (test plan, section Long forms).
+CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run, and ``top_umon_counters_b1`` and ``top_umon_counters_s16`` not at all, and their rows say so.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +61,7 @@ The status is the result of one run of every test of ``make test`` on a clean cl
      - performance, sizing
      - Sample on the set-within-bank index, a multiple of ``NUM_BANKS`` x 256 / ``UMON_SAMPLED_SETS`` in every bank.
      - ``top_dr7_sampling_all_banks`` and ``top_dr7_sampling_all_banks_max`` send a partition's traffic to banks 1 to 3 only and require its counters as the model predicts them. ``top_umon_counters_b1`` and ``top_umon_counters_s16`` cover one bank and 16 sampled sets, and ``umon_atd_random`` runs the slice at every bank and sampled-set count.
-     - passes in make test
+     - passes in make test, except ``top_umon_counters_b1`` and ``top_umon_counters_s16``, long forms that CI does not run, which passed in the last ``make test`` that held them
    * - DR-8
      - A dirty line with a double-bit error is evicted with that word's strobes cleared. A later read fills the old word from memory and returns it with OKAY.
      - data corruption
@@ -107,7 +109,7 @@ The status is the result of one run of every test of ``make test`` on a clean cl
      - wrong behaviour
      - Pinned ways go first, then each participant keeps its unclaimed current ways in slot order, then the rest are filled from unclaimed pool ways, so every pool way has one owner.
      - ``alloc_engine`` (and its 8-way and 8-partition builds) runs the directed case of two participants with full masks and a pinned way, then thousands of random snapshots against the model's allocation. ``top_alloc_epochs`` predicts the exact masks over several epochs at the top level.
-     - passes in make test
+     - ``alloc_engine`` passes in make test, and ``top_alloc_epochs`` in the coverage run of CI
    * - DR-16
      - A preload meets another partition's miss in flight for its line, merges into it, and the line lands unlocked or locked in the other partition's way.
      - wrong behaviour
@@ -137,4 +139,4 @@ The status is the result of one run of every test of ``make test`` on a clean cl
      - performance
      - The bank exports which sources wait behind an older one, and the port queues, the engine queue and the fill pass requester stay blocked until their source is first. Hiding only as many units as there are older waiters was not built, so units are still handed out one per trip while a resource is contended.
      - ``top_perf_hit_bw`` 5.0 beats per cycle, ``top_dr9_miss_bandwidth`` 100%, ``top_dr9_miss_bandwidth_m4`` 87.7%, ``top_perf_realloc_stall`` 0, ``top_isolation`` 0 and ``top_perf_hit_latency`` 8 cycles, as before the change. The retries saved were not counted.
-     - passes in make test
+     - passes in make test, and ``top_perf_realloc_stall`` in the coverage run of CI
