@@ -1403,7 +1403,7 @@ Features
      - ``bank_dr6`` (built, not counted), ``top_model_cex_14`` (every miss entry of the bank taken), ``top_dr6_tag_flip_fills_pending``
    * - ``cp_eb_forward``, ``cp_eb_forward_alloc``, ``cp_eb_partial_wait``, ``cp_eb_newest``, ``cp_eb_newest_claimed``
      - forward from a full entry, miss entry waiting for a partial entry's write response, a second entry of one line, and a claim of the newest of several entries
-     - ``evict_forward``, ``evict_partial``, ``evict_newest`` (all required)
+     - ``evict_forward``, ``evict_partial``, ``evict_newest`` (all required), and ``cp_eb_newest_claimed`` at the top level only by chance in ``top_lock_release_race`` (one hit in the last coverage run)
    * - ``cp_eb_full``
      - no free eviction buffer entry
      - ``evict_full``, ``bank_dr2`` (required)
@@ -1445,7 +1445,7 @@ Features
      - ``frontend_rrb_full`` (required)
    * - ``cp_wrr_weights``
      - grant while valid sources have unequal weights
-     - ``frontend_wrr`` (required), ``top_cover_weights``
+     - ``frontend_wrr`` (required), ``top_cover_weights``, and at the top level ``top_progress_starvation``, ``top_progress_quota`` and ``top_progress_eb``, which raise the weights of ports 1 to 4
    * - ``cp_wrr_port0_min``, ``cp_wrr_port1_min``, ``cp_wrr_port2_min``, ``cp_wrr_port3_min``, ``cp_wrr_port4_min``, ``cp_wrr_engine_min``
      - grant to a port or the engine input whose weight field is 0
      - ``top_cover_weights``
@@ -1601,8 +1601,6 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - No harness test preloads a line held outside its mask while every way of the mask is locked. ``top_lock_all_ways`` fails its preloads on lines that miss, which ``cp_bypass_locked_mask`` counts.
    * - ``cp_alloc_pin_unheld``
      - No harness test pins a pool way that no participant holds.
-   * - ``cp_eb_newest_claimed``
-     - No miss claimed the newest entry of a line while an older entry of that line waited for its write response. ``evict_newest`` makes this case in the eviction buffer bench.
    * - ``cp_epoch_halving_with_event``
      - No monitor event fell in the cycle of an epoch end. ``umon_ctr_epoch`` makes this case in the monitor bench.
    * - ``cp_preload_fill_failed``
@@ -1619,8 +1617,6 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - As above.
    * - ``cp_wrr_engine_min``
      - As above.
-   * - ``cp_wrr_weights``
-     - No harness test sets unequal weights, and ``top_cover_weights`` sets all six alike. ``frontend_wrr`` makes this case in the front-end bench.
 
 Invariants
 ~~~~~~~~~~
@@ -2342,14 +2338,14 @@ The checker modules and the macro models are not design RTL and are left out.
 The unit testbenches are not counted, because the simulator that runs them does not record line or branch coverage.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason.
-Three lines are excluded, the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states.
+Twelve points are excluded: the default arms of the state cases of the allocation engine and of the eviction buffer entries, whose state registers are only ever assigned listed states, the saturation arm of the register block's error count addition, which needs 2\ :sup:`32` - 1 events of one count, and the body of the register block's constant function for the monitor counter words, which runs only at elaboration.
 
-The figures below come from the coverage step of one ``.ci/run`` on a clean clone of sources f417880, at eight jobs on the 8-core machine while two layout runs shared it (``make coverage-build`` and ``make coverage-run`` with ``COV_BUILDS="default min"``).
-All 112 harness tests of the two builds passed, and the summary passed.
-Both figures are above the 90% target, and 181 of the 194 cover points were reached. The other 13 are listed under `Cover points not reached`_, from which two points that this run reached (``cp_eb_full_relocation``, ``cp_poison_entry_updated``) were then taken off.
-The three maintenance cases against a locked line that earlier runs missed (the covergroup's sampling recorded every bank's instance as the last bank) are reached since the sampling was changed.
-CLEAN_INVALIDATE by partition against a dirty line was still missed, because of the stimulus and not the sampling. ``top_maint_ops`` placed the five lines of each combination of operation and scope on consecutive lines from one tag, so the last lines of a combination reached the set of the next one's first. The dirty line of the partition case was the clean line of the set-and-way case before it, which that case had read back for its own partition, and the write left its owner unchanged, so the partition command did not act on it. A run of ``top_maint_ops`` alone in the default coverage build (seed 50, the Verilator build of ``make coverage-build COV_BUILDS=default``) recorded 35 of the 36 bins of ``operation_scope_line`` before the test gave each combination its own tag, and all 36 after it. The full ``make coverage`` run has not been repeated since.
-The coverage builds took 2,421 s of wall clock in that run at a lowered priority beside the tests, and the runs and the summary 323 s.
+The figures below come from the coverage step of the last complete ``.ci/run`` on a clean clone of sources 138d1c4, at eight jobs on the 8-core machine with no other work on it (``make coverage-build`` and ``make coverage-run`` with ``COV_BUILDS="default min"``).
+All 116 harness tests of the two builds passed, and the summary passed.
+Both figures are above the 90% target, and 183 of the 194 cover points were reached.
+The other 11 are listed under `Cover points not reached`_, from which two points that this run reached (``cp_wrr_weights``, ``cp_eb_newest_claimed``) were then taken off.
+Every bin of the maintenance cross ``operation_scope_line`` (36 of 36) was reached.
+The coverage builds took 1,796 s of wall clock in that run at a lowered priority beside the tests, and the runs and the summary 355 s.
 The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their compile time and were not run with coverage.
 
 .. list-table::
@@ -2360,17 +2356,17 @@ The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their 
      - Lines
      - Branches
    * - ``rtl/port``
-     - 387 of 387 (100%)
-     - 243 of 246 (98.8%)
+     - 405 of 405 (100%)
+     - 253 of 256 (98.8%)
    * - ``rtl/bank``
-     - 680 of 689 (98.7%)
-     - 322 of 322 (100%)
+     - 740 of 749 (98.8%)
+     - 336 of 336 (100%)
    * - ``rtl/evict``
-     - 228 of 228 (100%)
-     - 142 of 142 (100%)
+     - 253 of 253 (100%)
+     - 153 of 156 (98.1%)
    * - ``rtl/regs``
-     - 118 of 129 (91.5%)
-     - 152 of 154 (98.7%)
+     - 121 of 121 (100%)
+     - 150 of 150 (100%)
    * - ``rtl/umon``
      - 138 of 140 (98.6%)
      - 46 of 48 (95.8%)
@@ -2379,7 +2375,7 @@ The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their 
      - 65 of 66 (98.5%)
    * - ``rtl/engine``
      - 204 of 208 (98.1%)
-     - 83 of 86 (96.5%)
+     - 85 of 88 (96.6%)
    * - ``rtl/common``
      - 27 of 27 (100%)
      - 18 of 18 (100%)
@@ -2387,15 +2383,14 @@ The m4, p8, max, b2s4, umon_b1 and umon_s16 builds are left out of CI for their 
      - no points
      - no points
    * - all
-     - 1,896 of 1,922 (98.6%)
-     - 1,071 of 1,082 (99.0%)
+     - 2,002 of 2,017 (99.3%)
+     - 1,106 of 1,118 (98.9%)
 
 The points missed in that run are listed in ``build/coverage/misses.txt``.
 The ones in the allocation engine and the ports are mostly saturating counters and settings at their limits, as in earlier runs.
-Eleven of the register block's lines are the bodies of two functions added since the previous run, the error count's addition and the constant table of the monitor counter words, which the coverage file records as never run. Why the addition's body is not recorded although the counts change in the tests was not investigated. ``regs_error_log`` saturates both counts in the unit bench, which records no coverage.
 The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, because the register block turns a field of 0 into 1 before the arbiter.
 
-The checkers hold 23 cover properties besides the cover points of the test plan, and 21 of them were reached.
+The checkers hold 25 cover properties besides the cover points of the test plan, and 23 of them were reached (not ``c_every_bank_removes`` and ``c_pin_removed``).
 
 CI time
 -------
