@@ -2657,7 +2657,7 @@ Known failures
 --------------
 
 No test is known to fail.
-In the last run of ``.ci/run`` on a clean clone of the main branch (sources f417880), all 315 tests passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (38 rows, 37 killed and 1 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 138d1c4), all 313 tests of ``make test`` and the 116 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (38 rows, 37 killed and 1 waived).
 
 Not run yet
 -----------
@@ -2672,8 +2672,8 @@ Not run yet
      - ``make coverage`` in CI takes the default and min builds only, because each coverage build takes minutes of compiling (see Coverage). The m4, p8, max, b2s4, umon_b1 and umon_s16 builds were not run with coverage. The unit testbenches run in a simulator that records no line or branch coverage, and cover points reached only there are not counted.
    * - invariant 4 on the whole line, on relocated data and beyond one merge
      - The ``data`` proof tracks word 0 of one row, stops at a relocation into the row and ends at depth 9 (see Formal proofs).
-   * - proofs of a progress bound, and a bank answering each accepted request exactly once
-     - Not written (see Formal proofs).
+   * - a proof of the whole progress bound, and of a bank answering each accepted request exactly once
+     - The progress bound is proved only in parts (``port.progress``, ``fair.alloc``, ``fair.eb``, ``fair.arb``), and that a bank answers every accepted request is not proved (see Formal proofs, section Not proved).
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
