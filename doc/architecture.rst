@@ -597,9 +597,10 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 Area by unit
 ------------
 
-The default build synthesizes at the slow corner to 1,230,059 cells, of which 176,415 are register bits and 335 are macros, in 68.44 mm2 of cell area (``make synth``).
+The default build synthesizes at the slow corner to 1,259,877 cells, of which 179,543 are register bits and 335 are macros, in 69.0 mm2 of cell area (``make synth``, sources 145c8d3).
 The netlist is flat, so combinational cells carry no unit name and are counted only in total.
 Register bits and macros are counted by unit from the instance names (``make census``).
+The table below was counted on the netlist of sources b7a32e4 (1,230,059 cells, 176,415 register bits, 68.44 mm2), before the wait order and the registered answer of the exclusive monitor were added, and ``make census`` has not been run on a later netlist.
 
 .. list-table::
    :header-rows: 1
