@@ -37,6 +37,8 @@ the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the desig
 [doc/design_review.rst](doc/design_review.rst) and the test plan in
 [doc/verification.rst](doc/verification.rst). Software uses the register header
 [sw/sbk_llc_regs.h](sw/sbk_llc_regs.h), generated with `sw/gen_regs.py` from `sw/registers.csv`.
+`sw/check_regs.py` (`make test-registers_spec`) compares the table, the header and the register
+package with the register map of the specification.
 
 ## Features
 
@@ -59,6 +61,66 @@ the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the desig
 | Patrol scrubber | built, tested |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
 | Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
+
+A stride prefetcher, per-partition bandwidth regulators on the downstream port, power-down of
+unallocated ways, stashing of I/O writes and a snoop filter for the core L1s are not part of this
+block.
+
+## Builds tested
+
+Every build parameter is tested at both ends of its range. The default build holds every upper end
+but that of the sampled sets (in `max`), and the `min` build every lower end but those of the ways
+and of the sets per bank (4 each, in `b2s4`).
+
+| Build | Parameters (the rest at their defaults) | Top-level tests of `make test` | Other runs |
+| --- | --- | --- | --- |
+| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions | 89 | 4 long forms, coverage in CI, lint, synthesis lint, `make synth` |
+| `m4` | 4 MSHRs per bank | 10 | |
+| `p8` | 8 partitions | 3 | 1 long form |
+| `min` | 1 bank, 8 ways, 4 MSHRs per bank, 16 sampled sets, 8 partitions | 21 | 2 long forms, coverage in CI, lint |
+| `max` | 64 sampled sets | 2 | 1 long form, lint with every other parameter at its maximum |
+| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 22 | 1 long form, every proof of `make formal`, lint, synthesis lint |
+| `umon_b1`, `umon_s16` | 1 bank and 64 sampled sets, or 8 ways and 16 sampled sets | none | 1 long form each, outside CI |
+
+`make test` also holds the reference model's own test, the check of the register table against the
+specification (`registers_spec`) and 165 unit tests, which run their units at builds of their own:
+the bank at 8 ways and 4 MSHRs as well as at its default, the allocation engine at 4, 8 and 16 ways
+with 8 or 16 partitions, the engines at the minima, at 2 banks of 12 ways and 12 partitions and at
+the proof build, the monitor slice at every bank and sampled-set count, and the register block at
+the minima. Lint adds three mixed builds of the top level (1 bank at every upper end, 4 banks at
+every lower end, and 2 banks of 12 ways, 8 MSHRs, 32 sampled sets and 12 partitions). The long forms
+are listed in the test plan (section Long forms).
+
+## Place and route
+
+The block synthesizes to about 1.26 million cells (`make synth`), far past 40,000, so `make pnr`
+lays it out unit by unit rather than whole, from one configuration (`syn/layout/config.mk`) and the
+block's own constraints (`syn/sbk_llc.sdc`), and then proves each routed netlist equal to its RTL.
+Each unit but the directory slice is laid out from a flat wrapper in `syn/layout/`.
+
+| Unit | What is laid out | Build |
+| --- | --- | --- |
+| `regs` | register block, performance counters and mask table | default |
+| `alloc` | allocation engine | default |
+| `umon_ctr` | monitor counters and epoch timer | default |
+| `umon_atd` | the monitor directory slice of bank 0 | default |
+| `engines` | lock, maintenance and scrub engines and the four engine queues | default |
+| `frontend` | the parts of the front end shared by the ports: bank arbiters, response router, exclusive monitor | default |
+| `port` | port 0 of the five | default |
+| `evict` | eviction buffer and downstream master | default |
+| `bank` | bank 0 of the four | reduced: 16 ways, 16 miss entries and 16 partitions, at 8 sets instead of 256 |
+
+Identical copies (the five ports, the four banks and their directory slices) are laid out once. The
+bank is the only unit at a reduced size. Eight sets is the fewest at which its tag array, like its
+data array, is built from SRAM macros rather than flops, so that the layout holds the macros and
+their timing, and a bank at 256 sets was not tried, because the bank at 8 sets already takes about
+36 minutes of layout and 45 minutes of equivalence proof on the shared machine. The constraints give
+a port between two units half of the cycle on each side, or another split where a path needs one,
+and each unit counts its port delays from the clock at one of its own registers, so that units laid
+out apart meet together. The paths between units are covered only by those budgets, and a few small
+parts of the front end and of the top level lie in no unit (test plan, section Layout). The
+synthesized netlist of the whole block at its smallest build is then simulated by one top-level test
+from unknown register contents.
 
 ## Running
 
@@ -146,7 +208,7 @@ No test of `make test` is known to fail.
 | `rtl/macros/` | simulation models of the IHP SG13G2 SRAM macros that the wrappers use |
 | `rtl/checkers/` | checker modules with concurrent assertions, and their bind files |
 | `dv/` | testbenches, reference model, formal harnesses, protocol models, test runner and mutants; see [dv/README.rst](dv/README.rst) |
-| `doc/` | specification, architecture, design review, test plan |
-| `sw/` | register table, its generator and the generated C header |
+| `doc/` | specification, architecture, design review, test plan, protocol models, and `check_refs.py`, which checks that the files, tests, targets and sections named in the documents exist |
+| `sw/` | register table, its generator, the generated C header and the check against the specification |
 | `syn/` | constraints, the stage list of the synthesis reports, the register census and the layout configuration, unit wrappers and summary (`syn/layout/`) |
 | `tools/` | tool commands and versions |
