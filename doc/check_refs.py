@@ -101,6 +101,7 @@ def main():
         sys.exit("check_refs: make gave no TESTS")
     words, file_names = words_in_sources()
     files = tracked_files()
+    file_names |= {Path(f).name for f in files}
     folders = {str(Path(f).parent) + "/" for f in files} | {str(p) + "/" for f in files
                                                            for p in Path(f).parents}
     registers = {}
