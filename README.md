@@ -132,8 +132,9 @@ These are the checks that `.ci/run` runs after installing what it needs, with th
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build, the parameter extremes and the proof build |
+| `make lint` | Verilator `-Wall` and slang on the default build, the parameter extremes, three mixed builds and the proof build, and on the shared leaves |
 | `make test` | every self-checking test but the long forms, ending with `N passed, N failed` |
+| `make durations` | copies the test durations of the last `make test` to `dv/test_durations.txt`, which orders the next runs longest first |
 | `make test-long` | the long forms of the monitor and allocation tests, outside CI (test plan, section Long forms) |
 | `make elab` | synthesis lint of the default and proof builds: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Verilator line, branch and cover-point coverage of the top-level tests, against the 90% target and the test plan's list of unreached points |
