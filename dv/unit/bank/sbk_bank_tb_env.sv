@@ -165,8 +165,6 @@ module sbk_bank_tb_env
     if (xmon.valid && xmon.hit !== xm_hit_now)
       fail($sformatf("monitor answer %0d looked up one cycle ahead, %0d for port %0d id %0d line %h at D",
                      xmon.hit, xm_hit_now, xmon.port, xmon.axi_id, xmon.line));
-    pin.hide_mshr = sbk_bank_tb.u_dut.u_rsv.mshr_free_any && !sbk_bank_tb.u_dut.u_rsv.d_mshr_free_any;
-    pin.hide_quota = sbk_bank_tb.u_dut.u_rsv.d_part_full & ~sbk_bank_tb.u_dut.u_rsv.mshr_part_full;
     pin.rsp_valid = rsp.valid;
     pin.rsp_ready = rsp.ready;
     pin.rsp = rsp.rsp;
@@ -184,6 +182,8 @@ module sbk_bank_tb_env
     pin.alloc_rec = eb.alloc_rec;
     pin.grant_valid = eb.grant_valid;
     pin.grant_idx = eb.grant_idx;
+    pin.eb_want = eb.want;
+    pin.eb_done = eb.done;
     pin.claim = eb.claim;
     pin.claim_idx = eb.claim_idx;
     pin.claim_mshr = eb.claim_mshr;

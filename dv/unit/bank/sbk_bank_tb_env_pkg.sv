@@ -1,5 +1,6 @@
 package sbk_bank_tb_env_pkg;
   import sbk_pkg::*;
+  import sbk_bank_tb_order_pkg::*;
   import sbk_bank_tb_pkg::*;
 
   localparam int unsigned XMON_ENTRIES = 16;
@@ -31,8 +32,6 @@ package sbk_bank_tb_env_pkg;
     line_t                   xmon_line;
     logic                    xmon_commit;
     logic                    xmon_hit;
-    logic                    hide_mshr;
-    logic [MAX_PARTS-1:0]    hide_quota;
     logic                    rsp_valid;
     logic                    rsp_ready;
     sbk_rsp_t                rsp;
@@ -50,6 +49,8 @@ package sbk_bank_tb_env_pkg;
     sbk_eb_alloc_t           alloc_rec;
     logic                    grant_valid;
     logic [EB_W-1:0]         grant_idx;
+    logic                    eb_want;
+    logic                    eb_done;
     logic                    claim;
     logic [EB_W-1:0]         claim_idx;
     logic [MSHR_W-1:0]       claim_mshr;
@@ -173,6 +174,16 @@ package sbk_bank_tb_env_pkg;
     int claim_idx_q[$];
     int claim_mshr_q[$];
 
+    // wait order checks: the grant and victim register as the bank saw them, the entry a
+    // relocating preload took before its decision, and the model's view one cycle back
+    bit grant_prev;
+    int unsigned last_data_cycle;
+    bit eng_took_entry;
+    bit want_prev;
+    logic [NUM_SOURCES-1:0] behind_may_prev;
+    logic [NUM_SOURCES-1:0] behind_must_prev;
+    int unsigned n_order_hidden, n_order_first_refused, n_eb_done, n_want_cycles;
+
     // statistics and progress
     int unsigned last_progress;
     int unsigned n_responses, n_accepts, n_rejects, n_fill_reads, n_writebacks, n_forwards, n_issues;
@@ -273,6 +284,13 @@ package sbk_bank_tb_env_pkg;
       end
       claim_idx_q.delete();
       claim_mshr_q.delete();
+      grant_prev = 0;
+      last_data_cycle = 0;
+      eng_took_entry = 0;
+      want_prev = 0;
+      behind_may_prev = '0;
+      behind_must_prev = '0;
+      model.order_reset();
       last_progress = cycle;
       update_outputs();
       out_grant_valid = 0;
@@ -445,9 +463,11 @@ package sbk_bank_tb_env_pkg;
       end
     endfunction
 
-    function d_obs_t observe_d(line_t line);
+    // the pins of stage D, and what the bench's wait order hides from source src with a request of
+    // partition part
+    function d_obs_t observe_d(line_t line, int src, int part);
       d_obs_t o;
-      bit hit, full;
+      bit hit, full, victim_busy;
       int idx;
       o.alloc = pin.alloc;
       o.rec = pin.alloc_rec;
@@ -457,8 +477,15 @@ package sbk_bank_tb_env_pkg;
       o.claim_idx = pin.claim_idx;
       o.claim_mshr = pin.claim_mshr;
       o.xmon_hit = pin.xmon_hit;
-      o.hide_mshr = pin.hide_mshr;
-      o.hide_quota = pin.hide_quota;
+      o.mshr_hidden_may = model.order.mshr_hidden_may(src);
+      o.mshr_hidden_must = model.order.mshr_hidden_must(src);
+      o.quota_hidden = model.order.quota_hidden(src, part);
+      o.eb_hidden = model.order.eb_hidden(src);
+      // A relocating preload takes its entry in its first cycle at D and is decided a cycle later,
+      // and the victim register is seen full until a cycle after its line went into the buffer.
+      victim_busy = cycle <= last_data_cycle + 2;
+      for (int k = 0; k < EB_ENTRIES; k++) if (ebs_state[k] == EB_WAIT_DATA) victim_busy = 1;
+      o.eb_busy_may = !pin.grant_valid || (src == int'(SRC_ENGINE) && !grant_prev) || victim_busy;
       eb_newest(line, hit, idx, full);
       o.eb_hit = hit;
       o.eb_idx = EB_W'(idx);
@@ -477,8 +504,40 @@ package sbk_bank_tb_env_pkg;
         fail("response fields unknown");
     endfunction
 
+    // An outcome at D against the wait order as it stood before it, then the order updated. The
+    // bank must give a free MSHR, quota unit or buffer entry only to the first of its order, and
+    // must tell the buffer when the first of its buffer order is done at D.
+    function void order_outcome(int src, bit accept, reason_e reason, int part, d_obs_t o, int refs_before);
+      bit done;
+      string who;
+      who = $sformatf("source %0d %s at D (order:%s)", src, accept ? "accepted" : reason_name(reason),
+                      model.order.describe());
+      if (accept && model.next_ref != refs_before) begin
+        if (o.mshr_hidden_must) fail($sformatf("%s took an MSHR while another source is first of the MSHR order", who));
+        if (o.quota_hidden)
+          fail($sformatf("%s took a quota unit of partition %0d while source %0d is first of its quota order", who, part,
+                         model.order.quota_first(part)));
+      end
+      if (accept && pin.alloc && o.eb_hidden)
+        fail($sformatf("%s took a buffer entry while source %0d is first of the buffer order", who, model.order.eb_first()));
+      if (!accept && (reason == RSN_MSHR_FULL && o.mshr_hidden_may || reason == RSN_QUOTA && o.quota_hidden ||
+                      reason == RSN_EB_FULL && o.eb_hidden))
+        n_order_hidden++;
+      if (!accept && reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL} &&
+          (model.order.eb_first() == src || model.order.quota_first(part) == src))
+        n_order_first_refused++;
+      done = src < int'(ORDER_SOURCES) && model.order.eb_first() == src &&
+          (accept || reason != RSN_EB_FULL || (src == int'(SRC_ENGINE) && eng_took_entry));
+      if (pin.eb_done !== done)
+        fail($sformatf("%s: buffer done %0d, expected %0d", who, pin.eb_done, done));
+      if (done) n_eb_done++;
+      if (src == int'(SRC_ENGINE)) eng_took_entry = 0;
+      model.order.decide(src, accept, reason, part);
+    endfunction
+
     // stage D outcome; returns the source whose younger requests were killed, or -1
     function int handle_dres();
+      int refs_before;
       tb_req_t t;
       sbk_req_t fr;
       d_obs_t o;
@@ -502,7 +561,8 @@ package sbk_bank_tb_env_pkg;
           return -1;
         end
         t = port_q[src][0];
-        o = observe_d(t.req.line);
+        o = observe_d(t.req.line, src, int'(t.req.part));
+        refs_before = model.next_ref;
         if (!pin.xmon_valid || pin.xmon_line != t.req.line || pin.xmon_port != t.req.port ||
             pin.xmon_axi_id != t.req.axi_id || pin.xmon_write != (t.req.op == OP_WRITE) || pin.xmon_excl != t.req.excl)
           fail($sformatf("monitor lookup at D (valid %0d line %h port %0d id %0d) does not match port %0d rtag %0d line %h",
@@ -517,6 +577,7 @@ package sbk_bank_tb_env_pkg;
             if (!pin.xmon_commit) fail($sformatf("port %0d rtag %0d accepted without a monitor commit", src, t.req.rtag));
             xmon_commit(t, o.xmon_hit);
           end
+          order_outcome(src, 1, d.reason, int'(t.req.part), o, refs_before);
           if (t.req.op == OP_WRITE) begin
             slot_used[src][t.req.wslot] = 0;
             wb_data[src][t.req.wslot] = rng_data();
@@ -529,6 +590,7 @@ package sbk_bank_tb_env_pkg;
         n_rejects++;
         if (pin.xmon_commit) fail($sformatf("monitor commit for rejected port %0d rtag %0d", src, t.req.rtag));
         model.port_reject(t, d.reason, int'(d.mshr), o);
+        order_outcome(src, 0, d.reason, int'(t.req.part), o, refs_before);
         port_inflight[src] = 0;
         port_blocked[src] = 1;
         port_rsn[src] = d.reason;
@@ -543,17 +605,20 @@ package sbk_bank_tb_env_pkg;
           return -1;
         end
         fr = eng_q[0];
-        o = observe_d(fr.line);
+        o = observe_d(fr.line, src, int'(fr.part));
+        refs_before = model.next_ref;
         if (d.accept) begin
           n_accepts++;
           last_progress = cycle;
           model.eng_accept(fr, o);
+          order_outcome(src, 1, d.reason, int'(fr.part), o, refs_before);
           void'(eng_q.pop_front());
           eng_inflight--;
           return -1;
         end
         n_rejects++;
         model.eng_reject(fr, d.reason, int'(d.mshr), o);
+        order_outcome(src, 0, d.reason, int'(fr.part), o, refs_before);
         trace($sformatf("D reject engine op %0d line %h %s", fr.op, fr.line, reason_name(d.reason)));
         eng_inflight = 0;
         eng_blocked = 1;
@@ -568,16 +633,19 @@ package sbk_bank_tb_env_pkg;
           return -1;
         end
         fr = fill_fly[0];
-        o = observe_d(fr.line);
+        o = observe_d(fr.line, src, int'(fr.part));
+        refs_before = model.next_ref;
         if (d.accept) begin
           n_accepts++;
           last_progress = cycle;
           model.fill_accept(fr, o);
+          order_outcome(src, 1, d.reason, int'(fr.part), o, refs_before);
           void'(fill_fly.pop_front());
           return -1;
         end
         n_rejects++;
         model.fill_reject(fr, d.reason, o);
+        order_outcome(src, 0, d.reason, int'(fr.part), o, refs_before);
         fill_fly.delete();
         return src;
       end
@@ -587,7 +655,8 @@ package sbk_bank_tb_env_pkg;
           return -1;
         end
         fr = corr_fly[0];
-        o = observe_d(fr.line);
+        o = observe_d(fr.line, src, int'(fr.part));
+        if (pin.eb_done) fail("buffer done at the decision of a correction pass");
         if (d.accept) begin
           n_accepts++;
           last_progress = cycle;
@@ -810,6 +879,30 @@ package sbk_bank_tb_env_pkg;
       out_wrr_ptr = wrr_ptr;
     endfunction
 
+    // The bank's want of buffer ownership and its behind levels against the order as it stands
+    // before this cycle's decision. Both may come from registers, so the order of one cycle back
+    // is accepted as well.
+    function void check_order_levels();
+      bit want;
+      logic [NUM_SOURCES-1:0] may, must, seen;
+      model.order_tick();
+      want = model.order.eb_first() >= 0;
+      if (pin.eb_want) n_want_cycles++;
+      if (pin.eb_want !== want && pin.eb_want !== want_prev)
+        fail($sformatf("buffer want %0d, expected %0d (order:%s)", pin.eb_want, want, model.order.describe()));
+      may = model.order.behind(0);
+      must = model.order.behind(1);
+      seen = pin.wake.behind;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if ((seen[s] && !may[s] && !behind_may_prev[s]) || (!seen[s] && must[s] && behind_must_prev[s]))
+          fail($sformatf("source %0d behind %0d, expected %0d to %0d (order:%s)", s, seen[s], must[s], may[s],
+                         model.order.describe()));
+      end
+      want_prev = want;
+      behind_may_prev = may;
+      behind_must_prev = must;
+    endfunction
+
     // one clock edge: pin holds the values of the cycle that ends here
 
     function void step();
@@ -830,16 +923,23 @@ package sbk_bank_tb_env_pkg;
       for (int w = 0; w < MAX_WAYS; w++) if (pin.perf.occ_dec[w]) perf_occ_dec[pin.perf.occ_dec_part[w]]++;
       if (pin.perf.writeback) perf_writeback[pin.perf.writeback_part]++;
       model.check_result(pin.eng);
+      check_order_levels();
 
       // stage D and issue
       dropped = -1;
       if (pin.dres.valid) begin
         dropped = handle_dres();
       end else if (pin.alloc && eng_inflight != 0 && eng_q.size() != 0) begin
-        model.reloc_evict(eng_q[0], observe_d(eng_q[0].line));
+        if (model.order.eb_hidden(int'(SRC_ENGINE)))
+          fail($sformatf("relocating preload took a buffer entry while source %0d is first of the buffer order (order:%s)",
+                         model.order.eb_first(), model.order.describe()));
+        eng_took_entry = 1;
+        model.reloc_evict(eng_q[0], observe_d(eng_q[0].line, int'(SRC_ENGINE), int'(eng_q[0].part)));
         if (pin.claim) fail("eviction buffer claim without a stage D decision");
         if (pin.xmon_commit) fail("monitor commit without a stage D decision");
+        if (pin.eb_done) fail("buffer done without a stage D decision");
       end else begin
+        if (pin.eb_done) fail("buffer done without a stage D decision");
         if (pin.alloc) fail("eviction buffer reservation without a stage D decision");
         if (pin.claim) fail("eviction buffer claim without a stage D decision");
         if (pin.xmon_commit) fail("monitor commit without a stage D decision");
@@ -886,6 +986,7 @@ package sbk_bank_tb_env_pkg;
           ebs_poison[k] = pin.data.poison;
           ebs_state[k] = EB_WAIT_SEND;
         end
+        last_data_cycle = cycle;
         model.eb_data(k, pin.data.data, pin.data.strb, pin.data.poison);
       end
 
@@ -953,6 +1054,7 @@ package sbk_bank_tb_env_pkg;
                         pin.err.bank, pin.err.set, pin.err.way));
       end
 
+      grant_prev = pin.grant_valid;
       eb_step();
       fill_step();
       out_rsp_ready = rng_percent(rsp_ready_pct);
@@ -1013,6 +1115,7 @@ package sbk_bank_tb_env_pkg;
                    ebs_claims[k]);
       end
       $display("fill jobs %0d", job_line.size());
+      $display("wait order:%s", model.order.describe());
     endfunction
   endclass
 

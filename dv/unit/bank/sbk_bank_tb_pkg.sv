@@ -1,5 +1,6 @@
 package sbk_bank_tb_pkg;
   import sbk_pkg::*;
+  import sbk_bank_tb_order_pkg::*;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
   typedef logic [LINE_W-1:0] data_t;
@@ -37,10 +38,14 @@ package sbk_bank_tb_pkg;
     logic [EB_W-1:0]          eb_idx;
     logic                     eb_full;
     logic                     xmon_hit;
-    // resources the bank's wait order hid from the source at D, because another source is first
-    // (sbk_bank_rsv_sva checks that only the first takes them)
-    logic                     hide_mshr;
-    logic [MAX_PARTS-1:0]     hide_quota;
+    // resources that the bench's wait order hides from the source at D, because another source is
+    // or may be first
+    logic                     mshr_hidden_may;
+    logic                     mshr_hidden_must;
+    logic                     quota_hidden;
+    logic                     eb_hidden;
+    // no buffer entry surely promised, or the victim register possibly full
+    logic                     eb_busy_may;
   } d_obs_t;
 
   // run state
@@ -361,6 +366,12 @@ package sbk_bank_tb_pkg;
     line_t   install_line[$];
     line_t   evicted_line[$];
 
+    // wait order, and per partition the last cycles in which its quota was surely free (bit 0 this
+    // cycle) and surely held by MSHRs still waiting for their data
+    order_ref order;
+    logic [3:0] quota_free_seen[MAX_PARTS];
+    logic [3:0] quota_held_seen[MAX_PARTS];
+
     function new(int num_banks, int bank_index, int num_ways, int num_mshrs, int num_parts);
       this.bank_bits  = $clog2(num_banks);
       this.bank_index = bank_index;
@@ -368,6 +379,7 @@ package sbk_bank_tb_pkg;
       this.num_mshrs  = num_mshrs;
       this.num_parts  = num_parts;
       backing = new();
+      order = new();
       reset();
     endfunction
 
@@ -385,6 +397,32 @@ package sbk_bank_tb_pkg;
       for (int p = 0; p < MAX_PARTS; p++) begin
         mask[p]  = '1;
         quota[p] = num_mshrs;
+      end
+      order_reset();
+    endfunction
+
+    function void order_reset();
+      order.reset();
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        quota_free_seen[p] = '1;
+        quota_held_seen[p] = '0;
+      end
+    endfunction
+
+    // Quota levels for the MSHR order, once a cycle before the decision at D. The bank's quota wake
+    // level is registered and may rise early for a fill pass on its way to D, so a quota counts as
+    // surely free only after three cycles below it counting every MSHR that may still be held, and
+    // as surely not free only after four cycles in which MSHRs still waiting for their data fill it.
+    function void order_tick();
+      int held, waiting_data;
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        held = count_busy(p, 0);
+        waiting_data = 0;
+        foreach (mshrs[i]) if (mshrs[i].part == p && mshrs[i].state == M_ACTIVE && !mshrs[i].data_ready) waiting_data++;
+        quota_free_seen[p] = {quota_free_seen[p][2:0], held < eff_quota(p)};
+        quota_held_seen[p] = {quota_held_seen[p][2:0], waiting_data >= eff_quota(p)};
+        order.quota_must[p] = &quota_free_seen[p][2:0];
+        order.quota_may[p] = !(&quota_held_seen[p]);
       end
     endfunction
 
@@ -757,12 +795,13 @@ package sbk_bank_tb_pkg;
       expect_no_eb(o, "rejected request");
       allocating = (w < 0) && (m == null) && !(is_write && mask_empty(r.part)) && !(is_write && r.excl && !o.xmon_hit);
       case (reason)
-        RSN_MSHR_FULL: ok = allocating && (count_busy(-1, 0) >= num_mshrs || o.hide_mshr);
+        RSN_MSHR_FULL: ok = allocating && (count_busy(-1, 0) >= num_mshrs || o.mshr_hidden_may);
         RSN_QUOTA:
-        ok = allocating && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.hide_quota[r.part]);
+        ok = allocating && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.quota_hidden);
         RSN_TARGETS_FULL: ok = (m != null) && m.ntargets >= MAX_TARGETS;
         RSN_LINE_BUSY: ok = (m != null) && ((is_write && m.has_read) || m.data_ready);
-        RSN_EB_FULL: ok = (w < 0) && (m == null) && is_write && mask_empty(r.part);
+        RSN_EB_FULL:
+        ok = (w < 0) && (m == null) && is_write && mask_empty(r.part) && (o.eb_busy_may || o.eb_hidden);
         default: ok = 0;
       endcase
       if ((reason == RSN_TARGETS_FULL || reason == RSN_LINE_BUSY) && m != null) begin
@@ -947,7 +986,7 @@ package sbk_bank_tb_pkg;
       drop_uncorrectable(s, "rejected fill pass");
       v = choose_victim(s, m.part);
       case (reason)
-        RSN_EB_FULL: ok = (v < 0) ? (m.wmask != '0) : (ways[s][v].valid && ways[s][v].dirty);
+        RSN_EB_FULL: ok = ((v < 0) ? (m.wmask != '0) : (ways[s][v].valid && ways[s][v].dirty)) && (o.eb_busy_may || o.eb_hidden);
         RSN_TAG_ECC: ok = set_tag_uncorrectable(s);
         default: ok = 0;
       endcase
@@ -1383,8 +1422,8 @@ package sbk_bank_tb_pkg;
         RSN_LINE_BUSY: ok = (r.op == OP_PRELOAD || (r.scope == SCOPE_LINE && r.op inside {OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL}))
                             && w < 0 && m != null;
         RSN_QUOTA: ok = r.op == OP_PRELOAD && w < 0 && m == null
-                        && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.hide_quota[r.part]);
-        RSN_MSHR_FULL: ok = r.op == OP_PRELOAD && w < 0 && m == null && (count_busy(-1, 0) >= num_mshrs || o.hide_mshr);
+                        && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.quota_hidden);
+        RSN_MSHR_FULL: ok = r.op == OP_PRELOAD && w < 0 && m == null && (count_busy(-1, 0) >= num_mshrs || o.mshr_hidden_may);
         RSN_EB_FULL: begin
           if (r.op == OP_PRELOAD) begin
             v = choose_victim(s, int'(r.part));
@@ -1394,6 +1433,7 @@ package sbk_bank_tb_pkg;
             w = engine_way(r);
             ok = r.op inside {OP_CLEAN, OP_CLEAN_INVAL} && w >= 0 && ways[s][w].dirty;
           end
+          ok = ok && (o.eb_busy_may || o.eb_hidden);
         end
         default: ok = 0;
       endcase

@@ -6,6 +6,7 @@ BANK_RTL := $(if $(shell grep -sqx 'bank/sbk_bank.sv' $(DESIGN_F) && echo listed
   $(filter-out $(RTL)/bank/sbk_bank_pkg.sv,$(sort $(wildcard $(RTL)/bank/*.sv))))
 
 BANK_TB_SOURCES := \
+  $(BANK_TB)/sbk_bank_tb_order_pkg.sv \
   $(BANK_TB)/sbk_bank_tb_pkg.sv \
   $(BANK_TB)/sbk_bank_tb_env_pkg.sv \
   $(BANK_TB)/sbk_bank_tb_ctl_if.sv \
