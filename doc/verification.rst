@@ -861,6 +861,45 @@ The bank tests run at the default build unless the name ends in ``_small``.
 Every test ends by reading back every line it touched and by comparing the bank's counter events with the model.
 The bench's exclusive monitor registers its answer one cycle ahead from the request at C, or from the request at D while the bank holds D, and each cycle the answer is compared with a lookup of the request at D in the bench's reservations.
 
+The bench keeps its own model of the bank's wait order (interface specification, section Fairness and progress), built only from the outcomes at D that it sees at the bank's ports.
+A port, the engine input or the fill requester joins as the youngest on its first refusal for an MSHR, a quota unit or a buffer entry.
+It keeps its age when its wait changes between these or becomes a wait for its own line, which suspends it, and it leaves when it is accepted.
+The first of an order is its oldest waiter that is not suspended.
+Quota orders are kept per partition, and the first of a quota order is a member of the MSHR order while its quota is free.
+The bank's quota wake level is registered and may rise early, so the model counts a quota as surely free after three cycles in which even the MSHRs that may still be held stay below it, and as surely not free after four cycles in which the MSHRs still waiting for their data fill it.
+In between, the first of that quota order may or may not be a member, and a check that depends on it becomes a bound.
+Every outcome at D is checked against the order as it stood before it, in every bank test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Exact or bound
+   * - an MSHR is given to no source while another is first of the MSHR order
+     - exact when the quota levels are sure, otherwise only when another source is first whatever they are
+   * - a quota unit is given to no source while another is first of its partition's quota order
+     - exact
+   * - a buffer entry is given to no source while another is first of the buffer order, at D and in a relocating preload's first cycle at D
+     - exact
+   * - a refusal for an MSHR or a quota unit is legal only when every MSHR or the partition's quota may be held, or when another source is or may be first of the order, so the first is never refused while the resource is free
+     - bound, because the bench knows an MSHR's release only to within a few cycles after its last response
+   * - a refusal for a buffer entry is legal only when no entry was promised in the cycle of D (for a relocating preload also in the cycle before), when the victim register may be full (an entry still waits for its line, or a line went into the buffer in the last two cycles), or when another source is first of the buffer order
+     - bound
+   * - ``eb_done`` is high exactly in the cycle in which the first of the buffer order is decided at D: accepted, refused on another reason, or refused after taking an entry in a relocating preload's first cycle
+     - exact
+   * - ``eb_want`` is high when the buffer order has a first
+     - bound, the order of this or of the previous cycle
+   * - ``behind`` of the wake levels is high for a waiter that is not first of its buffer or quota order, or that another source surely precedes in the MSHR order, and low for a source that holds no wait or a suspended one
+     - bound, the order of this or of the previous cycle. The first of a quota order whose quota is free while another source is first of the MSHR order may show either, because the specification leaves it open
+
+The bench is one bank, and its eviction buffer grants entries at random and ignores ``eb_want``, so the ownership of the buffer across banks is not checked here.
+The bench's arbiter ignores ``behind``, so sources that are not first retry at D and meet the gates of the order.
+The counts of the order bounds (interface specification, section Order bounds) are not checked in the bank bench.
+A refusal on ``RSN_TAG_ECC``, which the bank never raises, is taken as a wait for something other than a resource and suspends the source's wait.
+Each test prints the joins, the refusals of a hidden resource, the refusals of a first, the ``eb_done`` pulses and the cycles of ``eb_want`` it saw.
+The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches 43 and 44 and ``bank_rand_engine`` catches 45 through these checks.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 62
@@ -2691,6 +2730,8 @@ Known weaknesses
 * The scoreboard's line check searches the orders of the writes in play with a bounded budget, and a read line request whose search gives up is checked byte by byte only. Tests in model order catch a mixed line in any case.
 * ``top_dr1_two_reads_same_line`` and ``top_dr2_read_behind_eviction`` sweep the offset between the two requests but do not check that the pipeline saw the critical offset. The bank tests for those cases do.
 * ``bank_dr5`` sweeps the release over 40 cycles around the check but does not confirm that one of them fell in the cycle of the check.
+* The bank bench's model of the wait order takes the first of a quota order as surely a member of the MSHR order only after its quota has been surely free for three cycles, and as surely not a member only after MSHRs still waiting for their data have filled the quota for four. In between, which includes every wait on MSHRs that already hold their data, the MSHR checks are bounds (see Bank).
+* The bank leaves ``behind`` low for the first of a quota order whose quota is free while another source is first of the MSHR order. ``bank_rand_quota_small`` met this at cycles 57,677 and 57,678 while the bench still required ``behind`` there (port 3, first of partition 3's quota order, after port 0, first of partition 0's, both quotas surely free in the bench's model). A port queue then does not hold that source, which can return to D and be refused for MSHRs it cannot take. This follows from the architecture manual (section Wait order) and was not observed, because the bench's arbiter ignores ``behind``. The specification does not fix ``behind`` in this case, so the bench now accepts either.
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
