@@ -897,7 +897,7 @@ The bench is one bank, and its eviction buffer grants entries at random and igno
 The bench's arbiter ignores ``behind``, so sources that are not first retry at D and meet the gates of the order.
 The counts of the order bounds (interface specification, section Order bounds) are not checked in the bank bench.
 A refusal on ``RSN_TAG_ECC``, which the bank never raises, is taken as a wait for something other than a resource and suspends the source's wait.
-Each test prints the joins, the refusals of a hidden resource, the refusals of a first, the ``eb_done`` pulses and the cycles of ``eb_want`` it saw.
+Each test prints the joins, the refusals of a hidden resource, the refusals of a first, the units taken by a waiter while others waited, the ``eb_done`` pulses and the cycles of ``eb_want`` it saw.
 The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches 43 and 44 and ``bank_rand_engine`` catches 45 through these checks.
 
 .. list-table::

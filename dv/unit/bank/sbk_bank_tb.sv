@@ -144,9 +144,9 @@ module sbk_bank_tb;
     $display("bench: error events: data corrected %0d, data uncorrectable %0d, tag corrected %0d, tag uncorrectable %0d; correction passes %0d",
              env.err_events[ERR_DATA_CORR], env.err_events[ERR_DATA_UNCORR], env.err_events[ERR_TAG_CORR],
              env.err_events[ERR_TAG_UNCORR], env.n_correct_passes);
-    $display("bench: wait order: %0d joins, at most %0d sources waiting, %0d refusals of a hidden resource, %0d refusals of a first, %0d buffer done, %0d cycles of buffer want",
-             model.order.joins, model.order.most_waiting, env.n_order_hidden, env.n_order_first_refused, env.n_eb_done,
-             env.n_want_cycles);
+    $display("bench: wait order: %0d joins, at most %0d sources waiting, %0d refusals of a hidden resource, %0d refusals of a first, %0d units taken by a waiter with others waiting, %0d buffer done, %0d cycles of buffer want",
+             model.order.joins, model.order.most_waiting, env.n_order_hidden, env.n_order_first_refused,
+             env.n_first_served, env.n_eb_done, env.n_want_cycles);
     if (error_count != 0) $fatal(1, "bank testbench: test %s FAILED with %0d errors", test, error_count);
     $display("PASS bank %s: %0d requests answered, %0d fill passes, %0d dirty evictions, %0d rejects checked", test,
              env.n_responses, model.stat_installs + model.stat_bypass_fills, model.stat_evictions, model.stat_rejects);

@@ -182,7 +182,7 @@ package sbk_bank_tb_env_pkg;
     bit want_prev;
     logic [NUM_SOURCES-1:0] behind_may_prev;
     logic [NUM_SOURCES-1:0] behind_must_prev;
-    int unsigned n_order_hidden, n_order_first_refused, n_eb_done, n_want_cycles;
+    int unsigned n_order_hidden, n_order_first_refused, n_first_served, n_eb_done, n_want_cycles;
 
     // statistics and progress
     int unsigned last_progress;
@@ -520,6 +520,9 @@ package sbk_bank_tb_env_pkg;
       end
       if (accept && pin.alloc && o.eb_hidden)
         fail($sformatf("%s took a buffer entry while source %0d is first of the buffer order", who, model.order.eb_first()));
+      if (accept && (model.next_ref != refs_before || pin.alloc) && model.order.waiting() > 1 &&
+          (model.order.waits(src, WAIT_MSHR) || model.order.waits(src, WAIT_QUOTA) || model.order.waits(src, WAIT_EB)))
+        n_first_served++;
       if (!accept && (reason == RSN_MSHR_FULL && o.mshr_hidden_may || reason == RSN_QUOTA && o.quota_hidden ||
                       reason == RSN_EB_FULL && o.eb_hidden))
         n_order_hidden++;
