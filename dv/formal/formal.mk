@@ -35,15 +35,16 @@ formal-full:
 	  && echo "formal-full: every proof passed" \
 	  || { echo "formal-full: FAILED, see $(FORMAL_BUILD)/<proof>/logfile.txt"; exit 1; }
 
-# The sources are copied from $(RTL), so a proof can run against a copy of the design. Any status
+# The sources are copied from $(RTL), so a proof can run against a copy of the design. Each task
+# has its own copy of the proof file, because two tasks of one file may start together. Any status
 # other than PASS (a counterexample, an undecided proof, a time-out or a solver error) fails, and
 # so does a pass of a model that holds no assertion.
 formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
-	  sed 's|^rtl rtl$$|rtl $(RTL)|' $(FORMAL_DIR)/$$proof.sby > $(FORMAL_BUILD)/$$proof.sby; \
+	  sed 's|^rtl rtl$$|rtl $(RTL)|' $(FORMAL_DIR)/$$proof.sby > $(FORMAL_BUILD)/$*.sby; \
 	  started=$$(date +%s); \
-	  sby -f -d $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$$proof.sby $$task > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  sby -f -d $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.sby $$task > $(FORMAL_BUILD)/$*.log 2>&1; \
 	  code=$$?; seconds=$$(( $$(date +%s) - started )); \
 	  status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null || echo "no status"); \
 	  asserts=$$(grep -cE 'cell .(assert|check) ' $(FORMAL_BUILD)/$*/model/design_prep.il 2>/dev/null); \
