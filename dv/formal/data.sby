@@ -43,16 +43,26 @@ short: prep -top data_formal
 codec: prep -top codec_formal
 # The decoders are cut, so that the assumption on the tracked word's decode is all the proof
 # knows of them. Each word is encoded and written under its own mask, so the encoders of the
-# other words are cut too.
+# other words are cut too. Each cut first checks that it names every signal it should.
+full: select -assert-count 24 w:u_data.g_decode*.u_dec.data_corrected w:u_data.g_decode*.u_dec.single_error w:u_data.g_decode*.u_dec.double_error
 full: cutpoint w:u_data.g_decode*.u_dec.data_corrected w:u_data.g_decode*.u_dec.single_error w:u_data.g_decode*.u_dec.double_error
+short: select -assert-count 24 w:u_data.g_decode*.u_dec.data_corrected w:u_data.g_decode*.u_dec.single_error w:u_data.g_decode*.u_dec.double_error
 short: cutpoint w:u_data.g_decode*.u_dec.data_corrected w:u_data.g_decode*.u_dec.single_error w:u_data.g_decode*.u_dec.double_error
+w0: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?0?.u_enc.check %d
 w0: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?0?.u_enc.check %d
+w1: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?1?.u_enc.check %d
 w1: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?1?.u_enc.check %d
+w2: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?2?.u_enc.check %d
 w2: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?2?.u_enc.check %d
+w3: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?3?.u_enc.check %d
 w3: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?3?.u_enc.check %d
+w4: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?4?.u_enc.check %d
 w4: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?4?.u_enc.check %d
+w5: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?5?.u_enc.check %d
 w5: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?5?.u_enc.check %d
+w6: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?6?.u_enc.check %d
 w6: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?6?.u_enc.check %d
+w7: select -assert-count 7 w:u_data.g_encode*.u_enc.check w:u_data.g_encode?7?.u_enc.check %d
 w7: cutpoint w:u_data.g_encode*.u_enc.check w:u_data.g_encode?7?.u_enc.check %d
 
 [files]

@@ -20,9 +20,11 @@ progress: read_slang -F rtl/sbk_llc.f -v rtl/macros/sbk_macro_1p_model.sv -v rtl
 # and the write buffer are cut. The registers are cut before the first optimization, which spent
 # most of the front end's time on the write buffer's byte lanes.
 proc -noopt
+select -assert-count 3 w:u_port.u_wcol.slot_data w:u_port.u_wcol.slot_strb w:u_port.u_r.line_q
 cutpoint w:u_port.u_wcol.slot_data w:u_port.u_wcol.slot_strb w:u_port.u_r.line_q
 opt_clean
 prep -top port_formal
+select -assert-count 16 t:$mem_v2 port_formal/u_port.u_rrb.u_lines.* %i
 cutpoint t:$mem_v2 port_formal/u_port.u_rrb.u_lines.* %i
 
 [files]
