@@ -1718,6 +1718,10 @@ Harnesses
 The ``port`` harness picks the ID, the ordinal n (0 to 14) and one failing line address as free constants.
 The bank model fails every response of that line, so the response of each burst shows whether the burst holds the line, and a burst answered out of its place shows a mismatch.
 Read data and the write buffer are cut from the ``port`` proof (``cutpoint``), because no property reads them.
+The cut takes the return buffer lines, the line register of the R channel, and the data and strobes of the write buffer.
+The design is read without lowering its processes (``read_slang --no-proc``), and the registers are cut as soon as the processes are lowered, before the first optimization.
+When the write buffer was cut after ``prep``, its byte lanes (eight slots of 512 bits, one write multiplexer per byte) took about half of the front end's processor time (see Results).
+Each cut first counts the signals that it names (``select -assert-count``), so that a renamed signal fails the proof instead of leaving the cut empty.
 Depth 8 lets two bursts of one ID, of one line each, be accepted in consecutive cycles, answered by the bank model in the opposite order and responded to. ``b_order_ignored`` below shows a B response out of its place at step 5. Bursts of more lines, and longer stalls of the bank model, are beyond the bound.
 
 ``port.progress`` builds the same harness with ``PROGRESS`` set.
@@ -1776,6 +1780,11 @@ Until its first install or full-word write the word is not known and nothing is 
 The stored word and its check bits are asserted apart, and the check bits against the code table applied to the stored word, so the solver compares parity trees only over the same bits.
 Compared with the tracked word directly, the check bits kept the solver at step 7 for over a minute.
 The decoder is taken as correct inside the ``data`` tasks, by an assumption that ``data.codec`` proves for every word, so the decode inside the merge stays out of the bounded proof.
+The outputs of all eight decoders are cut (``cutpoint``), so that this assumption is all that the proof knows of the tracked word's decode.
+The check bits of the other seven words' encoders are cut as well, because every word is encoded from its own data bits and written under its own word mask, so they never reach the tracked word.
+A cut lets the cut signal take any value, so a run that passes with it also passes without it.
+Both cuts count the signals that they name, as the ``port`` cuts do.
+With both cuts, ``data.word0`` took 55 s of processor time instead of 139 s, and 78 s with the decoders cut alone (see Results).
 Depth 9 holds a fill at D in step 1, a partial write or a relocation at D in step 3 whose write at E comes in step 5, and a read at D in step 6 that returns at E in step 8.
 Depth 7 holds a fill or a full-word write at D in step 1 and a read at D in step 3, after the write at M has used the RAM in step 2, which returns at E in step 5.
 It holds no merge and no relocation ahead of the read.
@@ -1840,6 +1849,60 @@ Assumptions
 
 Results
 ~~~~~~~
+
+Each task of ``make formal`` was run alone with ``make formal-TASK`` under ``nice -n 5``, one or two at a time, on the shared machine at a load average of 20 to 40 from other work.
+The table gives the processor time of all its processes (user and system time of the make target), before the changes of this section at commit 3441382 and after them at commits 84a892c (``data``) and e4be742 (``port``).
+Under that load the processor time of one task varies by up to a third between runs, so differences smaller than that are not significant.
+The sum over the 19 tasks fell from 1,019 s to 655 s, with the unchanged tasks at their figures before.
+``make formal FORMAL_JOBS=1`` at the sources of commit 72b2a4f then ran all 19 tasks one after another under ``nice -n 5`` in 895 s, at a load average of 13 to 25, and used 568 s of processor time. Every proof passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 52
+
+   * - Task
+     - Before
+     - After
+     - Change
+   * - ``port.ci``
+     - 131 s
+     - 59 s
+     - the write buffer and the R line register cut before the first optimization (see `Harnesses`_). The front end took 22 s instead of 77 s, and the and-inverter graph 22 s instead of 32 s
+   * - ``port.progress``
+     - 137 s
+     - 59 s
+     - as ``port.ci``. The front end took 26 s instead of 94 s, and the and-inverter graph 24 s instead of 32 s
+   * - ``data.word0``
+     - 139 s
+     - 55 s
+     - decoders and the other words' encoders cut
+   * - ``data.short1`` to ``data.short7``
+     - 245 s (22 to 43 s each)
+     - 115 s (12 to 21 s each)
+     - as ``data.word0``
+   * - ``fair.alloc``, ``fair.eb``, ``fair.arb``
+     - 125 s, 57 s, 61 s
+     - unchanged
+     - no cheaper form found, see below
+   * - ``order.ci``
+     - 45 s
+     - unchanged
+     -
+   * - ``pipe.ci``, ``pipe.relocation``
+     - 33 s, 35 s
+     - unchanged
+     -
+   * - ``repl.ways4``, ``repl.ways8``, ``data.codec``
+     - 1 s, 8 s, 1 s
+     - unchanged
+     -
+
+The three ``fair`` tasks take a quarter of the remaining time, all of it in abc pdr, and most of that on two of the seven assertions of ``fair.alloc``, which the prover times out and retries in each pass until it proves them in frame 12.
+Its and-inverter graph was given to abc pdr directly, with the options that ``sby`` uses and with sequential folding of the constraints (``fold -s``), structural flop priorities (``-y``) or flops ordered by cost (``-f``).
+The three variants took 86 s, 89 s and 96 s of processor time, one at a time.
+The default and ``fold -s``, run side by side, took 80 s and 75 s, and the default had taken 125 s inside its ``make`` run, so the differences lie within the spread of the load and the engine was left as it was.
+Before the cuts, a ``data`` harness that tracked the seven words of the short tasks in one run was tried. It was stopped in its last step after 160 s of processor time, against 245 s for the seven tasks, and was not pursued.
+Cutting the tracked word's encoder as well, with its output assumed equal to the code table, gave a counterexample in step 5 in which the stored check bits did not follow the assumed ones. The cause was not found, so that cut is not used.
 
 ``make formal`` at commit 8aace6d took 1,344 s with ``FORMAL_JOBS=2`` under ``nice -n 5`` on the shared machine (8 cores), at a load average of 20 to 40 (27 on average), and used 971 s of processor time.
 Before the port, order and pipeline proofs moved to abc bmc3, the same target took 1,423 s on an idle machine with eight proofs at a time.
@@ -1998,6 +2061,8 @@ A second run of ``make formal``, at the sources of commit faa59f7 with the cut f
 They were run at commit faa59f7 with ``make formal-TASK``, one or two at a time under ``nice -n 5``, at a load average of 7 to 28 (17 on average), and every one passed.
 The shared tasks passed in the ``make formal`` run above, and ``port.progress`` passed again after the ``port`` cut was fixed. ``make formal-full`` as one target was not run.
 The earlier time of ``data.word1`` to ``data.word7`` is a single run at a load average of 30 to 40.
+After the ``port`` and ``data`` cuts (see Harnesses), ``make formal-port.full`` (sources of commit e4be742) and ``make formal-data.word1`` to ``make formal-data.word7`` (commit 72b2a4f) were run again one at a time, beside ``make formal`` at a load average of 13 to 25, and every one passed.
+``port.full`` used 163 s of processor time, and ``data.word1`` to ``data.word7`` 42 s, 59 s, 73 s, 68 s, 123 s, 74 s and 70 s.
 
 .. list-table::
    :header-rows: 1
@@ -2137,6 +2202,7 @@ Their proof column names a top-level test, which ``plant.py`` runs on the copy, 
 Their counterexample is the cycle of the first failing assertion.
 ``b_completion_dropped`` was run on its own with ``plant.py --only`` at commit 088a855 and was caught in step 11, the first step in which a write burst accepted in step 1 is past its bound.
 After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives. ``b_order_ignored`` and ``b_completion_dropped`` were caught in the same steps again at commit faa59f7, after the ``port`` cut was fixed.
+After the ``port`` and ``data`` cuts of commits c99b288 to e4be742, the bugs of the changed proofs (``b_order_ignored``, ``b_completion_dropped``, ``merge_drops_old_bytes``, ``fill_skips_word_5`` and ``move_clears_poison``) were run again with ``plant.py --only``, one at a time, and each was caught in the step that the table gives.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
