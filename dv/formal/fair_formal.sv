@@ -1,7 +1,8 @@
 module fair_formal
   import sbk_pkg::*;
 #(
-    // 0: MSHRs and quota units, 1: eviction buffer entries, 2: the arbiter
+    // 0: MSHRs and quota units, 1: eviction buffer entries, 2: the arbiter, 3: the arbiter's
+    // search order, which task 2 assumes
     parameter int unsigned TASK    = 0,
     parameter int unsigned SOURCES = 7
 ) (
@@ -51,7 +52,7 @@ module fair_formal
   end
 
   always_comb begin
-    assume (32'(tracked) < ((TASK == 2) ? SHARED : SOURCES));
+    assume (32'(tracked) < ((TASK >= 2) ? SHARED : SOURCES));
     if (started) assume (tracked == tracked_q);
   end
 
@@ -368,7 +369,45 @@ module fair_formal
     end
 
     always_comb begin
-      if (started) assert (passed_q <= allowed);
+      if (started && TASK == 2) assert (passed_q <= allowed);
+    end
+
+    // The registered search order starts at the turn while it has grants left, and after it
+    // otherwise. Task 3 proves this and task 2 assumes it, which spares the grant bound's proof
+    // the orders that no state reaches.
+    localparam int unsigned SHARED_W = $clog2(SHARED);
+
+    function automatic logic [SHARED-1:0][SHARED-1:0] order_of(input logic [SHARED_W-1:0] first);
+      logic [SHARED-1:0][SHARED-1:0] order;
+      for (int s = 0; s < SHARED; s++) begin
+        for (int other = 0; other < SHARED; other++) begin
+          if (other < s) begin
+            order[s][other] = 32'(other) >= 32'(first) || 32'(s) < 32'(first);
+          end else begin
+            order[s][other] = 32'(other) >= 32'(first) && 32'(s) < 32'(first) && other != s;
+          end
+        end
+      end
+      return order;
+    endfunction
+
+    logic [SHARED_W-1:0] first;
+    logic [WEIGHT_W-1:0] turn_share;
+    logic                order_held;
+
+    always_comb begin
+      turn_share = '0;
+      for (int s = 0; s < SHARED; s++) begin
+        if (u_arb.turn == SHARED_W'(s)) turn_share = u_arb.share[s];
+      end
+      if (u_arb.used < turn_share) first = u_arb.turn;
+      else first = (32'(u_arb.turn) == SHARED - 1) ? '0 : u_arb.turn + 1'b1;
+      order_held = 32'(u_arb.turn) < SHARED && u_arb.ahead == order_of(first);
+    end
+
+    always_comb begin
+      if (started && TASK == 3) assert (order_held);
+      if (started && TASK == 2) assume (order_held);
     end
   end
 

@@ -20,8 +20,8 @@ FORMAL_FULL += order.ci
 FORMAL_CI += port.progress
 FORMAL_FULL += port.progress
 # the bank's wait order and its arbiter, with a model of the frees
-FORMAL_CI += fair.alloc fair.eb fair.arb
-FORMAL_FULL += fair.alloc fair.eb fair.arb
+FORMAL_CI += fair.alloc fair.eb fair.arb fair.arb_order
+FORMAL_FULL += fair.alloc fair.eb fair.arb fair.arb_order
 
 .PHONY: formal formal-full formal-bugs
 
