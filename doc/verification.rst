@@ -1701,7 +1701,11 @@ Harnesses
    * - ``fair.arb``
      - ``sbk_bank_arb``
      - While the tracked round-robin source stays valid, the other round-robin sources get at most the sum of their weights in grants before it is granted, with fill and correction passes at most every other cycle.
-     - abc pdr, unbounded, weights fixed at 0 to 3
+     - abc pdr, unbounded, weights fixed at 0 to 3, with the search order of ``fair.arb_order`` assumed
+   * - ``fair.arb_order``
+     - ``sbk_bank_arb``
+     - The registered search order of the arbiter is the order that starts at the source holding the turn while that source has grants of its weight left, and at the next source otherwise, and the turn names a round-robin source.
+     - abc pdr, unbounded, in the environment of ``fair.arb``
    * - ``data.word0`` to ``data.word7``
      - ``sbk_bank_data`` with the RAM wrapper and the SECDED codecs
      - Every read of one row of the data array, by a read, a merge, a correction, a scrub, a clean, a victim read or a relocation, returns at E the stored form of the last data that the operations issued at D wrote to one word of that row (its check bits from the code table, XORed with the poison pattern when the word is poisoned). The word is the one that the task's number names. A read response and a victim line carry the decode of that word, and a poisoned word raises the error flag of its beat.
@@ -1828,6 +1832,9 @@ Assumptions
    * - ``port``
      - A response names an accepted and unanswered line request, once per read tag and once per line request of a write tag.
      - ``sbk_port_rsp_sva``, bound into every port in every simulation. It takes the accepted requests from the port's own view (issue to a bank and the outcome at D of that bank) and counts the responses owed per tag. ``read_response_owed`` and ``write_response_owed`` require every response of a bank or the eviction buffer to use up one owed response of its tag, ``response_to_this_port`` requires the port field to match, and ``read_tag_unique`` requires a read tag to be free when a bank accepts it. That every accepted request is answered at all is not asserted. ``top_*`` tests end with every burst answered (harness watchdog).
+   * - ``fair.arb``
+     - The arbiter's registered search order follows its turn and the grants of the turn, as ``fair.arb_order`` states it.
+     - the ``fair.arb_order`` proof, which runs in the same harness with the same assumptions and asserts what ``fair.arb`` assumes. A fault that breaks the order can pass ``fair.arb``, because the assumption then removes the traces that show it (``order_past_turn`` below does), so the two tasks hold only together, and ``make formal`` runs both
    * - ``data``
      - The read at D that an operation uses is issued in the same cycle, with no write booked in it, and reads the operation's own set and way. A relocation issues its read the same way from its source way.
      - ``sbk_bank_data_sva`` (``read_issued``, ``read_of_own_row``), bound into the data unit of every bank in every simulation, the bank checker (``data_ram_now_free``) and ``sbk_bank_req_sva`` (``move_reads_hit_way``, the relocation's source way is the way its line hits)
@@ -1851,10 +1858,10 @@ Results
 ~~~~~~~
 
 Each task of ``make formal`` was run alone with ``make formal-TASK`` under ``nice -n 5``, one or two at a time, on the shared machine at a load average of 20 to 40 from other work.
-The table gives the processor time of all its processes (user and system time of the make target), before the changes of this section at commit 3441382 and after them at commits 84a892c (``data``) and e4be742 (``port``).
+The table gives the processor time of all its processes (user and system time of the make target), before the changes of this section at commit 3441382 and after them at commits 84a892c (``data``), e4be742 (``port``) and 0672bdd (``fair.arb``).
 Under that load the processor time of one task varies by up to a third between runs, so differences smaller than that are not significant.
-The sum over the 19 tasks fell from 1,019 s to 655 s, with the unchanged tasks at their figures before.
-``make formal FORMAL_JOBS=1`` at the sources of commit 72b2a4f then ran all 19 tasks one after another under ``nice -n 5`` in 895 s, at a load average of 13 to 25, and used 568 s of processor time. Every proof passed.
+The sum over the tasks fell from 1,019 s to 655 s (19 tasks) with the ``port`` and ``data`` cuts, and to 618 s (20 tasks) with the search order of ``fair.arb`` proved apart, with the unchanged tasks at their figures before.
+``make formal FORMAL_JOBS=1`` at the sources of commit 72b2a4f, before the ``fair.arb`` change, ran all 19 tasks one after another under ``nice -n 5`` in 895 s, at a load average of 13 to 25, and used 568 s of processor time. Every proof passed.
 
 .. list-table::
    :header-rows: 1
@@ -1880,8 +1887,12 @@ The sum over the 19 tasks fell from 1,019 s to 655 s, with the unchanged tasks a
      - 245 s (22 to 43 s each)
      - 115 s (12 to 21 s each)
      - as ``data.word0``
-   * - ``fair.alloc``, ``fair.eb``, ``fair.arb``
-     - 125 s, 57 s, 61 s
+   * - ``fair.arb``, ``fair.arb_order``
+     - 61 s, none
+     - 19 s, 5 s
+     - the search order proved apart and assumed (see `Assumptions`_). A second run of ``fair.arb`` took 17 s
+   * - ``fair.alloc``, ``fair.eb``
+     - 125 s, 57 s
      - unchanged
      - no cheaper form found, see below
    * - ``order.ci``
@@ -1897,8 +1908,10 @@ The sum over the 19 tasks fell from 1,019 s to 655 s, with the unchanged tasks a
      - unchanged
      -
 
-The three ``fair`` tasks take a quarter of the remaining time, all of it in abc pdr, and most of that on two of the seven assertions of ``fair.alloc``, which the prover times out and retries in each pass until it proves them in frame 12.
-Its and-inverter graph was given to abc pdr directly, with the options that ``sby`` uses and with sequential folding of the constraints (``fold -s``), structural flop priorities (``-y``) or flops ordered by cost (``-f``).
+``fair.alloc`` and ``fair.eb`` take over a quarter of the remaining time, all of it in abc pdr, and most of that on two of the seven assertions of ``fair.alloc``, which the prover times out and retries in each pass until it proves them in frame 12.
+A lemma for them in the manner of ``fair.arb_order`` was tried: the ages of the records form a strict order (of two records exactly one is older, and older is transitive).
+It was proved for each task in about 4 s, but with it assumed ``fair.eb`` took 94 s instead of 57 s and ``fair.alloc`` had not finished after three and a half minutes of wall clock, so it is not used.
+The and-inverter graph of ``fair.alloc`` was given to abc pdr directly, with the options that ``sby`` uses and with sequential folding of the constraints (``fold -s``), structural flop priorities (``-y``) or flops ordered by cost (``-f``).
 The three variants took 86 s, 89 s and 96 s of processor time, one at a time.
 The default and ``fold -s``, run side by side, took 80 s and 75 s, and the default had taken 125 s inside its ``make`` run, so the differences lie within the spread of the load and the engine was left as it was.
 Before the cuts, a ``data`` harness that tracked the seven words of the short tasks in one run was tried. It was stopped in its last step after 160 s of processor time, against 245 s for the seven tasks, and was not pursued.
@@ -2202,7 +2215,7 @@ Their proof column names a top-level test, which ``plant.py`` runs on the copy, 
 Their counterexample is the cycle of the first failing assertion.
 ``b_completion_dropped`` was run on its own with ``plant.py --only`` at commit 088a855 and was caught in step 11, the first step in which a write burst accepted in step 1 is past its bound.
 After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives. ``b_order_ignored`` and ``b_completion_dropped`` were caught in the same steps again at commit faa59f7, after the ``port`` cut was fixed.
-After the ``port`` and ``data`` cuts of commits c99b288 to e4be742, the bugs of the changed proofs (``b_order_ignored``, ``b_completion_dropped``, ``merge_drops_old_bytes``, ``fill_skips_word_5`` and ``move_clears_poison``) were run again with ``plant.py --only``, one at a time, and each was caught in the step that the table gives.
+After the ``port`` and ``data`` cuts of commits c99b288 to e4be742, the bugs of the changed proofs (``b_order_ignored``, ``b_completion_dropped``, ``merge_drops_old_bytes``, ``fill_skips_word_5`` and ``move_clears_poison``) were run again with ``plant.py --only``, one at a time, and each was caught in the step that the table gives. ``zero_weight_counts_twice`` and ``order_past_turn`` were added with the split of ``fair.arb`` (commit 0672bdd) and run the same way, and so was ``join_as_oldest``, which the table lacked before.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
@@ -2257,6 +2270,18 @@ A step is a clock cycle of the proof, and step 0 is the reset cycle.
      - ``order.ci``
      - a reject no longer kills the younger request of its source in stage T
      - step 6
+   * - ``join_as_oldest``
+     - ``fair.alloc``
+     - a source that starts to wait joins the wait order as its oldest record instead of its youngest
+     - step 6
+   * - ``zero_weight_counts_twice``
+     - ``fair.arb``
+     - the arbiter counts a weight of zero as two grants instead of one
+     - step 8
+   * - ``order_past_turn``
+     - ``fair.arb_order``
+     - the search order stays at the source holding the turn for one grant more than its weight (``fair.arb`` alone passes with it, see `Assumptions`_)
+     - step 2
    * - ``reject_spares_request_at_a``
      - ``top_dr4_target_overflow``
      - a reject no longer kills the request of its source entering stage A
