@@ -1862,6 +1862,7 @@ The table gives the processor time of all its processes (user and system time of
 Under that load the processor time of one task varies by up to a third between runs, so differences smaller than that are not significant.
 The sum over the tasks fell from 1,019 s to 655 s (19 tasks) with the ``port`` and ``data`` cuts, and to 618 s (20 tasks) with the search order of ``fair.arb`` proved apart, with the unchanged tasks at their figures before.
 ``make formal FORMAL_JOBS=1`` at the sources of commit 72b2a4f, before the ``fair.arb`` change, ran all 19 tasks one after another under ``nice -n 5`` in 895 s, at a load average of 13 to 25, and used 568 s of processor time. Every proof passed.
+``make formal`` with ``FORMAL_JOBS=2`` at commit 113afb8 ran the 20 tasks in 315 s under ``nice -n 5``, at a load average of 9 to 15, and used 594 s of processor time. Every proof passed.
 
 .. list-table::
    :header-rows: 1
