@@ -1911,7 +1911,7 @@ The sum over the tasks fell from 1,019 s to 655 s (19 tasks) with the ``port`` a
 
 ``fair.alloc`` and ``fair.eb`` take over a quarter of the remaining time, all of it in abc pdr, and most of that on two of the seven assertions of ``fair.alloc``, which the prover times out and retries in each pass until it proves them in frame 12.
 A lemma for them in the manner of ``fair.arb_order`` was tried: the ages of the records form a strict order (of two records exactly one is older, and older is transitive).
-It was proved for each task in about 4 s, but with it assumed ``fair.eb`` took 94 s instead of 57 s and ``fair.alloc`` had not finished after three and a half minutes of wall clock, so it is not used.
+It was proved for each task in about 4 s, but with it assumed ``fair.eb`` took 94 s instead of 57 s and ``fair.alloc`` had not finished after three and a half minutes of wall clock. With only its first half assumed (no transitivity), ``fair.eb`` took 96 s. The lemma is therefore not used.
 The and-inverter graph of ``fair.alloc`` was given to abc pdr directly, with the options that ``sby`` uses and with sequential folding of the constraints (``fold -s``), structural flop priorities (``-y``) or flops ordered by cost (``-f``).
 The three variants took 86 s, 89 s and 96 s of processor time, one at a time.
 The default and ``fold -s``, run side by side, took 80 s and 75 s, and the default had taken 125 s inside its ``make`` run, so the differences lie within the spread of the load and the engine was left as it was.
