@@ -1915,7 +1915,7 @@ It was proved for each task in about 4 s, but with it assumed ``fair.eb`` took 9
 The and-inverter graph of ``fair.alloc`` was given to abc pdr directly, with the options that ``sby`` uses and with sequential folding of the constraints (``fold -s``), structural flop priorities (``-y``) or flops ordered by cost (``-f``).
 The three variants took 86 s, 89 s and 96 s of processor time, one at a time.
 The default and ``fold -s``, run side by side, took 80 s and 75 s, and the default had taken 125 s inside its ``make`` run, so the differences lie within the spread of the load and the engine was left as it was.
-Before the cuts, a ``data`` harness that tracked the seven words of the short tasks in one run was tried. It was stopped in its last step after 160 s of processor time, against 245 s for the seven tasks, and was not pursued.
+A ``data`` harness that tracks the seven words of the short tasks in one run was tried. Before the cuts it was stopped in its last step after 160 s of processor time, against 245 s for the seven tasks, and with the cuts after 101 s, against 115 s, so it is not used.
 Cutting the tracked word's encoder as well, with its output assumed equal to the code table, gave a counterexample in step 5 in which the stored check bits did not follow the assumed ones. The cause was not found, so that cut is not used.
 
 ``make formal`` at commit 8aace6d took 1,344 s with ``FORMAL_JOBS=2`` under ``nice -n 5`` on the shared machine (8 cores), at a load average of 20 to 40 (27 on average), and used 971 s of processor time.
