@@ -85,10 +85,13 @@ module pipe_formal
   logic [ NUM_WAYS-1:0] d_mask;
   logic d_bypass;
   logic d_respec;
+  logic d_respec_queued;
+  logic d_mask_moved;
   logic hold_c;
   logic pipe_rsp_space;
   logic err_lost;
   logic hold_d;
+  logic hold_base;
   logic ram_read;
   logic read_alt;
   sbk_dres_t dres;
@@ -195,7 +198,10 @@ module pipe_formal
       .d_mask           (d_mask),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
+      .d_respec_queued  (d_respec_queued),
+      .d_mask_moved     (d_mask_moved),
       .hold_d           (hold_d),
+      .hold_base        (hold_base),
       .kill             (kill),
       .tag_write        (tag_write),
       .tag_write_ways   (tag_write_ways),
@@ -232,6 +238,8 @@ module pipe_formal
       .d_mask            (d_mask),
       .d_bypass          (d_bypass),
       .d_respec          (d_respec),
+      .d_respec_queued   (d_respec_queued),
+      .d_mask_moved      (d_mask_moved),
       .cfg_mask          (cfg_mask),
       .mshr_visible      (mshr_visible),
       .mshr_has_read     (mshr_has_read),
@@ -271,6 +279,7 @@ module pipe_formal
       .rsp_count         (pipe_rsp_count),
       .rsp_inflight      (rsp_inflight),
       .hold_d            (hold_d),
+      .hold_base         (hold_base),
       .ram_read          (ram_read),
       .read_alt          (read_alt),
       .dres              (dres),

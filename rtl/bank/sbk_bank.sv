@@ -60,6 +60,8 @@ module sbk_bank
   logic         [      NUM_WAYS-1:0]                  d_mask;
   logic                                               d_bypass;
   logic                                               d_respec;
+  logic                                               d_respec_queued;
+  logic                                               d_mask_moved;
   // stage status for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                               hold_c;
@@ -69,6 +71,7 @@ module sbk_bank
 
   // decisions at D
   logic                                               hold_d;
+  logic                                               hold_base;
   logic                                               ram_read;
   logic                                               read_alt;
   sbk_dres_t                                          dres;
@@ -189,7 +192,10 @@ module sbk_bank
       .d_mask           (d_mask),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
+      .d_respec_queued  (d_respec_queued),
+      .d_mask_moved     (d_mask_moved),
       .hold_d           (hold_d),
+      .hold_base        (hold_base),
       .kill             (kill),
       .tag_write        (tag_write),
       .tag_write_ways   (tag_write_ways),
@@ -256,6 +262,8 @@ module sbk_bank
       .d_mask            (d_mask),
       .d_bypass          (d_bypass),
       .d_respec          (d_respec),
+      .d_respec_queued   (d_respec_queued),
+      .d_mask_moved      (d_mask_moved),
       .cfg_mask          (cfg.mask),
       .mshr_visible      (mshr_visible),
       .mshr_has_read     (mshr_has_read),
@@ -295,6 +303,7 @@ module sbk_bank
       .rsp_count         (pipe_rsp_count),
       .rsp_inflight      (rsp_inflight),
       .hold_d            (hold_d),
+      .hold_base         (hold_base),
       .ram_read          (ram_read),
       .read_alt          (read_alt),
       .dres              (dres),
@@ -337,7 +346,7 @@ module sbk_bank
   assign xmon.port      = d_req.req.port;
   assign xmon.axi_id    = d_req.req.axi_id;
   assign xmon.line      = d_req.req.line;
-  assign xmon.hold      = hold_d;
+  assign xmon.hold      = hold_base;
 
   sbk_mshr #(
       .BANK_INDEX    (BANK_INDEX),

@@ -28,6 +28,8 @@ module sbk_bank_ctl
     input logic       [      NUM_WAYS-1:0]             d_mask,
     input logic                                        d_bypass,
     input logic                                        d_respec,
+    input logic                                        d_respec_queued,
+    input logic                                        d_mask_moved,
 
     // active way masks
     input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
@@ -81,6 +83,7 @@ module sbk_bank_ctl
 
     // outcome at D
     output logic                        hold_d,
+    output logic                        hold_base,
     output logic                        ram_read,
     output logic                        read_alt,
     output sbk_dres_t                   dres,
@@ -235,7 +238,13 @@ module sbk_bank_ctl
   assign hold_rsp  = is_port && 32'(rsp_count) + 32'(rsp_inflight) + 1 > RSP_FIFO_DEPTH;
   assign blocked   = hold_book || hold_set || hold_rsp || d_respec;
   assign eng_ready = d_valid && is_engine && !blocked;
-  assign hold_d    = d_valid && (blocked || eng_decide_hold);
+
+  // The hold of D is the terms known early and the mask change, which comes late. The monitor
+  // selects its lookup by the early terms alone, because only a fill or a preload holds for a
+  // mask change and neither uses its answer. The first preload cycle holds whether or not D is
+  // blocked, so read_alt stands in for the engine's decision hold.
+  assign hold_base = d_valid && (hold_book || hold_set || hold_rsp || d_respec_queued || read_alt);
+  assign hold_d    = hold_base || d_mask_moved;
 
   // the data RAM read at D is side-effect free, so it does not wait for the decision
   assign ram_read  = d_valid && need_now;

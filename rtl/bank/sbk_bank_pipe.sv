@@ -56,9 +56,12 @@ module sbk_bank_pipe
     output logic       [      NUM_WAYS-1:0]             d_mask,
     output logic                                        d_bypass,
     output logic                                        d_respec,
+    output logic                                        d_respec_queued,
+    output logic                                        d_mask_moved,
 
     // decisions at D
     input logic                                     hold_d,
+    input logic                                     hold_base,
     input logic       [NUM_SOURCES-1:0]             kill,
     input logic                                     tag_write,
     input logic       [   NUM_WAYS-1:0]             tag_write_ways,
@@ -108,6 +111,7 @@ module sbk_bank_pipe
   logic                      t_first_q;
   stage_req_t                t_req_q;
   logic                      skid_clean_q;
+  logic                      skid_err_q;
   row_t                      skid_row_q;
   check_row_t                skid_check_q;
   ranks_t                    skid_ranks_q;
@@ -115,6 +119,7 @@ module sbk_bank_pipe
   logic                      c_valid_q;
   stage_req_t                c_req_q;
   logic                      c_clean_q;
+  logic                      c_err_q;
   row_t                      c_row_q;
   check_row_t                c_check_q;
   ranks_t                    c_ranks_q;
@@ -149,8 +154,10 @@ module sbk_bank_pipe
   assign c_set     = set_of(c_req_q.req.line);
   assign d_set     = set_of(d_req_q.req.line);
 
+  // The ready is hold_c taken apart, with the mask change of D last, because the masks arrive
+  // late and the other terms come from registers.
   assign hold_c    = hold_d || c_fix;
-  assign req_ready = init_done && !hold_c && !tag_write_q;
+  assign req_ready = init_done && !tag_write_q && !c_fix && !hold_base && !d_mask_moved;
 
   // tag RAM: sweep, then the write decided at D last cycle, then the read at A
   // The read does not wait for the hold of C, which comes late. A row read while C holds is
@@ -272,6 +279,26 @@ module sbk_bank_pipe
   assign t_ranks = t_first_q ? ram_ranks : skid_ranks_q;
   assign t_clean = t_first_q ? ram_tag_patched : skid_clean_q;
 
+  // Tag errors are detected at T, on the row as read, so that the hold of C for a correction
+  // comes from a register. A row patched by a write is clean and never needs the flag.
+  logic [NUM_WAYS-1:0] ram_err;
+  logic                t_err;
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_tag_detect
+    logic [TAG_CHECK_W-1:0] check;
+
+    sbk_secded_tag_enc #(
+        .TAG_ENTRY_W(ENTRY_W)
+    ) u_enc (
+        .data (tag_ram_rdata[way*CODE_W+:ENTRY_W]),
+        .check(check)
+    );
+
+    assign ram_err[way] = check != tag_ram_rdata[way*CODE_W+ENTRY_W+:TAG_CHECK_W];
+  end
+
+  assign t_err = t_first_q ? |ram_err : skid_err_q;
+
   // writes decided at D this cycle
   logic dec_tag_t;
   logic dec_tag_c;
@@ -317,7 +344,7 @@ module sbk_bank_pipe
   end
 
   // A row with a tag error holds C for one cycle and goes on corrected.
-  assign c_fix = c_valid_q && !c_clean_q && |(c_single | c_double);
+  assign c_fix = c_valid_q && !c_clean_q && c_err_q;
 
   // miss entry lookup
   logic [MSHRS_PER_BANK-1:0] c_match;
@@ -369,6 +396,7 @@ module sbk_bank_pipe
       skid_row_q   <= dec_tag_t ? tag_write_row : t_row;
       skid_check_q <= t_check;
       skid_clean_q <= t_clean || dec_tag_t;
+      skid_err_q   <= t_err;
       skid_ranks_q <= dec_lru_t ? lru_write_ranks : t_ranks;
     end
   end
@@ -395,6 +423,7 @@ module sbk_bank_pipe
       c_row_q   <= dec_tag_t ? tag_write_row : t_row;
       c_check_q <= t_check;
       c_clean_q <= t_clean || dec_tag_t;
+      c_err_q   <= t_err;
       c_bad_q   <= '0;
       c_corr_q  <= '0;
       c_ranks_q <= dec_lru_t ? lru_write_ranks : t_ranks;
@@ -423,7 +452,6 @@ module sbk_bank_pipe
   logic       [NUM_WAYS-1:0] d_mask_now;
   logic                      respec_from_d;
   logic                      way_load;
-  logic                      d_mask_changed;
   logic                      c_behind_fill;
   logic                      c_reway;
   req_class_e                way_cls;
@@ -449,13 +477,37 @@ module sbk_bank_pipe
   assign way_load = !hold_c || respec_from_d;
   assign c_mask_now = cfg_mask[c_req_q.req.part][NUM_WAYS-1:0];
   assign d_mask_now = cfg_mask[d_req_q.req.part][NUM_WAYS-1:0];
-  assign d_mask_changed = d_mask_now != d_mask_q;
 
-  // A preload chooses its relocation way from the mask as well, so it chooses again too.
-  logic d_rechoose;
+  // A preload chooses its relocation way from the mask as well, so it chooses again too. Every
+  // partition's mask is compared, and a one-hot register of the partition of a valid fill or
+  // preload at D picks the result, so the masks pass the fewest gates on their way to the hold.
+  logic [MAX_PARTS-1:0] part_mask_moved;
+  logic [MAX_PARTS-1:0] d_watch_q;
+  logic                 d_rechoose;
 
-  assign d_rechoose = d_req_q.cls inside {CLS_FILL, CLS_PRELOAD} && d_mask_changed;
+  always_comb begin
+    for (int part = 0; part < MAX_PARTS; part++) begin
+      part_mask_moved[part] = cfg_mask[part][NUM_WAYS-1:0] != d_mask_q;
+    end
+  end
+
+  // loaded as d_valid_q is, so that it is zero whenever D is empty
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_watch_q <= '0;
+    end else if (!hold_d) begin
+      d_watch_q <= '0;
+      if (c_valid_q && !hold_c && !kill[c_req_q.src]
+          && c_req_q.cls inside {CLS_FILL, CLS_PRELOAD}) begin
+        d_watch_q[c_req_q.req.part] <= 1'b1;
+      end
+    end
+  end
+
+  assign d_rechoose = |(part_mask_moved & d_watch_q);
   assign d_respec = d_valid_q && (respec_q || d_rechoose);
+  assign d_respec_queued = d_valid_q && respec_q;
+  assign d_mask_moved = d_rechoose;
 
   assign c_behind_fill  = d_valid_q && d_req_q.cls == CLS_FILL
       && d_req_q.req.line == c_req_q.req.line;
