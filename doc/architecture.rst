@@ -201,7 +201,7 @@ Pipeline
    * - A
      - arbitration; the winner's set index goes to the tag and state arrays
    * - T
-     - arrays read; outputs registered with no logic behind them
+     - arrays read; tag error flag of the row as read
    * - C
      - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, write buffer read, exclusive monitor lookup
    * - D
@@ -221,6 +221,8 @@ This closes the window in which two requests to one missing line would allocate 
 
 The exclusive monitor's answer for the request at D comes from a register of the monitor, so the decision at D does not wait for the monitor.
 Each bank presents the port, AXI ID and line of its request at C, and a hold flag when D keeps its request for another cycle.
+The flag leaves out the hold of a fill pass or preload for a mask change, because the masks arrive late in the cycle and neither request uses the monitor's answer.
+The monitor then looks up the request at C in that cycle, and looks it up again in the cycle in which it moves to D.
 The monitor looks up the request at C, or the one at D while D holds, in its registered entries, applies to that match the updates of the cycle, and registers the result for the next cycle.
 The updates come from the requests at D of every bank, taken in bank index order as they update the entries:
 
@@ -234,8 +236,9 @@ The answer therefore equals a lookup of the request at D in the reservations as 
 A request that C holds for a tag correction is looked up again in every cycle, because D is empty in the cycle after and takes it one cycle later.
 An accepted request at D updates the monitor in the cycle of its decision.
 
-Tag errors are found at C.
-A single-bit error holds the pipeline for one cycle while the corrected row replaces the raw one, and the request continues with it.
+Tag errors are found at T, where the check bits of every way are computed again from the row as read and compared with the stored ones, and the result is registered with the row.
+At C a single-bit error holds the pipeline for one cycle while the corrected row replaces the raw one, and the request continues with it.
+The hold of C, and with it the bank's ready, therefore comes from that register rather than from the syndromes of C.
 The tag write that every request makes on leaving D also rewrites the corrected ways and writes every uncorrectable way invalid with good check bits, so tag errors need no correction pass.
 
 Hit latency
@@ -367,6 +370,7 @@ The address and way are chosen at the C to D transfer (the hit way, the victim o
 Writes are issued at M (full-word write hits and fill installs) or at E (merges and corrections), never at D.
 A fill pass whose set received a tag or LRU write as it entered D, or whose partition's mask changed, holds one cycle at D and chooses its victim again from the row as it stands at D.
 A preload whose partition's mask changes while it is at D does the same and then decides again, so its relocation way comes from the mask in force when it is performed.
+The change is found by comparing every partition's active mask with the mask that chose the victim, and a one-hot register of the partition of the fill pass or preload at D selects the result, so the masks reach the hold of D through one compare and one select.
 
 Mask changes cannot keep a fill pass or preload at D for good, because a mask cannot change as often as the choice is repeated.
 Software changes a partition's active mask with a write to MASK_SHADOW followed by a write to COMMIT, and every APB access takes two cycles, so one partition's mask changes at most once in 4 cycles.
