@@ -707,6 +707,10 @@ Those registers have not been added.
      - port, engines, front end, bank
      - The 8-cycle hit latency. The first cycle holds the burst split, the queue bypass and stage A, so the arbiter's choice must reach the tag array address in that cycle.
      - 0.5, 0.7, issue 0.75
+   * - Bank ready (``req_ready``)
+     - bank, front end, port, engines
+     - The 8-cycle hit latency. The arbiter's issue strobes and its turn take the bank's ready in the cycle of the offer. The ready comes from registers but for the mask change of a fill pass or preload at D, which passes one compare and a one-hot select.
+     - 0.5
    * - Responses (``rsp_*``, ``wdone_*`` to ``port_rsp``)
      - bank, eviction buffer, front end, port
      - The 8-cycle hit latency. In cycle 7 the line moves from the bank's E register through the response router into the port's R output register. The eviction buffer's write-done channel leaves from registers as well and shares the router.
@@ -729,7 +733,7 @@ Those registers have not been added.
      - 0.25
    * - Monitor update (``xmon_commit``, ``xmon_hold``)
      - bank, front end
-     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the next request is current. A registered update would need a bypass into that answer.
+     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the next request is current. A registered update would need a bypass into that answer. The hold flag is formed from the bank's registers and leaves out the mask change, which only a fill pass or preload waits for.
      - 0.55, hold 0.5
    * - Decision result (``dres``, ``stat_dres``)
      - bank, port, engines
@@ -763,7 +767,8 @@ Those registers have not been added.
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
 The synthesis figures come from sources 145c8d3, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from 5f19143.
-The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
+The bank's come from its layout at 16 ways and 8 sets on sources e4e75a3.
+The layout reports no crossing for ``req_ready``, whose figure was timed by hand on the finished layout and parasitics of the same run.
 
 .. list-table::
    :header-rows: 1
@@ -776,55 +781,59 @@ The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, bef
    * - Arbitration
      - 0.235 (port queue to tag array address)
      - port 0.394 (``queue_valid``), engines 0.720 (``engine_q_valid``)
-     - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.130 (``req_valid``)
+     - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.029 (``req_valid``)
+   * - Bank ready
+     - no row
+     - bank 0.141 (``req_ready``)
+     - front end not reported
    * - Responses
      - -2.478 (bank), -1.921 (eviction buffer), both into the port's read return buffer
-     - bank 0.756 (``rsp_valid``), eviction buffer 0.989 (``wdone_*``)
+     - bank 1.101 (``rsp_valid``), eviction buffer 0.989 (``wdone_*``)
      - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.457 (``port_rsp``)
    * - Write buffer read
      - no row
      - port 2.542 (``wbuf_*``)
-     - bank 3.602 (``wbuf_rd_*``)
+     - bank 3.633 (``wbuf_rd_*``)
    * - Counter read
      - -0.072 (``paddr`` to ``read_q``, the whole crossing)
      - registers 0.547 (``umon_read_slot``), 0.860 (``umon_read_data`` back in)
      - counter block 0.165 (``umon_read_*``)
    * - Wake levels and grant
      - no row
-     - bank 0.212 (``stat_wake``), eviction buffer 0.779 (``eb_grant_ready``)
-     - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.212 (``eb_grant_ready``)
+     - bank 0.173 (``stat_wake``), eviction buffer 0.779 (``eb_grant_ready``)
+     - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.173 (``eb_grant_ready``)
    * - Masks and quotas
      - no row
      - registers 1.410 (``cfg_mask``), 1.230 (``cfg_quota``)
-     - bank 0.156 (``cfg_mask``), 0.129 (``cfg_quota``)
+     - bank 0.032 (``cfg_mask``), 0.117 (``cfg_quota``)
    * - Monitor update
      - no row
-     - bank 0.275 (``xmon_commit``, at the earlier split of 0.7)
+     - bank 0.054 (``xmon_commit``), 0.995 (``xmon_hold``)
      - front end 0.289 (``xmon_commit``, ``xmon_c_*``)
    * - Decision result
      - -0.323 (bank MSHR pick to a port's queue)
-     - bank 0.129 (``stat_dres``, at the earlier split of 0.68)
+     - bank 0.083 (``stat_dres``)
      - port 1.987 (``dres``), engines 2.318 (``stat_dres``)
    * - Victim allocation
      - -1.173 (bank wait record to the eviction buffer, any crossing)
-     - bank 0.058 (``eb_alloc``)
+     - bank 0.032 (``eb_alloc``)
      - eviction buffer 0.234 (``eb_alloc``)
    * - Lookup and claim
      - -1.173 and 1.760 (each direction between bank and eviction buffer, any crossing)
-     - bank 0.793 (``eb_lookup`` out), 0.445 (``eb_claim``)
-     - eviction buffer 0.366 (``eb_lookup``), 0.384 (``eb_claim``), bank 0.445 (``eb_lookup`` in)
+     - bank 0.854 (``eb_lookup`` out), 0.541 (``eb_claim``)
+     - eviction buffer 0.366 (``eb_lookup``), 0.384 (``eb_claim``), bank 0.541 (``eb_lookup`` in)
    * - Fill read grant
      - -1.089 (bank MSHR to the master), 2.427 (master to bank)
-     - bank 0.141 (``fill_ar`` out)
-     - eviction buffer 1.018 (``fill_ar`` in), 1.018 (``fill_ar_ready`` out), bank 0.493 (``fill_ar`` in)
+     - bank 0.096 (``fill_ar`` out)
+     - eviction buffer 1.018 (``fill_ar`` in), 1.018 (``fill_ar_ready`` out), bank 0.824 (``fill_ar`` in)
    * - Forwarded line
      - 1.760 (eviction buffer to bank, any crossing)
      - eviction buffer 1.070 (``eb_fwd``)
-     - bank 0.084 (``eb_fwd``)
+     - bank 0.037 (``eb_fwd``)
    * - Victim data
      - -1.173 (bank to eviction buffer, any crossing)
-     - bank 1.153 (``eb_data`` out)
-     - eviction buffer 0.429 (``eb_data`` in, ``eb_data_ready`` out), bank 2.696 (``eb_data_ready``)
+     - bank 1.213 (``eb_data`` out)
+     - eviction buffer 0.429 (``eb_data`` in, ``eb_data_ready`` out), bank 2.684 (``eb_data_ready``)
    * - Engine commands and slot clears
      - 0.621 (APB inputs to the engines and the counter block)
      - registers 0.673 (``ctl_lock_*``), 0.738 (``ctl_maint_*``), 0.598 (``umon_bind_write``)

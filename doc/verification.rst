@@ -2571,16 +2571,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 5f19143
    * - bank
      - 16 ways, 8 sets
-     - 248,319
-     - 4.633
-     - 0.058
-     - 0.237
-     - 0.522
-     - 0.153
+     - 237,420
+     - 4.575
+     - 0.029
+     - 0.088
+     - 0.508
+     - 0.088
      - 0
      - 0
      - proved (exit 0)
-     - 326479b
+     - e4e75a3
 
 The units hold these modules:
 
@@ -2618,7 +2618,7 @@ The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``
 The last column gives the sources of each run.
 The RTL of alloc, umon_atd, umon_ctr, regs and frontend and of the packages and wrappers they use is the same in those sources as in the final ones, and engines and port ran on the final sources.
 The RTL of 5f19143 is that of the final sources (145c8d3), and its bank and eviction buffer wrappers carry the wait order's ownership signals (``eb_want``, ``eb_done``), which the wrappers of 145c8d3 lacked.
-The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
+The bank ran on sources e4e75a3, whose RTL takes its ready and the monitor's hold flag off the tag syndromes and the masks (microarchitecture manual, section Same-cycle crossings).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
@@ -2634,6 +2634,7 @@ Units that needed more than two runs:
 * port, frontend and engines needed unit budgets for the paths that cross the front end without a register (responses, exclusive checks and arbitration), and engines an RTL register on the wake level of its queue, after a first run at -1.515 ns on ``stat_wake`` to ``engine_q_valid``.
 * umon_ctr missed by -0.069 ns on its first run on the current RTL (``umon_read_slot`` to ``umon_read_data``) and met once its ports were left without port buffers. Under the reference at its own register it missed by 0.031 ns on the same path at the split of 0.55 and 0.8. The register block now sends the slot and counter straight from its word table, without the compare of the block address, and the split moved to 0.53 and 0.81, which gave +0.165 ns.
 * bank met every criterion on its first run at 16 ways and 8 sets, on a die of 3,000 um whose macro column is 2,689 um tall.
+* bank, on the RTL of the wait order and the registered monitor answer (sources 138d1c4), was estimated by its synthesis (``make pnr-synth-bank``) at -0.280 ns from the row at C through the tag syndromes to ``req_ready``, and at -0.094 ns from ``cfg_mask`` to ``xmon_hold``. Its tag error flag now comes from a register loaded at T, and the mask change of a fill pass or preload reaches the hold of D through one compare and a one-hot select. On sources e4e75a3 the synthesis estimate no longer named either port, and the layout (``make pnr UNIT=bank``) gave +0.995 ns on ``xmon_hold`` at the slow corner and +0.141 ns on ``req_ready``, which its reports do not list and which was timed by hand on the finished layout, with +0.029 ns as its worst setup slack (``req_valid``). The layout took 23 minutes and the equivalence proof 11 minutes on the shared machine.
 * port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
 * frontend met every criterion (+0.111 ns slow setup) on its first run under the unit clock reference, with the monitor's registered answer.
 * engines met every criterion (+0.582 ns slow setup) on the final sources, with the wait order, and so did port (+0.394 ns).
@@ -2682,8 +2683,6 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
-   * - layout of the bank on the final RTL
-     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank's RTL after its last run. The eviction buffer was laid out again on the final RTL (sources 5f19143) and the bank was not. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered. Its synthesis on the final RTL estimates -0.280 ns to ``req_ready`` and -0.094 ns to ``xmon_hold`` (``make pnr-synth-bank``, sources 138d1c4).
 
 Known weaknesses
 ----------------
