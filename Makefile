@@ -37,6 +37,7 @@ include $(FRAGMENTS)
 help:
 	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
 	@echo "make test     every test in TESTS but those of TESTS_LONG (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "              TEST_COVERED_BUILDS=\"default min\" also leaves out what the coverage run of those builds runs"
 	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
 	@echo "make durations  copies the test durations of the last make test to $(TEST_MEASURED)"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -162,7 +163,7 @@ test:
 	fi
 	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs \
 	  --durations $(TEST_BUILD)/durations.txt $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) \
-	  $(filter-out $(TESTS_LONG),$(TESTS))
+	  $(filter-out $(TESTS_LONG) $(TESTS_COVERED),$(TESTS))
 
 # the long forms, with logs of their own
 .PHONY: test-long

@@ -24,6 +24,22 @@ COV_RUNS = $(foreach t,$(COV_HARNESS),$(if $(filter $(call cov_field,$(t),2),$(C
 COV_TESTS = $(foreach r,$(COV_RUNS),$(call cov_field,$(r),1))
 COV_UNLISTED = $(filter-out top_model $(foreach t,$(COV_HARNESS),$(call cov_field,$(t),1)),$(filter top_%,$(TESTS)))
 
+# make test TEST_COVERED_BUILDS="default min" leaves the harness tests of those builds to the coverage
+# run of the same builds, which gives their result with the same bound checkers, but for the tests of
+# TESTS_SIMULATOR, which keep a second run of each build in the other tool.
+TEST_COVERED_BUILDS ?=
+TESTS_SIMULATOR := \
+  top_smoke \
+  top_random \
+  top_errors \
+  top_reset_traffic \
+  top_reset_access \
+  top_alloc_commit_fill \
+  top_smoke_min \
+  top_random_min \
+  top_alloc_commit_fill_min
+TESTS_COVERED = $(filter-out $(TESTS_SIMULATOR),$(foreach t,$(COV_HARNESS),$(if $(filter $(call cov_field,$(t),2),$(TEST_COVERED_BUILDS)),$(call cov_field,$(t),1))))
+
 COV_MAKE = MAKEFLAGS="BUILD=$(abspath $(BUILD)) TB_VERILATE=verilator TB_COVERAGE=1" $(MAKE) --no-print-directory
 
 .PHONY: coverage coverage-build coverage-run
