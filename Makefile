@@ -50,7 +50,9 @@ help:
 
 # lint
 
-VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
+# Verilator's lint runs its whole optimizer, of which the dataflow passes took a third of the time.
+# They only simplify logic, so lint leaves them out (-fno-dfg).
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats -fno-dfg $(LINT_WAIVERS)
 SLANG_LINT := slang --quiet -Werror
 
 # builds of sbk_llc: the default, all minima, all maxima, three mixed ones and the proof build
