@@ -8,6 +8,7 @@ The reference model and the benches' own models are written from the interface s
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
 Every test is a make target (``make test-NAME``), and ``make test`` runs them all but the long forms of `Long forms`_, which ``make test-long`` runs outside CI.
+In CI most top-level tests of the default and min builds run once, in the coverage run, which gives their result (see `Simulators`_).
 The status of each test is the result of the last full ``make test`` run, as reported in the README.
 
 Testbenches
@@ -131,8 +132,46 @@ Simulators
 ~~~~~~~~~~
 
 The simulator of ``make test`` runs every test and gives its result.
-Verilator runs the top-level tests a second time for line, branch and cover point coverage, because the simulator records none.
-Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and concurrent assertions on.
+Verilator runs the top-level tests of the coverage builds for line, branch and cover point coverage, because the simulator records none.
+Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and concurrent assertions on, and a failed assertion fails the run in either.
+
+Only the unit testbenches run in four states, because they run in the simulator's own event-driven mode.
+The top-level harness is a C++ model in both tools, built with Verilator's options (``--x-assign unique``, ``--x-initial unique`` and a random start), and holds two states in both.
+An assertion that uses ``$isunknown`` therefore always passes at the top level.
+This was seen in a small probe, not kept in the repository: an unreset register and an undriven net read as 0 in the simulator's Verilator-compatible build, and an assertion of ``!$isunknown`` on them passed there, while the simulator's own mode failed it on the same module.
+Unknown values are checked by the unit testbenches and, outside CI, by the netlist test of the top level (``make pnr-top-sim``, see `Layout`_), which checks the outputs in and after reset.
+
+CI runs each top-level test of the default and min builds once where that gives both the result and the coverage.
+``.ci/run`` passes ``TEST_COVERED_BUILDS="default min"`` to ``make test``, which then leaves every harness test of those two builds to the coverage run of the same builds, except the tests of ``TESTS_SIMULATOR`` (``dv/coverage.mk``).
+The coverage run uses the seed of ``make test``, binds the same checkers and fails the coverage step on a failed run, and both runs hold two states, so a test that moves keeps every check.
+It loses only its second run in another tool.
+The tests of ``TESTS_SIMULATOR`` keep that second run for each of the two builds, for the state where the two tools would most likely part (resets under traffic, transfers from the first cycle after reset, error responses from memory, random traffic, an allocation commit at an epoch end).
+Outside CI, ``make test`` without ``TEST_COVERED_BUILDS`` runs every test in the simulator as before.
+
+.. list-table:: Top-level tests of the default and min builds kept in the simulator in CI
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Build
+     - State it brings
+   * - ``top_smoke``, ``top_smoke_min``
+     - default, min
+     - the first accesses after reset and the initialization sweep, a short run that checks the harness build
+   * - ``top_random``, ``top_random_min``
+     - default, min
+     - random traffic on five ports with backpressure, reordering memory and injected fill errors, at four banks and at one
+   * - ``top_errors``
+     - default
+     - SLVERR and DECERR on fills, errors on a write-back and a bypass write, and the error log
+   * - ``top_reset_traffic``, ``top_reset_access``
+     - default
+     - four resets at random points of busy traffic, and transfers presented from the first cycle after reset
+   * - ``top_alloc_commit_fill``, ``top_alloc_commit_fill_min``
+     - default, min
+     - a software commit and an allocation engine commit at an epoch end while a fill is in flight
+
+Every top-level test of the m4, p8, max and b2s4 builds runs in the simulator in ``make test``, CI included.
 
 .. list-table::
    :header-rows: 1
@@ -141,18 +180,18 @@ Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and
    * - Runs
      - Tool
      - Assertions
-   * - ``make test``, top-level harness at the default, m4, p8, min, max and b2s4 builds
-     - the simulator, through its Verilator-compatible build
-     - every checker of ``rtl/sbk_sva.f``, bound into the design of each build
+   * - ``make test``, top-level harness at the m4, p8, max and b2s4 builds, and at the default and min builds the tests of ``TESTS_SIMULATOR`` (all of them outside CI)
+     - the simulator, through its Verilator-compatible build, in two states
+     - every checker of ``rtl/sbk_sva.f``, bound into the design of each build. The assertions that use ``$isunknown`` always pass.
    * - ``make test``, unit testbenches
-     - the simulator
-     - the checkers of the unit under test, bound by each bench
+     - the simulator, in four states
+     - the checkers of the unit under test, bound by each bench, ``$isunknown`` included
    * - ``make test-long``
      - the simulator, as ``make test``
      - as ``make test``
-   * - ``make coverage-run``, in CI at the default and min builds
-     - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``)
-     - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass there, because Verilator holds no unknown values.
+   * - ``make coverage-run``, in CI at the default and min builds, the only CI run of their other top-level tests and of six long forms
+     - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``), in two states
+     - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass, as in ``make test``.
    * - ``bank_verilator`` in ``make test``
      - Verilator (``--assert``)
      - the checkers of the bank bench
@@ -162,7 +201,7 @@ Both compile the harness with the checker modules of ``rtl/sbk_sva.f`` bound and
 
 The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
 The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
-The six long forms that CI runs only in the coverage run (see `Long forms`_) therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
+The tests that CI runs only in the coverage run therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
 
 Tests
 -----
@@ -2324,7 +2363,8 @@ Coverage
 ``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
 ``make coverage`` is ``make coverage-build``, which copies the sources and makes the builds side by side, followed by ``make coverage-run``, which runs the tests and writes the summary.
 CI makes the builds while ``make test`` runs, since they share nothing.
-Its runs of the default and min builds are also the CI runs of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon`` and ``top_perf_realloc_stall``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
+Its runs of the default and min builds are also the only CI runs of the top-level tests of those builds that ``make test`` leaves out in CI (see `Simulators`_), and of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon`` and ``top_perf_realloc_stall``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
+The closing line of ``.ci/run`` adds the passed and failed runs of the coverage run to those of ``make test``.
 ``COV_BUILD_JOBS`` (2 unless set) sets the compile jobs of each build and ``COV_JOBS`` (3 unless set) the tests run at once.
 ``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
 The runs read a copy of the sources taken at the start, so a commit during the run cannot change the design under measurement.
@@ -2399,11 +2439,16 @@ CI time
 
 ``.ci/run`` starts every check at once on a job count equal to the machine's cores.
 ``make test``, the coverage runs and the planted faults share one job slot per core.
-Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one.
+Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one, the builds no lower than the proofs, because the coverage runs wait for them.
 The steps are bound by CPU, so on a machine of two cores the run takes about half the CPU seconds of all its steps, and the last steps to finish add to that.
+CI aims at half an hour, and a run on two cores must finish within the 120-minute limit of a CI run.
 
-The figures of the table were measured on the shared 8-core machine, with the load average given, so wall-clock times are longer than on an idle machine and CPU seconds are the better measure.
-"Before" is the run of ``.ci/run`` at sources b2db2b3 on an idle 8-core machine.
+Each top-level test of the default and min builds runs once in CI, in the coverage run, except the nine tests of ``TESTS_SIMULATOR`` (see `Simulators`_).
+Before, ``make test`` ran those tests in the simulator and the coverage run ran them again in Verilator.
+No test left CI, and no check was dropped, because both runs hold two states and bind the same checkers.
+
+"Before" is the run of ``.ci/run`` at sources 138d1c4 on the idle 8-core machine.
+The figures of "Now" were measured on the shared 8-core machine at the load average given, so CPU seconds are the better measure and are longer than on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -2413,27 +2458,31 @@ The figures of the table were measured on the shared 8-core machine, with the lo
      - Before
      - Now
    * - ``make test``
-     - 315 tests, 1,527 s on 8 jobs, 9,772 s of CPU, of which ``top_alloc_epochs`` in three builds took 1,289 s and ``top_umon_counters`` in seven builds 1,332 s
-     - 304 tests. The 11 long forms leave it (see `Long forms`_), together with the simulator builds ``umon_b1`` and ``umon_s16`` that only they use (93 s of CPU each, as measured for the default build). By the figures of that run and the runs below, that takes about 3,200 s of CPU off, leaving about 6,500 s.
+     - 313 tests, 1,254 s on 8 jobs, 8,048 s of CPU
+     - 212 tests in CI. The 101 top-level tests of the default and min builds that left it run only in the coverage run. At the last measurement of both tools (sources 8e7a351) the coverage run took 1,921 s of CPU on about 106 such tests, and the simulator 1.9 to 2.9 times as much as Verilator on the tests measured in both, so roughly 3,500 to 5,000 s of CPU leave ``make test``. The nine tests kept in the simulator and their two harness builds took 584 s of CPU (two builds 193 s, ``top_alloc_commit_fill`` 124 s, ``top_alloc_commit_fill_min`` 66 s, ``top_random_min`` 67 s, ``top_reset_traffic`` 65 s, ``top_random`` 56 s, the rest 15 s together; ``python3 dv/run_tests.py --jobs 2`` on them and two others at sources 3441382, load average about 13).
    * - ``make lint``
-     - 1,322 s at the lowest priority beside the tests
-     - 261 s of CPU and 341 s of wall clock at one job (``make lint -j1``, load average about 13), 292 s of CPU and 167 s of wall clock at two jobs (``make lint -j2``, load average 9 to 15). Verilator takes 240 s of it on the seven builds and the checkers (about 30 s each), 13 s on the 13 leaves, and slang 8 s on all 21. Verilator and slang now run in targets of their own, and lint runs at the normal priority, so it no longer waits for a core behind the tests.
+     - 597 s beside the tests
+     - Verilator takes almost all of it, at about 30 to 100 s of CPU for each of the seven builds and the checkers, and slang about 1 s a build. Verilator's lint runs its whole optimizer, and its dataflow passes, which only simplify logic, took about a third of that: the default build with the checkers took 97 s of CPU with them and 64 s without (``-fno-dfg``), run side by side at a load average of about 30, and the default build alone 61 s and 39 s at about 15. Lint now leaves them out, and ``make lint -j2`` passed in 271 s of wall clock and 292 s of CPU at a load average rising from 15 to 33 (sources 3441382 with the change).
    * - coverage builds
-     - 1,871 s at the lowest priority
-     - unchanged: 1,135 s of CPU for the default build (1,253 s of wall clock at two compile jobs, load average 11 to 30, 140 MB of generated C++) and 530 s for the min build (515 s)
+     - 1,796 s at the lowest priority
+     - unchanged in CPU (1,135 s for the default build and 530 s for the min build when last measured, at sources 8e7a351), now at the proofs' priority
    * - coverage runs
-     - 292 s
-     - the same 112 tests, now the only CI runs of six long forms: 3,062 s of CPU and 1,890 s of wall clock at two jobs (``make coverage-run COV_BUILDS="default min" COV_JOBS=2`` at sources 8e7a351, load average 14 to 27), every run passed and every target met. The six long forms took 1,127 s of that CPU, ``top_alloc_epochs`` the most with 485 s (620 s of wall clock).
-   * - planted faults
-     - 132 s
-     - unchanged in time. The runs now read a copy of the Makefile and testbenches taken at the start.
+     - 355 s, 116 runs
+     - the same 116 runs, now the only CI runs of 101 top-level tests and of six long forms. The 112 runs of sources 8e7a351 took 3,062 s of CPU at two jobs (load average 14 to 27).
+   * - synthesis lint, planted faults
+     - 15 s, 136 s
+     - unchanged
+   * - ``make formal``
+     - 1,349 s
+     - unchanged by this step
 
-Estimate for two cores, in CPU seconds: ``make test`` about 6,500, coverage builds 1,665 and runs 3,062 (2,336 at most on the idle machine, 292 s on 8 jobs), lint 261, synthesis lint about 24, planted faults at most 1,056 (132 s on 8 jobs), and the proofs at least 3,455 (``port.ci``, ``data.word0``, ``port.progress`` and ``order.ci`` as measured in the run before, the other 12 proofs not measured).
-The sum, 15,300 to 16,000 s, halved gives 127 to 134 minutes on two cores, above the 120-minute limit of a CI run even before the 12 proofs that were not measured. The same sum for the run before gives 155 to 161 minutes.
-CPU seconds measured under a high load are longer than on an idle machine (``top_umon_counters`` in Verilator took 90 s at a load average of about 13 and 144 s at about 22), so the estimate is high by some part of that.
+The closing line of ``.ci/run`` counts the runs of ``make test`` and of the coverage run together, because each gives the only CI result of some tests.
+The nine tests of ``TESTS_SIMULATOR`` run in both, so they are counted twice.
 
-The largest parts left are ``make test`` (about 6,500 s), the proofs (at least 3,455 s) and the coverage runs (3,062 s).
-Apart from the six long forms, the coverage run repeats in Verilator about 106 top-level tests that ``make test`` runs in the simulator. They took 1,921 s of CPU in the coverage run, and the simulator took 1.9 to 2.9 times the CPU of Verilator on the tests measured in both, so their runs in the simulator take roughly 3,700 to 5,500 s, 30 to 45 minutes on two cores. Running them only in the coverage run would bring the estimate to about 81 to 103 minutes before the unmeasured proofs, but would leave the default build's top-level tests without a run in the simulator in CI, so it was not done.
+Estimate for two cores, in CPU seconds: the run at 138d1c4 needed about two hours of two cores by its CPU seconds, about 14,400 s.
+Taking 3,500 to 5,000 s off ``make test`` and about 80 s off lint leaves about 9,300 to 10,800 s, 78 to 90 minutes on two cores, before the last steps to finish add to it.
+No run of ``.ci/run`` pinned to two cores was measured at these sources.
+The largest parts left are the proofs, the coverage runs (3,062 s for the 112 runs of 8e7a351), the rest of ``make test`` and the coverage builds (1,665 s).
 
 Layout
 ------
