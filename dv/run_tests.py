@@ -30,13 +30,19 @@ def read_known_issues(path):
     return known
 
 
-# Tests that took 40 s or more in a full run at three jobs, longest first. They start first when
-# the build folder holds no durations yet.
+# Tests that took 40 s or more in a full run at three jobs, longest first, and the tests of the m4
+# and b2s4 builds that took over 90 s of CPU in a run on two cores. They start first when the build
+# folder holds no durations yet.
 KNOWN_LONG = [
     "top_alloc_epochs",
     "top_alloc_epochs_min",
     "top_dr5_quota_one_random",
     "bank_verilator",
+    "top_progress_eb_m4",
+    "top_progress_quota_m4",
+    "top_engine_random_b2s4",
+    "top_umon_counters_b2s4",
+    "top_maint_set_way_traffic_m4",
     "top_perf_realloc_stall",
     "top_isolation_umon",
     "top_umon_counters_s16",
