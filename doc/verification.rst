@@ -2459,7 +2459,7 @@ The figures of "Now" were measured on the shared 8-core machine at the load aver
      - Now
    * - ``make test``
      - 313 tests, 1,254 s on 8 jobs, 8,048 s of CPU
-     - 212 tests in CI. The 101 top-level tests of the default and min builds that left it run only in the coverage run. At the last measurement of both tools (sources 8e7a351) the coverage run took 1,921 s of CPU on about 106 such tests, and the simulator 1.9 to 2.9 times as much as Verilator on the tests measured in both, so roughly 3,500 to 5,000 s of CPU leave ``make test``. The nine tests kept in the simulator and their two harness builds took 584 s of CPU (two builds 193 s, ``top_alloc_commit_fill`` 124 s, ``top_alloc_commit_fill_min`` 66 s, ``top_random_min`` 67 s, ``top_reset_traffic`` 65 s, ``top_random`` 56 s, the rest 15 s together; ``python3 dv/run_tests.py --jobs 2`` on them and two others at sources 3441382, load average about 13).
+     - 212 tests in CI, 3,974 s of CPU and 3,217 s of wall clock, all passed, in ``.ci/run`` pinned to two cores of the shared machine (sources 5d958bb, load average 16 to 49). Its durations are in ``dv/test_durations.txt``. The 101 top-level tests of the default and min builds that left it run only in the coverage run. At the last measurement of both tools (sources 8e7a351) the coverage run took 1,921 s of CPU on about 106 such tests, and the simulator 1.9 to 2.9 times as much as Verilator on the tests measured in both, so roughly 3,500 to 5,000 s of CPU leave ``make test``. The nine tests kept in the simulator and their two harness builds took 584 s of CPU (two builds 193 s, ``top_alloc_commit_fill`` 124 s, ``top_alloc_commit_fill_min`` 66 s, ``top_random_min`` 67 s, ``top_reset_traffic`` 65 s, ``top_random`` 56 s, the rest 15 s together; ``python3 dv/run_tests.py --jobs 2`` on them and two others at sources 3441382, load average about 13).
    * - ``make lint``
      - 597 s beside the tests
      - Verilator takes almost all of it, at about 30 to 100 s of CPU for each of the seven builds and the checkers, and slang about 1 s a build. Verilator's lint runs its whole optimizer, and its dataflow passes, which only simplify logic, took about a third of that: the default build with the checkers took 97 s of CPU with them and 64 s without (``-fno-dfg``), run side by side at a load average of about 30, and the default build alone 61 s and 39 s at about 15. Lint now leaves them out, and ``make lint -j2`` passed in 271 s of wall clock and 292 s of CPU at a load average rising from 15 to 33 (sources 3441382 with the change).
@@ -2481,7 +2481,7 @@ The nine tests of ``TESTS_SIMULATOR`` run in both, so they are counted twice.
 
 Estimate for two cores, in CPU seconds: the run at 138d1c4 needed about two hours of two cores by its CPU seconds, about 14,400 s.
 Taking 3,500 to 5,000 s off ``make test`` and about 80 s off lint leaves about 9,300 to 10,800 s, 78 to 90 minutes on two cores, before the last steps to finish add to it.
-No run of ``.ci/run`` pinned to two cores was measured at these sources.
+In the run pinned to two cores, ``make test`` took 3,974 s of CPU against the 8,048 s of the run at 138d1c4, 4,074 s less.
 The largest parts left are the proofs, the coverage runs (3,062 s for the 112 runs of 8e7a351), the rest of ``make test`` and the coverage builds (1,665 s).
 
 Layout
