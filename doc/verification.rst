@@ -2480,8 +2480,8 @@ The closing line of ``.ci/run`` counts the runs of ``make test`` and of the cove
 The nine tests of ``TESTS_SIMULATOR`` run in both, so they are counted twice.
 
 Estimate for two cores, in CPU seconds: the run at 138d1c4 needed about two hours of two cores by its CPU seconds, about 14,400 s.
-Taking 3,500 to 5,000 s off ``make test`` and about 80 s off lint leaves about 9,300 to 10,800 s, 78 to 90 minutes on two cores, before the last steps to finish add to it.
 In the run pinned to two cores, ``make test`` took 3,974 s of CPU against the 8,048 s of the run at 138d1c4, 4,074 s less.
+With about 80 s off lint, that leaves about 10,250 s, 85 minutes on two cores, before the last steps to finish add to it and with CPU seconds measured at different loads.
 The largest parts left are the proofs, the coverage runs (3,062 s for the 112 runs of 8e7a351), the rest of ``make test`` and the coverage builds (1,665 s).
 
 Layout
