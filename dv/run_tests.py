@@ -30,11 +30,16 @@ def read_known_issues(path):
     return known
 
 
-# Tests that took 40 s or more in a full run at three jobs, longest first, and the tests of the m4
-# and b2s4 builds that took over 90 s of CPU in a run on two cores. They start first when the build
-# folder holds no durations yet.
+# Tests that took 40 s or more in a full run at three jobs, longest first, and the progress tests
+# and the tests of the m4 and b2s4 builds that took over 75 s of CPU in a run on two cores. They
+# start first when the build folder holds no durations yet.
 KNOWN_LONG = [
     "top_alloc_epochs",
+    "top_progress_starvation",
+    "top_progress_eb",
+    "top_progress_quota",
+    "top_maint_invalidate_dirty",
+    "top_maint_invalidate_dirty_2",
     "top_alloc_epochs_min",
     "top_dr5_quota_one_random",
     "bank_verilator",
