@@ -2480,7 +2480,10 @@ The closing line of ``.ci/run`` counts the runs of ``make test`` and of the cove
 The nine tests of ``TESTS_SIMULATOR`` run in both, so they are counted twice.
 
 Estimate for two cores, in CPU seconds: the run at 138d1c4 needed about two hours of two cores by its CPU seconds, about 14,400 s.
-In the run pinned to two cores, ``make test`` took 3,974 s of CPU against the 8,048 s of the run at 138d1c4, 4,074 s less.
+``.ci/run`` on a clean clone of sources 5d958bb, pinned to two cores of the shared machine (``taskset -c 6,7``, load average 16 to 49 on the eight cores), passed in 4,682 s (78 minutes) with 328 runs passed and none failed.
+Its steps took, in wall clock: ``make test`` 3,220 s (212 tests), lint 656 s, synthesis lint 9 s, the proofs 2,864 s, the planted faults 719 s (37 killed), the coverage builds 3,474 s and then the coverage runs 1,208 s (116 runs, 2,361 s of CPU, every target met).
+Other work shared those two cores, so the figure is pessimistic for a machine of two idle cores.
+In that run ``make test`` took 3,974 s of CPU against the 8,048 s of the run at 138d1c4, 4,074 s less.
 With about 80 s off lint, that leaves about 10,250 s, 85 minutes on two cores, before the last steps to finish add to it and with CPU seconds measured at different loads.
 The largest parts left are the proofs, the coverage runs (3,062 s for the 112 runs of 8e7a351), the rest of ``make test`` and the coverage builds (1,665 s).
 
