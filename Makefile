@@ -45,6 +45,7 @@ test-registers_spec:
 help:
 	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
 	@echo "make test     every test in TESTS but those of TESTS_LONG (JOBS=$(JOBS)); make test-NAME runs one"
+	@echo "              TEST_COVERED_BUILDS=\"default min\" also leaves out what the coverage run of those builds runs"
 	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
 	@echo "make durations  copies the test durations of the last make test to $(TEST_MEASURED)"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -57,7 +58,9 @@ help:
 
 # lint
 
-VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
+# Verilator's lint runs its whole optimizer, of which the dataflow passes took a third of the time.
+# They only simplify logic, so lint leaves them out (-fno-dfg).
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats -fno-dfg $(LINT_WAIVERS)
 SLANG_LINT := slang --quiet -Werror
 
 # builds of sbk_llc: the default, all minima, all maxima, three mixed ones and the proof build
@@ -170,7 +173,7 @@ test:
 	fi
 	@python3 dv/run_tests.py --jobs $(JOBS) --logs $(TEST_BUILD)/logs \
 	  --durations $(TEST_BUILD)/durations.txt $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) \
-	  $(filter-out $(TESTS_LONG),$(TESTS))
+	  $(filter-out $(TESTS_LONG) $(TESTS_COVERED),$(TESTS))
 
 # the long forms, with logs of their own
 .PHONY: test-long
