@@ -18,6 +18,7 @@ bind sbk_bank sbk_bank_sva #(
     .d_match         (d_match),
     .mshr_visible    (mshr_visible),
     .hold_d          (hold_d),
+    .xmon_hold       (xmon.hold),
     .hold_c          (hold_c),
     .dres_valid      (dres.valid),
     .dres_accept     (dres.accept),

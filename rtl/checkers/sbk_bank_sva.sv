@@ -25,6 +25,7 @@ module sbk_bank_sva
     input logic       [MSHRS_PER_BANK-1:0]               d_match,
     input logic       [MSHRS_PER_BANK-1:0]               mshr_visible,
     input logic                                          hold_d,
+    input logic                                          xmon_hold,
     input logic                                          hold_c,
     input logic                                          dres_valid,
     input logic                                          dres_accept,
@@ -190,6 +191,16 @@ module sbk_bank_sva
   held_request_stays :
   assert property (d_valid && hold_d |=> d_valid && $stable(d_req))
   else $error("sbk_bank: request changed while D held");
+
+  // The monitor is told of the hold without the mask change, which only a fill or a preload waits
+  // for, and neither reads the monitor's answer.
+  monitor_hold_follows :
+  assert property (d_valid && !(d_req.cls inside {CLS_FILL, CLS_PRELOAD}) |-> xmon_hold == hold_d)
+  else $error("sbk_bank: monitor hold differs from the D hold for a request that reads its answer");
+
+  monitor_hold_within :
+  assert property (xmon_hold |-> hold_d)
+  else $error("sbk_bank: monitor told of a hold that D does not make");
 
   outcome_when_leaving :
   assert property (dres_valid == d_leave)

@@ -273,9 +273,10 @@ module sbk_evict_sva
   assert property (wdone_valid |-> wdone_owed)
   else $error("sbk_evict: write completion for a target that is not owed");
 
+  // a bypass write that an exclusive write became carries EXOKAY back to its port
   wdone_is_write :
   assert property (wdone_valid |-> wdone_rsp.is_write &&
-                   wdone_rsp.resp inside {RESP_OKAY, RESP_SLVERR})
+                   wdone_rsp.resp inside {RESP_OKAY, RESP_EXOKAY, RESP_SLVERR})
   else $error("sbk_evict: malformed write completion");
 
   // A new owner is the first wanting bank after the last owner, also after a time without one.

@@ -4,14 +4,16 @@ module sbk_perf_sva
     parameter int unsigned NUM_BANKS      = 4,
     parameter int unsigned NUM_WAYS       = 16,
     parameter int unsigned SETS_PER_BANK  = 256,
-    parameter int unsigned NUM_PARTITIONS = 16
+    parameter int unsigned NUM_PARTITIONS = 16,
+    parameter int unsigned NUM_EVT_SOURCES = NUM_BANKS + 2
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input sbk_perf_evt_t [NUM_BANKS-1:0]       perf,
     input logic                                clear,
     input logic          [MAX_PARTS-1:0][31:0] occupancy,
-    input logic          [MAX_PARTS-1:0][31:0] hits
+    input logic          [MAX_PARTS-1:0][31:0] hits,
+    input sbk_err_evt_t  [NUM_EVT_SOURCES-1:0] err_event
 );
 
   localparam int unsigned LINES = NUM_BANKS * SETS_PER_BANK * NUM_WAYS;
@@ -63,9 +65,34 @@ module sbk_perf_sva
     end
   end
 
+  // An uncorrectable tag row is dropped by its stored valid bits and owners, which the
+  // specification lets OCC follow, so each such event may leave up to a row of ways miscounted.
+  localparam int unsigned SLACK_W = APB_DATA_W + PART_W;
+
+  logic [SLACK_W-1:0] tag_slack_q;
+  logic [SLACK_W-1:0] tag_events;
+
+  always_comb begin
+    tag_events = '0;
+    for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
+      if (err_event[source].valid && err_event[source].etype == ERR_TAG_UNCORR) begin
+        tag_events = tag_events + SLACK_W'(NUM_WAYS);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_slack_q <= '0;
+    end else if (tag_slack_q < SLACK_W'(LINES)) begin
+      tag_slack_q <= tag_slack_q + tag_events;
+    end
+  end
+
   // a partition count that went below zero wraps far above the capacity
   a_occupancy_within_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy_sum <= (APB_DATA_W + PART_W)'(LINES));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy_sum <= SLACK_W'(LINES) + tag_slack_q);
 
   a_counts_known :
   assert property (@(posedge clk) disable iff (!rst_n) !counts_unknown);
@@ -77,16 +104,18 @@ module sbk_perf_sva
 
 endmodule
 
-bind sbk_perf sbk_perf_sva #(
-    .NUM_BANKS     (NUM_BANKS),
-    .SETS_PER_BANK (SETS_PER_BANK),
-    .NUM_WAYS      (NUM_WAYS),
-    .NUM_PARTITIONS(NUM_PARTITIONS)
+bind sbk_regs sbk_perf_sva #(
+    .NUM_BANKS      (NUM_BANKS),
+    .SETS_PER_BANK  (SETS_PER_BANK),
+    .NUM_WAYS       (NUM_WAYS),
+    .NUM_PARTITIONS (NUM_PARTITIONS),
+    .NUM_EVT_SOURCES(NUM_EVT_SOURCES)
 ) u_perf_sva (
     .clk      (clk),
     .rst_n    (rst_n),
-    .perf     (perf),
-    .clear    (clear),
+    .perf     (perf_event),
+    .clear    (count_clear),
     .occupancy(occupancy),
-    .hits     (hits)
+    .hits     (hits),
+    .err_event(err_event)
 );
