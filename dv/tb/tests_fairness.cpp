@@ -13,61 +13,6 @@ namespace sbk {
 
 namespace {
 
-// the master port seen from outside: the longest memory answer (first cycle of ARVALID or AWVALID
-// of an ID to its last R beat or its B, open ones included), the fills of bank 0 and the writes in
-// the order they are sent, and counts of completed fills of bank 0 and of write responses
-class MasterWatch {
- public:
-  void sample(Vsbk_llc* d, uint64_t now) {
-    const size_t ar_id = size_t(d->m_arid), aw_id = size_t(d->m_awid);
-    if (d->m_arvalid && !read_open_[ar_id]) {
-      read_open_[ar_id] = true;
-      read_start_[ar_id] = now;
-    }
-    if (d->m_arvalid && d->m_arready && (ar_id >> 4) == 0) bank0_fills.push_back({now, line_of(d->m_araddr)});
-    if (d->m_awvalid && !write_open_[aw_id]) {
-      write_open_[aw_id] = true;
-      write_start_[aw_id] = now;
-    }
-    if (d->m_awvalid && d->m_awready) writes.push_back({now, line_of(d->m_awaddr)});
-    if (d->m_rvalid && d->m_rready && d->m_rlast) {
-      const size_t id = size_t(d->m_rid);
-      read_open_[id] = false;
-      if ((id >> 4) == 0) bank0_fills_done++;
-    }
-    if (d->m_bvalid && d->m_bready) {
-      write_open_[size_t(d->m_bid)] = false;
-      write_responses++;
-    }
-    for (size_t id = 0; id < 64; id++) {
-      if (read_open_[id]) longest = std::max(longest, now - read_start_[id] + 1);
-      if (write_open_[id]) longest = std::max(longest, now - write_start_[id] + 1);
-    }
-  }
-
-  // entries of `sent` after cycle `after` and ahead of the first one of `line`, or -1 when that
-  // line was not sent
-  static int ahead_of(const std::vector<std::pair<uint64_t, uint64_t>>& sent, uint64_t after, uint64_t line) {
-    int n = 0;
-    for (const auto& s : sent) {
-      if (s.first <= after) continue;
-      if (s.second == line) return n;
-      n++;
-    }
-    return -1;
-  }
-
-  uint64_t longest = 0;
-  uint64_t bank0_fills_done = 0;
-  uint64_t write_responses = 0;
-  std::vector<std::pair<uint64_t, uint64_t>> bank0_fills;
-  std::vector<std::pair<uint64_t, uint64_t>> writes;
-
- private:
-  std::array<bool, 64> read_open_{}, write_open_{};
-  std::array<uint64_t, 64> read_start_{}, write_start_{};
-};
-
 struct WaitResult {
   uint64_t read_worst = 0, write_worst = 0, worst_bound = 0;
   uint64_t open_age = 0;

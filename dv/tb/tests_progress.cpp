@@ -13,58 +13,6 @@ namespace sbk {
 
 namespace {
 
-// the longest downstream answer, from the first cycle of ARVALID or AWVALID of an ID to its last
-// R beat or its B, open transactions included, and the fills of bank 0 in the order they are sent,
-// taken from the master port's signals
-class DownstreamTimer {
- public:
-  void sample(Vsbk_llc* d, uint64_t now) {
-    const int ar_id = int(d->m_arid), aw_id = int(d->m_awid);
-    if (d->m_arvalid && !read_open_[size_t(ar_id)]) {
-      read_open_[size_t(ar_id)] = true;
-      read_start_[size_t(ar_id)] = now;
-    }
-    if (d->m_arvalid && d->m_arready && (ar_id >> 4) == 0) bank0_fills.push_back({now, line_of(d->m_araddr)});
-    if (d->m_awvalid && !write_open_[size_t(aw_id)]) {
-      write_open_[size_t(aw_id)] = true;
-      write_start_[size_t(aw_id)] = now;
-    }
-    if (d->m_rvalid && d->m_rready && d->m_rlast) {
-      const size_t id = size_t(d->m_rid);
-      if (read_open_[id]) longest = std::max(longest, now - read_start_[id] + 1);
-      read_open_[id] = false;
-      if ((id >> 4) == 0) fills_done++;
-    }
-    if (d->m_bvalid && d->m_bready) {
-      const size_t id = size_t(d->m_bid);
-      if (write_open_[id]) longest = std::max(longest, now - write_start_[id] + 1);
-      write_open_[id] = false;
-    }
-    for (size_t id = 0; id < 64; id++) {
-      if (read_open_[id]) longest = std::max(longest, now - read_start_[id] + 1);
-      if (write_open_[id]) longest = std::max(longest, now - write_start_[id] + 1);
-    }
-  }
-  // fills of bank 0 sent after cycle `after` and before the fill of `line`, or -1 when that fill
-  // was not seen
-  int overtakes(uint64_t after, uint64_t line) const {
-    int n = 0;
-    for (const auto& fill : bank0_fills) {
-      if (fill.first <= after) continue;
-      if (fill.second == line) return n;
-      n++;
-    }
-    return -1;
-  }
-  uint64_t longest = 0;
-  uint64_t fills_done = 0;
-  std::vector<std::pair<uint64_t, uint64_t>> bank0_fills;
-
- private:
-  std::array<bool, 64> read_open_{}, write_open_{};
-  std::array<uint64_t, 64> read_start_{}, write_start_{};
-};
-
 struct StarvationResult {
   uint64_t read_worst = 0, write_worst = 0, read_worst_bound = 0, write_worst_bound = 0;
   uint64_t others_worst = 0;
@@ -75,7 +23,7 @@ struct StarvationResult {
   uint64_t cycles = 0;
 };
 
-void print_starvation(const char* phase, const StarvationResult& r, const DownstreamTimer& timer) {
+void print_starvation(const char* phase, const StarvationResult& r, const MasterWatch& timer) {
   printf("starvation %s: port 0 %d reads, longest AR to first R %" PRIu64 " cycles (bound %" PRIu64
          "); %d writes, longest AW to B %" PRIu64 " cycles (bound %" PRIu64 "); open burst age %" PRIu64
          "; %d over the bound; at most %d fills of bank 0 sent ahead of port 0's own (%d bursts over %" PRIu64
@@ -103,7 +51,7 @@ void starvation_phase(Harness& h, int phase, uint32_t weights) {
 
   char name[64];
   snprintf(name, sizeof name, "phase %d, WEIGHT 0x%06x", phase, weights);
-  DownstreamTimer timer;
+  MasterWatch timer;
   StarvationResult result;
   result.overtakes_allowed = overtakes_allowed;
   h.on_cycle = [&] { timer.sample(h.dut(), h.env.cycle); };
@@ -111,7 +59,7 @@ void starvation_phase(Harness& h, int phase, uint32_t weights) {
   struct Report {
     const char* name;
     const StarvationResult& r;
-    const DownstreamTimer& t;
+    const MasterWatch& t;
     ~Report() { print_starvation(name, r, t); }
   } report{name, result, timer};
 
@@ -154,7 +102,7 @@ void starvation_phase(Harness& h, int phase, uint32_t weights) {
                      ")",
                      name, current->write ? "write" : "read", (unsigned long long)line, wait, bound, timer.longest);
       }
-      const int ahead = timer.overtakes(current->t_addr, line);
+      const int ahead = MasterWatch::ahead_of(timer.bank0_fills, current->t_addr, line);
       if (ahead < 0) h.env.fail("starvation %s: no fill seen for line 0x%llx", name, (unsigned long long)line);
       if (ahead > result.overtakes_worst) {
         result.overtakes_worst = ahead;
@@ -163,9 +111,9 @@ void starvation_phase(Harness& h, int phase, uint32_t weights) {
       if (uint64_t(std::max(ahead, 0)) > overtakes_allowed) result.over_overtakes++;
       current.reset();
       waiting_fill = issued >= bursts / 2;
-      fill_seen = timer.fills_done;
+      fill_seen = timer.bank0_fills_done;
     }
-    if (!current && issued < bursts && (!waiting_fill || timer.fills_done != fill_seen)) {
+    if (!current && issued < bursts && (!waiting_fill || timer.bank0_fills_done != fill_seen)) {
       const uint64_t line = h.line_in(0, issued % 64, 0x10 + 0x10 * uint64_t(phase) + uint64_t(issued / 64));
       if (issued % 2)
         current = h.make_write(0, 1, 1, burst_at(line << 6, 0, 4, kIncr));
