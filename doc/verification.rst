@@ -850,6 +850,34 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - b2s4
      - 420
      - ``top_fill_same_set``, then a write burst from line L to the next line of L's set (nine lines, partial strobes in each), with its W beats held before that line until the fill of L has installed L and evicted that very line and its write-back has its B. The later line request must miss on the line its own burst evicted (one write-back and then one fill of it), and the response, the downstream traffic and the nine lines read back are compared with the model, which installs the earlier misses before that line request. The default build has too many sets for one burst to reach a set twice, and the test skips this part there
+   * - ``top_release_mix``
+     - default
+     - 501
+     - Every feature at once under the scoreboard. Five ports send random bursts with exclusive pairs while the test commits masks (empty ones included) and quotas, runs the allocation engine with 4 participants, preloads, releases and suspends lines, runs maintenance by range, set/way and partition, injects single and double errors into tag entries and data words with the scrubber toggled, changes weights, holds back every channel and answers some downstream reads and writes with errors. Lines that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) lie in sets or partitions that no port write reaches, so the scoreboard stays exact. After the traffic a patrol must leave every tag row and every data word of a valid way a codeword, a clean must leave memory at values the scoreboard allows, every line is read back, the registers are checked for sanity, and a short run in model order follows against a reset model. The test found two checkers stricter than the specification: a write completion of the eviction buffer carrying EXOKAY for an exclusive write that became a bypass write, and the occupancy bound after an uncorrectable tag entry
+   * - ``top_release_mix_b2s4``
+     - b2s4
+     - 502
+     - ``top_release_mix`` at the proof build, with 2 participants of the allocation engine
+   * - ``top_release_mix_kept``, ``top_release_mix_kept_2``
+     - default
+     - 503, 504
+     - ``top_release_mix`` with no traffic partition's mask ever emptied, two seeds
+   * - ``top_release_mix_kept_b2s4``, ``top_release_mix_kept_b2s4_2``
+     - b2s4
+     - 505, 506
+     - ``top_release_mix_kept`` at the proof build, two seeds
+   * - ``top_release_exclusive_bypass``
+     - default
+     - 507
+     - Partition 0's mask emptied by COMMIT, then an exclusive read of one beat of an uncached line and an exclusive write of it from the same port and ID. The read must return EXOKAY, the write must go downstream as one bypass write and return EXOKAY, and a second exclusive write must return OKAY (specification, sections Exclusive accesses and Lookup and allocation). Before the eviction buffer checker allowed EXOKAY on a write completion, its ``wdone_is_write`` assertion ended the run at the downstream B
+   * - ``top_release_exclusive_bypass_b2s4``
+     - b2s4
+     - 508
+     - ``top_release_exclusive_bypass``
+   * - ``top_release_occ_after_tag_error_b2s4``
+     - b2s4
+     - 509
+     - Partition 0 fills all 32 lines, then the tag entry of one line has its valid bit and a tag bit flipped. The first read of the line must return SLVERR, and the entry is invalidated without a decrement of OCC because its stored valid bit reads 0 (specification, section Ownership and counters). The second read refills the line, so OCC[0] must read 33 and ERR_UNCORR_CNT 1. Before the counter checker allowed a row of ways per uncorrectable tag event above the capacity, its ``a_occupancy_within_capacity`` assertion ended the run at the refill
    * - ``top_progress_starvation``
      - default
      - 417
@@ -1427,6 +1455,9 @@ The other builds leave CI where their state is the same as that of a build or a 
    * - ``top_alloc_epochs_b2s4``
      - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
      - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
+   * - ``top_release_mix_long``, ``top_release_mix_long_b2s4``, ``top_release_mix_kept_long``, ``top_release_mix_kept_long_b2s4``
+     - ``top_release_mix``, ``top_release_mix_b2s4`` and the four kept forms, at the same mix of features
+     - The long forms run the same mix of features long enough to pass epoch ends of the allocation engine, where the test checks that the pool is shared out one way to each participant. The short forms in CI end before the first epoch end, so the engine's reallocation under this traffic is checked only in the long forms, and the engine's epochs are checked in CI by ``top_alloc_epochs`` in the coverage run.
 
 Cover points
 ------------
