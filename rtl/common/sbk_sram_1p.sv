@@ -77,7 +77,7 @@ module sbk_sram_1p #(
     logic [FULL_ADDR_W-1:0] full_addr;
     logic [      ROW_W-1:0] row;
     logic [     TILE_W-1:0] tile;
-    logic [     TILE_W-1:0] read_tile_q;
+    logic [     TILE_W-1:0] read_tile_held;
     logic [   PADDED_W-1:0] padded_write_data;
     logic [   PADDED_W-1:0] padded_write_mask;
     logic [   PADDED_W-1:0] tile_read_data    [2**TILE_W];
@@ -89,15 +89,23 @@ module sbk_sram_1p #(
     assign padded_write_mask = PADDED_W'(write_mask);
 
     // The macro output holds its last read, so the tile select only moves on a read.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        read_tile_q <= '0;
-      end else if (req && !write) begin
-        read_tile_q <= tile;
+    if (TILE_ROWS > 1) begin : g_tiles
+      logic [TILE_W-1:0] read_tile_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          read_tile_q <= '0;
+        end else if (req && !write) begin
+          read_tile_q <= tile;
+        end
       end
+
+      assign read_tile_held = read_tile_q;
+    end else begin : g_one_tile
+      assign read_tile_held = '0;
     end
 
-    assign read_data = tile_read_data[read_tile_q][WIDTH-1:0];
+    assign read_data = tile_read_data[read_tile_held][WIDTH-1:0];
 
     for (genvar tile_index = TILE_ROWS; tile_index < 2 ** TILE_W; tile_index++) begin : g_no_tile
       assign tile_read_data[tile_index] = '0;

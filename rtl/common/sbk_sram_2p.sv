@@ -50,7 +50,7 @@ module sbk_sram_2p #(
     logic [      ROW_W-1:0] read_row;
     logic [     TILE_W-1:0] write_tile;
     logic [     TILE_W-1:0] read_tile;
-    logic [     TILE_W-1:0] read_tile_q;
+    logic [     TILE_W-1:0] read_tile_held;
     logic [   PADDED_W-1:0] padded_write_data;
     logic [   PADDED_W-1:0] tile_read_data    [2**TILE_W];
 
@@ -63,15 +63,23 @@ module sbk_sram_2p #(
     assign padded_write_data = PADDED_W'(write_data);
 
     // The macro output holds its last read, so the tile select only moves on a read.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        read_tile_q <= '0;
-      end else if (read_en) begin
-        read_tile_q <= read_tile;
+    if (TILE_ROWS > 1) begin : g_tiles
+      logic [TILE_W-1:0] read_tile_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          read_tile_q <= '0;
+        end else if (read_en) begin
+          read_tile_q <= read_tile;
+        end
       end
+
+      assign read_tile_held = read_tile_q;
+    end else begin : g_one_tile
+      assign read_tile_held = '0;
     end
 
-    assign read_data = tile_read_data[read_tile_q][WIDTH-1:0];
+    assign read_data = tile_read_data[read_tile_held][WIDTH-1:0];
 
     for (genvar tile_index = TILE_ROWS; tile_index < 2 ** TILE_W; tile_index++) begin : g_no_tile
       assign tile_read_data[tile_index] = '0;
