@@ -162,7 +162,7 @@ module sbk_umon_atd
   // reset sweep
   logic                            sweep_q;
   logic         [       ROW_W-1:0] sweep_row_q;
-  logic                            done_q;
+  logic                            done;
 
   // take
   assign counted   = perf.hit || perf.miss;
@@ -192,7 +192,7 @@ module sbk_umon_atd
   end
 
   always_comb begin
-    taken.valid = done_q && counted && sampled && bound != '0;
+    taken.valid = done && counted && sampled && bound != '0;
     taken.row   = {slot, INDEX_W'(set_index >> STEP_W)};
     taken.ptag  = ptag;
   end
@@ -361,19 +361,18 @@ module sbk_umon_atd
     if (!rst_n) begin
       sweep_q     <= 1'b1;
       sweep_row_q <= '0;
-      done_q      <= 1'b0;
     end else if (sweep_q) begin
       sweep_row_q <= sweep_row_q + ROW_W'(1);
       if (sweep_row_q == ROW_W'(ROWS - 1)) begin
         sweep_q <= 1'b0;
-        done_q  <= 1'b1;
       end
     end
   end
 
-  // The last sweep write leaves the write register in the first cycle of done_q, and the first
+  // The last sweep write leaves the write register in the first cycle of done, and the first
   // event can read its row only one cycle later.
-  assign init_done = done_q;
+  assign done = !sweep_q;
+  assign init_done = done;
 
   logic unused_perf;
   assign unused_perf = ^{perf.occ_inc, perf.occ_inc_part, perf.occ_dec, perf.occ_dec_part,
