@@ -138,7 +138,10 @@ module sbk_dnm
   logic b_err_q;
   logic b_poison_q;
 
-  sbk_err_evt_t err_q;
+  // error event, with its type, bank and set formed from the line at the output
+  logic err_valid_q;
+  logic err_poison_q;
+  logic [LINE_ADDR_W-1:0] err_line_q;
 
   // AWID is zero above the entry index, and only RESP[1] marks an error
   logic unused_response_bits;
@@ -404,26 +407,35 @@ module sbk_dnm
   // until it is reported, so no event is lost.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_q <= '0;
+      err_valid_q  <= 1'b0;
+      err_poison_q <= 1'b0;
+      err_line_q   <= '0;
     end else begin
-      err_q <= '0;
+      err_valid_q  <= 1'b0;
+      err_poison_q <= 1'b0;
+      err_line_q   <= '0;
       if (b_valid_q && b_err_q) begin
-        err_q.valid <= 1'b1;
-        err_q.etype <= ERR_DN_WRITEBACK;
-        err_q.line  <= wb.b_line;
-        err_q.bank  <= line_bank(wb.b_line, BANK_BITS);
-        err_q.set   <= line_set(wb.b_line, BANK_BITS, SET_BITS);
+        err_valid_q <= 1'b1;
+        err_line_q  <= wb.b_line;
       end else if (poison_alarm_q) begin
-        err_q.valid <= 1'b1;
-        err_q.etype <= ERR_POISON_FULL;
-        err_q.line  <= poison_alarm_line_q;
-        err_q.bank  <= line_bank(poison_alarm_line_q, BANK_BITS);
-        err_q.set   <= line_set(poison_alarm_line_q, BANK_BITS, SET_BITS);
+        err_valid_q  <= 1'b1;
+        err_poison_q <= 1'b1;
+        err_line_q   <= poison_alarm_line_q;
       end
     end
   end
 
-  assign evt.err  = err_q;
+  always_comb begin
+    evt.err       = '0;
+    evt.err.valid = err_valid_q;
+    if (err_valid_q) begin
+      evt.err.etype = err_poison_q ? ERR_POISON_FULL : ERR_DN_WRITEBACK;
+    end
+    evt.err.line = err_line_q;
+    evt.err.bank = line_bank(err_line_q, BANK_BITS);
+    evt.err.set  = line_set(err_line_q, BANK_BITS, SET_BITS);
+  end
+
   assign evt.perf = '0;
 
 endmodule
