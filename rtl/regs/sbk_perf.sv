@@ -24,7 +24,8 @@ module sbk_perf
   localparam int unsigned BANK_SUM_W = $clog2(NUM_BANKS + 1);
   localparam int unsigned WAY_SUM_W = $clog2(MAX_WAYS + 1);
   localparam int unsigned DEC_SUM_W = $clog2(NUM_BANKS * MAX_WAYS + 1);
-  localparam int unsigned DELTA_W = DEC_SUM_W + 1;
+  // the change of occupancy in a cycle, from -(NUM_BANKS * MAX_WAYS) up to NUM_BANKS
+  localparam int unsigned DELTA_W = $clog2(NUM_BANKS * MAX_WAYS) + 1;
 
   // balanced adder tree over the ways of one bank
   function automatic logic [WAY_SUM_W-1:0] count_ways(input logic [MAX_WAYS-1:0] bits);
@@ -125,7 +126,7 @@ module sbk_perf
           hit_sum_q       <= hit_sum;
           miss_sum_q      <= miss_sum;
           writeback_sum_q <= writeback_sum;
-          delta_q         <= $signed(DELTA_W'(inc_sum)) - $signed(DELTA_W'(dec_sum));
+          delta_q         <= DELTA_W'(inc_sum) - DELTA_W'(dec_sum);
         end
       end
 
