@@ -32,6 +32,9 @@ module sbk_regs
   localparam logic [REG_W-1:0] WAY_MASK = REG_W'((33'(1) << NUM_WAYS) - 33'(1));
   localparam logic [REG_W-1:0] EPOCH_MIN = REG_W'(65536);
   localparam int unsigned HIGH_ADDR_W = ADDR_W - REG_W;
+  localparam int unsigned CTRL_W = REG_CTRL_SCRUB_EN_LSB + REG_CTRL_SCRUB_EN_WIDTH;
+  localparam int unsigned IRQ_W = REG_IRQ_STATUS_MAINT_DONE_LSB + REG_IRQ_STATUS_MAINT_DONE_WIDTH;
+  localparam int unsigned WEIGHTS_W = REG_WEIGHT_ENGINE_LSB + REG_WEIGHT_ENGINE_WIDTH;
   localparam int unsigned MIN_WAYS_W = WAY_W + 1;
   localparam int unsigned WORD_INDEX_W = REG_ADDR_W - 2;
   localparam int unsigned UMON_SLOT_WORDS = REG_UMON_CNT_STRIDE0 / 4;
@@ -147,6 +150,44 @@ module sbk_regs
     logic maint_status;
   } live_select_t;
 
+  // stored fields of the partition settings and the slot bindings
+  typedef struct packed {
+    logic                                     auto_alloc;
+    logic [REG_PART_CFG_MIN_WAYS_WIDTH-1:0]   min_ways;
+    logic [REG_PART_CFG_MSHR_QUOTA_WIDTH-1:0] quota;
+  } part_cfg_t;
+
+  typedef struct packed {
+    logic                                     enable;
+    logic [REG_UMON_BIND_PARTITION_WIDTH-1:0] partition;
+  } umon_bind_t;
+
+  function automatic part_cfg_t part_cfg_fields(input logic [REG_W-1:0] word);
+    part_cfg_t fields;
+    fields.auto_alloc = word[REG_PART_CFG_AUTO_LSB];
+    fields.min_ways   = word[REG_PART_CFG_MIN_WAYS_LSB+:REG_PART_CFG_MIN_WAYS_WIDTH];
+    fields.quota      = word[REG_PART_CFG_MSHR_QUOTA_LSB+:REG_PART_CFG_MSHR_QUOTA_WIDTH];
+    return fields;
+  endfunction
+
+  function automatic logic [REG_W-1:0] part_cfg_word(input part_cfg_t fields);
+    return (REG_W'(fields.auto_alloc) << REG_PART_CFG_AUTO_LSB) |
+        (REG_W'(fields.min_ways) << REG_PART_CFG_MIN_WAYS_LSB) |
+        (REG_W'(fields.quota) << REG_PART_CFG_MSHR_QUOTA_LSB);
+  endfunction
+
+  function automatic umon_bind_t umon_bind_fields(input logic [REG_W-1:0] word);
+    umon_bind_t fields;
+    fields.enable    = word[REG_UMON_BIND_ENABLE_LSB];
+    fields.partition = word[REG_UMON_BIND_PARTITION_LSB+:REG_UMON_BIND_PARTITION_WIDTH];
+    return fields;
+  endfunction
+
+  function automatic logic [REG_W-1:0] umon_bind_word(input umon_bind_t fields);
+    return (REG_W'(fields.enable) << REG_UMON_BIND_ENABLE_LSB) |
+        (REG_W'(fields.partition) << REG_UMON_BIND_PARTITION_LSB);
+  endfunction
+
   // apb access
   logic                                          ready_q;
   logic         [     REG_ADDR_W-1:0]            address;
@@ -164,25 +205,25 @@ module sbk_regs
   live_select_t                                  live_select_q;
   logic         [          REG_W-1:0]            live_data;
 
-  // register storage
-  logic         [          REG_W-1:0]            ctrl_q;
-  logic         [          REG_W-1:0]            irq_status_q;
-  logic         [          REG_W-1:0]            irq_enable_q;
-  logic         [          REG_W-1:0]            weight_q;
+  // register storage, up to the top field of each register
+  logic         [         CTRL_W-1:0]            ctrl_q;
+  logic         [          IRQ_W-1:0]            irq_status_q;
+  logic         [          IRQ_W-1:0]            irq_enable_q;
+  logic         [      WEIGHTS_W-1:0]            weight_q;
   logic         [          REG_W-1:0]            epoch_len_q;
-  logic         [          REG_W-1:0]            alloc_pool_q;
-  logic         [          REG_W-1:0]            alloc_pin_q;
+  logic         [       NUM_WAYS-1:0]            alloc_pool_q;
+  logic         [       NUM_WAYS-1:0]            alloc_pin_q;
   logic         [          REG_W-1:0]            scrub_interval_q;
   logic         [      MAX_PARTS-1:0][REG_W-1:0] part_cfg_q;
   logic         [     UMON_SLOTS-1:0][REG_W-1:0] umon_bind_q;
   logic         [          REG_W-1:0]            lock_start_lo_q;
-  logic         [          REG_W-1:0]            lock_start_hi_q;
+  logic         [    HIGH_ADDR_W-1:0]            lock_start_hi_q;
   logic         [          REG_W-1:0]            lock_end_lo_q;
-  logic         [          REG_W-1:0]            lock_end_hi_q;
+  logic         [    HIGH_ADDR_W-1:0]            lock_end_hi_q;
   logic         [          REG_W-1:0]            maint_start_lo_q;
-  logic         [          REG_W-1:0]            maint_start_hi_q;
+  logic         [    HIGH_ADDR_W-1:0]            maint_start_hi_q;
   logic         [          REG_W-1:0]            maint_end_lo_q;
-  logic         [          REG_W-1:0]            maint_end_hi_q;
+  logic         [    HIGH_ADDR_W-1:0]            maint_end_hi_q;
 
   // error log
   sbk_err_evt_t [NUM_EVT_SOURCES-1:0]            err_event;
@@ -191,8 +232,8 @@ module sbk_regs
   sbk_err_evt_t                                  first_event;
   logic         [  EVENT_COUNT_W-1:0]            corr_events;
   logic         [  EVENT_COUNT_W-1:0]            uncorr_events;
-  logic         [          REG_W-1:0]            irq_set;
-  logic         [          REG_W-1:0]            irq_clear;
+  logic         [          IRQ_W-1:0]            irq_set;
+  logic         [          IRQ_W-1:0]            irq_clear;
   sbk_err_evt_t                                  log_q;
   logic         [          REG_W-1:0]            corr_count_q;
   logic         [          REG_W-1:0]            uncorr_count_q;
@@ -274,7 +315,7 @@ module sbk_regs
       (REG_W'(ctl.maint_done) << REG_MAINT_STATUS_DONE_LSB);
 
   assign live_data = ({REG_W{live_select_q.status}} & status_word) |
-      ({REG_W{live_select_q.irq_status}} & irq_status_q) |
+      ({REG_W{live_select_q.irq_status}} & REG_W'(irq_status_q)) |
       ({REG_W{live_select_q.lock_status}} & lock_status_word) |
       ({REG_W{live_select_q.maint_status}} & maint_status_word);
 
@@ -283,41 +324,43 @@ module sbk_regs
   // plain read-write registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_q           <= REG_CTRL_RESET;
-      irq_enable_q     <= REG_IRQ_ENABLE_RESET;
-      weight_q         <= REG_WEIGHT_RESET;
+      ctrl_q           <= CTRL_W'(REG_CTRL_RESET);
+      irq_enable_q     <= IRQ_W'(REG_IRQ_ENABLE_RESET);
+      weight_q         <= WEIGHTS_W'(REG_WEIGHT_RESET);
       epoch_len_q      <= REG_EPOCH_LEN_RESET;
-      alloc_pool_q     <= REG_ALLOC_POOL_RESET & WAY_MASK;
-      alloc_pin_q      <= REG_ALLOC_PIN_RESET & WAY_MASK;
+      alloc_pool_q     <= NUM_WAYS'(REG_ALLOC_POOL_RESET);
+      alloc_pin_q      <= NUM_WAYS'(REG_ALLOC_PIN_RESET);
       scrub_interval_q <= REG_SCRUB_INTERVAL_RESET;
       lock_start_lo_q  <= REG_LOCK_START_LO_RESET;
-      lock_start_hi_q  <= REG_LOCK_START_HI_RESET;
+      lock_start_hi_q  <= HIGH_ADDR_W'(REG_LOCK_START_HI_RESET);
       lock_end_lo_q    <= REG_LOCK_END_LO_RESET;
-      lock_end_hi_q    <= REG_LOCK_END_HI_RESET;
+      lock_end_hi_q    <= HIGH_ADDR_W'(REG_LOCK_END_HI_RESET);
       maint_start_lo_q <= REG_MAINT_START_LO_RESET;
-      maint_start_hi_q <= REG_MAINT_START_HI_RESET;
+      maint_start_hi_q <= HIGH_ADDR_W'(REG_MAINT_START_HI_RESET);
       maint_end_lo_q   <= REG_MAINT_END_LO_RESET;
-      maint_end_hi_q   <= REG_MAINT_END_HI_RESET;
+      maint_end_hi_q   <= HIGH_ADDR_W'(REG_MAINT_END_HI_RESET);
     end else if (write_access) begin
       if (at(address, REG_CTRL_OFFSET)) begin
-        ctrl_q <= written(ctrl_q, apb.pwdata, strobe_bits) & REG_CTRL_USED;
+        ctrl_q <= CTRL_W'(written(REG_W'(ctrl_q), apb.pwdata, strobe_bits) & REG_CTRL_USED);
       end
       if (at(address, REG_IRQ_ENABLE_OFFSET)) begin
-        irq_enable_q <= written(irq_enable_q, apb.pwdata, strobe_bits) & REG_IRQ_ENABLE_USED;
+        irq_enable_q <=
+            IRQ_W'(written(REG_W'(irq_enable_q), apb.pwdata, strobe_bits) & REG_IRQ_ENABLE_USED);
       end
       if (at(address, REG_WEIGHT_OFFSET)) begin
-        weight_q <= written(weight_q, apb.pwdata, strobe_bits) & REG_WEIGHT_USED;
+        weight_q <=
+            WEIGHTS_W'(written(REG_W'(weight_q), apb.pwdata, strobe_bits) & REG_WEIGHT_USED);
       end
       if (at(address, REG_EPOCH_LEN_OFFSET)) begin
         epoch_len_q <= written(epoch_len_q, apb.pwdata, strobe_bits) & REG_EPOCH_LEN_USED;
       end
       if (at(address, REG_ALLOC_POOL_OFFSET)) begin
-        alloc_pool_q <= written(alloc_pool_q, apb.pwdata, strobe_bits) & REG_ALLOC_POOL_USED &
-            WAY_MASK;
+        alloc_pool_q <=
+            NUM_WAYS'(written(REG_W'(alloc_pool_q), apb.pwdata, strobe_bits) & REG_ALLOC_POOL_USED);
       end
       if (at(address, REG_ALLOC_PIN_OFFSET)) begin
-        alloc_pin_q <= written(alloc_pin_q, apb.pwdata, strobe_bits) & REG_ALLOC_PIN_USED &
-            WAY_MASK;
+        alloc_pin_q <=
+            NUM_WAYS'(written(REG_W'(alloc_pin_q), apb.pwdata, strobe_bits) & REG_ALLOC_PIN_USED);
       end
       if (at(address, REG_SCRUB_INTERVAL_OFFSET)) begin
         scrub_interval_q <= written(scrub_interval_q, apb.pwdata, strobe_bits) &
@@ -328,28 +371,30 @@ module sbk_regs
             REG_LOCK_START_LO_USED;
       end
       if (at(address, REG_LOCK_START_HI_OFFSET)) begin
-        lock_start_hi_q <= written(lock_start_hi_q, apb.pwdata, strobe_bits) &
-            REG_LOCK_START_HI_USED;
+        lock_start_hi_q <= HIGH_ADDR_W
+            '(written(REG_W'(lock_start_hi_q), apb.pwdata, strobe_bits) & REG_LOCK_START_HI_USED);
       end
       if (at(address, REG_LOCK_END_LO_OFFSET)) begin
         lock_end_lo_q <= written(lock_end_lo_q, apb.pwdata, strobe_bits) & REG_LOCK_END_LO_USED;
       end
       if (at(address, REG_LOCK_END_HI_OFFSET)) begin
-        lock_end_hi_q <= written(lock_end_hi_q, apb.pwdata, strobe_bits) & REG_LOCK_END_HI_USED;
+        lock_end_hi_q <= HIGH_ADDR_W
+            '(written(REG_W'(lock_end_hi_q), apb.pwdata, strobe_bits) & REG_LOCK_END_HI_USED);
       end
       if (at(address, REG_MAINT_START_LO_OFFSET)) begin
         maint_start_lo_q <= written(maint_start_lo_q, apb.pwdata, strobe_bits) &
             REG_MAINT_START_LO_USED;
       end
       if (at(address, REG_MAINT_START_HI_OFFSET)) begin
-        maint_start_hi_q <= written(maint_start_hi_q, apb.pwdata, strobe_bits) &
-            REG_MAINT_START_HI_USED;
+        maint_start_hi_q <= HIGH_ADDR_W
+            '(written(REG_W'(maint_start_hi_q), apb.pwdata, strobe_bits) & REG_MAINT_START_HI_USED);
       end
       if (at(address, REG_MAINT_END_LO_OFFSET)) begin
         maint_end_lo_q <= written(maint_end_lo_q, apb.pwdata, strobe_bits) & REG_MAINT_END_LO_USED;
       end
       if (at(address, REG_MAINT_END_HI_OFFSET)) begin
-        maint_end_hi_q <= written(maint_end_hi_q, apb.pwdata, strobe_bits) & REG_MAINT_END_HI_USED;
+        maint_end_hi_q <= HIGH_ADDR_W
+            '(written(REG_W'(maint_end_hi_q), apb.pwdata, strobe_bits) & REG_MAINT_END_HI_USED);
       end
     end
   end
@@ -357,24 +402,24 @@ module sbk_regs
   // partition configuration
   for (genvar part = 0; part < MAX_PARTS; part++) begin : g_part_cfg
     if (part < NUM_PARTITIONS) begin : g_built
-      logic [  REG_W-1:0] value_q;
-      logic [QUOTA_W-1:0] quota;
+      part_cfg_t               value_q;
+      logic      [QUOTA_W-1:0] quota;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          value_q <= PART_CFG_RESET;
+          value_q <= part_cfg_fields(PART_CFG_RESET);
         end else if (write_access && at(
                 address, REG_PART_CFG_OFFSET + REG_ADDR_W'(REG_PART_CFG_STRIDE * part)
             )) begin
-          value_q <= written(value_q, apb.pwdata, strobe_bits) & REG_PART_CFG_USED;
+          value_q <= part_cfg_fields(written(part_cfg_q[part], apb.pwdata, strobe_bits));
         end
       end
 
       // 0 acts as 1 and the quota never exceeds the entries built
-      assign quota = value_q[REG_PART_CFG_MSHR_QUOTA_LSB+:QUOTA_W];
+      assign quota = QUOTA_W'(value_q.quota);
       assign cfg.quota[part] = (quota == '0) ? QUOTA_W'(1) :
           (quota > QUOTA_W'(MSHRS_PER_BANK)) ? QUOTA_W'(MSHRS_PER_BANK) : quota;
-      assign part_cfg_q[part] = value_q;
+      assign part_cfg_q[part] = part_cfg_word(value_q);
     end else begin : g_absent
       assign cfg.quota[part]  = QUOTA_W'(MSHRS_PER_BANK);
       assign part_cfg_q[part] = '0;
@@ -383,16 +428,19 @@ module sbk_regs
 
   // monitor slot bindings
   for (genvar slot = 0; slot < UMON_SLOTS; slot++) begin : g_umon_bind
+    umon_bind_t value_q;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        umon_bind_q[slot] <= REG_UMON_BIND_RESET;
+        value_q <= umon_bind_fields(REG_UMON_BIND_RESET);
       end else if (write_access && at(
               address, REG_UMON_BIND_OFFSET + REG_ADDR_W'(REG_UMON_BIND_STRIDE * slot)
           )) begin
-        umon_bind_q[slot] <= written(umon_bind_q[slot], apb.pwdata, strobe_bits) &
-            REG_UMON_BIND_USED;
+        value_q <= umon_bind_fields(written(umon_bind_q[slot], apb.pwdata, strobe_bits));
       end
     end
+
+    assign umon_bind_q[slot] = umon_bind_word(value_q);
   end
 
   // port and engine weights, 0 acts as 1
@@ -561,19 +609,19 @@ module sbk_regs
   // interrupt status, an event wins over a clear in the same cycle
   assign irq_clear = (write_access && at(
       address, REG_IRQ_STATUS_OFFSET
-  )) ? (command & REG_IRQ_STATUS_USED) : '0;
+  )) ? IRQ_W'(command & REG_IRQ_STATUS_USED) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_status_q <= REG_IRQ_STATUS_RESET;
+      irq_status_q <= IRQ_W'(REG_IRQ_STATUS_RESET);
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | (irq_set & REG_IRQ_STATUS_USED);
+      irq_status_q <= (irq_status_q & ~irq_clear) | (irq_set & IRQ_W'(REG_IRQ_STATUS_USED));
     end
   end
 
-  assign irq_err   = |(irq_status_q & irq_enable_q & IRQ_ERR_BITS) && rst_n;
-  assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_EPOCH_BITS) && rst_n;
-  assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_DONE_BITS) && rst_n;
+  assign irq_err   = |(irq_status_q & irq_enable_q & IRQ_W'(IRQ_ERR_BITS)) && rst_n;
+  assign irq_epoch = |(irq_status_q & irq_enable_q & IRQ_W'(IRQ_EPOCH_BITS)) && rst_n;
+  assign irq_done  = |(irq_status_q & irq_enable_q & IRQ_W'(IRQ_DONE_BITS)) && rst_n;
 
   // UMON_CNT slot and counter
   // The slot and counter come from a table of the block's words, indexed by the low word bits,
@@ -600,9 +648,9 @@ module sbk_regs
     if (at(address, REG_BUILD0_OFFSET)) read_data |= BUILD0;
     if (at(address, REG_BUILD1_OFFSET)) read_data |= BUILD1;
     if (at(address, REG_BUILD2_OFFSET)) read_data |= BUILD2;
-    if (at(address, REG_CTRL_OFFSET)) read_data |= ctrl_q;
-    if (at(address, REG_IRQ_ENABLE_OFFSET)) read_data |= irq_enable_q;
-    if (at(address, REG_WEIGHT_OFFSET)) read_data |= weight_q;
+    if (at(address, REG_CTRL_OFFSET)) read_data |= REG_W'(ctrl_q);
+    if (at(address, REG_IRQ_ENABLE_OFFSET)) read_data |= REG_W'(irq_enable_q);
+    if (at(address, REG_WEIGHT_OFFSET)) read_data |= REG_W'(weight_q);
     if (at(address, REG_ERR_INFO_OFFSET)) begin
       read_data |= (REG_W'(log_q.valid) << REG_ERR_INFO_VALID_LSB) |
           (REG_W'(log_q.etype) << REG_ERR_INFO_TYPE_LSB) |
@@ -617,8 +665,8 @@ module sbk_regs
     if (at(address, REG_ERR_CORR_CNT_OFFSET)) read_data |= corr_count_q;
     if (at(address, REG_ERR_UNCORR_CNT_OFFSET)) read_data |= uncorr_count_q;
     if (at(address, REG_EPOCH_LEN_OFFSET)) read_data |= epoch_len_q;
-    if (at(address, REG_ALLOC_POOL_OFFSET)) read_data |= alloc_pool_q;
-    if (at(address, REG_ALLOC_PIN_OFFSET)) read_data |= alloc_pin_q;
+    if (at(address, REG_ALLOC_POOL_OFFSET)) read_data |= REG_W'(alloc_pool_q);
+    if (at(address, REG_ALLOC_PIN_OFFSET)) read_data |= REG_W'(alloc_pin_q);
     if (at(address, REG_SCRUB_INTERVAL_OFFSET)) read_data |= scrub_interval_q;
     if (in_range(address, REG_MASK_SHADOW_OFFSET, REG_MASK_SHADOW_COUNT)) begin
       read_data |= REG_W'(mask.shadow[PART_W'(entry(address, REG_MASK_SHADOW_OFFSET))]);
@@ -633,14 +681,14 @@ module sbk_regs
       read_data |= umon_bind_q[UMON_SLOT_W'(entry(address, REG_UMON_BIND_OFFSET))];
     end
     if (at(address, REG_LOCK_START_LO_OFFSET)) read_data |= lock_start_lo_q;
-    if (at(address, REG_LOCK_START_HI_OFFSET)) read_data |= lock_start_hi_q;
+    if (at(address, REG_LOCK_START_HI_OFFSET)) read_data |= REG_W'(lock_start_hi_q);
     if (at(address, REG_LOCK_END_LO_OFFSET)) read_data |= lock_end_lo_q;
-    if (at(address, REG_LOCK_END_HI_OFFSET)) read_data |= lock_end_hi_q;
+    if (at(address, REG_LOCK_END_HI_OFFSET)) read_data |= REG_W'(lock_end_hi_q);
     if (at(address, REG_LOCK_FAIL_CNT_OFFSET)) read_data |= ctl.lock_fail_count;
     if (at(address, REG_MAINT_START_LO_OFFSET)) read_data |= maint_start_lo_q;
-    if (at(address, REG_MAINT_START_HI_OFFSET)) read_data |= maint_start_hi_q;
+    if (at(address, REG_MAINT_START_HI_OFFSET)) read_data |= REG_W'(maint_start_hi_q);
     if (at(address, REG_MAINT_END_LO_OFFSET)) read_data |= maint_end_lo_q;
-    if (at(address, REG_MAINT_END_HI_OFFSET)) read_data |= maint_end_hi_q;
+    if (at(address, REG_MAINT_END_HI_OFFSET)) read_data |= REG_W'(maint_end_hi_q);
     if (in_range(address, REG_OCC_OFFSET, REG_OCC_COUNT)) begin
       read_data |= occupancy[PART_W'(entry(address, REG_OCC_OFFSET))];
     end
