@@ -59,6 +59,8 @@ module sbk_bank_arb
     return order;
   endfunction
 
+  localparam logic [SHARED-1:0][SHARED-1:0] ORDER_AT_RESET = order_from('0);
+
   // A weight of zero counts as one. The weights are registered here, so a new weight applies
   // one cycle after it is written.
   logic [SHARED-1:0][WEIGHT_W-1:0] share_next;
@@ -86,6 +88,7 @@ module sbk_bank_arb
   logic [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_next_span;
   logic [     SHARED-1:0][  SHARED-1:0] ahead_idle;
   logic [     SHARED-1:0][  SHARED-1:0] ahead_take;
+  logic [     SHARED-1:0][  SHARED-1:0] ahead_next;
 
   // search start for a turn and its grants so far
   function automatic logic [SHARED_W-1:0] start_of(input logic [SHARED_W-1:0] holder,
@@ -119,11 +122,29 @@ module sbk_bank_arb
       start_of(shared_index, WEIGHT_W'(1), share_next_span[shared_index])
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ahead <= order_from('0);
-    end else begin
-      ahead <= shared_take ? ahead_take : ahead_idle;
+  assign ahead_next = shared_take ? ahead_take : ahead_idle;
+
+  // Only the pairs above the diagonal are stored. A source is never ahead of itself, and of two
+  // sources exactly one is ahead of the other.
+  for (genvar source = 0; source < SHARED; source++) begin : g_ahead_row
+    for (genvar other = 0; other < SHARED; other++) begin : g_ahead
+      if (other > source) begin : g_stored
+        logic ahead_q;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            ahead_q <= ORDER_AT_RESET[source][other];
+          end else begin
+            ahead_q <= ahead_next[source][other];
+          end
+        end
+
+        assign ahead[source][other] = ahead_q;
+      end else if (other < source) begin : g_mirrored
+        assign ahead[source][other] = !ahead[other][source];
+      end else begin : g_self
+        assign ahead[source][other] = 1'b0;
+      end
     end
   end
 

@@ -21,7 +21,7 @@ module sbk_xmon
 
   reservation_t [  ENTRIES-1:0]                  entry_q;
   reservation_t [  ENTRIES-1:0]                  entry_d;
-  logic         [  ENTRIES-1:0][    ENTRIES-1:0] older_q;
+  logic         [  ENTRIES-1:0][    ENTRIES-1:0] older;
   logic         [  ENTRIES-1:0][    ENTRIES-1:0] older_d;
 
   // requests at D of every bank
@@ -104,7 +104,7 @@ module sbk_xmon
         if (free_entry[entry]) begin
           ahead[entry][other] = other < entry && free_entry[other];
         end else begin
-          ahead[entry][other] = free_entry[other] || (other != entry && older_q[other][entry]);
+          ahead[entry][other] = free_entry[other] || (other != entry && older[other][entry]);
         end
       end
       rank[entry] = RANK_W'($countones(ahead[entry]));
@@ -196,7 +196,7 @@ module sbk_xmon
 
   always_comb begin
     entry_d = entry_q;
-    older_d = older_q;
+    older_d = older;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (clear[bank][entry]) entry_d[entry].valid = 1'b0;
@@ -216,10 +216,29 @@ module sbk_xmon
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_q <= '0;
-      older_q <= '0;
     end else begin
       entry_q <= entry_d;
-      older_q <= older_d;
+    end
+  end
+
+  // an entry is never older than itself, so the diagonal is not stored
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_older_row
+    for (genvar other = 0; other < ENTRIES; other++) begin : g_older
+      if (other != entry) begin : g_stored
+        logic older_q;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            older_q <= 1'b0;
+          end else begin
+            older_q <= older_d[entry][other];
+          end
+        end
+
+        assign older[entry][other] = older_q;
+      end else begin : g_self
+        assign older[entry][other] = 1'b0;
+      end
     end
   end
 
