@@ -74,11 +74,12 @@ module sbk_port
           len: axi.arlen,
           size: axi.arsize,
           burst: axi.arburst,
-          lock: axi.arlock,
+          lock: ar_in_excl,
           user: axi.aruser
       };
   // Whether an exclusive read is judged within one line is worked out before the AR register,
-  // because its line request goes on to the bank in the next cycle.
+  // because its line request goes on to the bank in the next cycle. The AR register holds that
+  // judgement in its lock field.
   assign ar_in_excl = axi.arlock && within_one_line(
       axi.araddr[OFFSET_W-1:0], axi.arlen, axi.arsize, axi.arburst
   );
@@ -113,17 +114,19 @@ module sbk_port
   );
 
   sbk_port_skid #(
-      .WIDTH($bits(axi_addr_t) + 1)
+      .WIDTH($bits(axi_addr_t))
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (axi.arvalid && accept_enable),
       .in_ready (ar_skid_ready),
-      .in_data  ({ar_in_excl, ar_in}),
+      .in_data  (ar_in),
       .out_valid(ar_valid),
       .out_ready(ar_pop),
-      .out_data ({ar_excl, ar})
+      .out_data (ar)
   );
+
+  assign ar_excl = ar.lock;
 
   // read burst splitter and return buffer
   logic                                             slot_avail;
@@ -142,7 +145,6 @@ module sbk_port
   logic                                             ar_err_valid;
   logic       [LINE_ADDR_W-1:0]                     ar_err_line;
   logic                                             ar_err_q;
-  logic       [LINE_ADDR_W-1:0]                     ar_err_line_q;
 
   logic                                             hold_valid;
   logic       [     SLOT_W-1:0]                     hold_slot;
@@ -324,7 +326,6 @@ module sbk_port
   logic                                     aw_err_valid;
   logic      [LINE_ADDR_W-1:0]              aw_err_line;
   logic                                     aw_err_q;
-  logic      [LINE_ADDR_W-1:0]              aw_err_line_q;
   logic                                     b_beat_valid;
   logic                                     b_beat_ready;
   b_beat_t                                  b_beat;
@@ -467,47 +468,62 @@ module sbk_port
   end
 
   // partition error events, one held per channel until taken
-  // The older event is offered first, so an event that arrives on the other channel while one
-  // waits for err_ready does not change the offered line.
-  logic aw_err_first_q;
-  logic err_show_aw;
+  // When every AxUSER value names a built partition, no partition error can occur and nothing is
+  // held.
+  if (NUM_PARTITIONS < 2 ** USER_W) begin : g_part_err
+    logic [LINE_ADDR_W-1:0] ar_err_line_q;
+    logic [LINE_ADDR_W-1:0] aw_err_line_q;
 
-  assign err_show_aw = aw_err_q && (!ar_err_q || aw_err_first_q);
+    // The older event is offered first, so an event that arrives on the other channel while one
+    // waits for err_ready does not change the offered line.
+    logic aw_err_first_q;
+    logic err_show_aw;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_err_q       <= 1'b0;
-      aw_err_q       <= 1'b0;
-      aw_err_first_q <= 1'b0;
-    end else begin
-      if (ar_err_valid) begin
-        ar_err_q <= 1'b1;
-      end else if (err_ready && ar_err_q && !err_show_aw) begin
-        ar_err_q <= 1'b0;
-      end
-      if (aw_err_valid) begin
-        aw_err_q <= 1'b1;
-      end else if (err_ready && err_show_aw) begin
-        aw_err_q <= 1'b0;
-      end
-      if (aw_err_valid) begin
+    assign err_show_aw = aw_err_q && (!ar_err_q || aw_err_first_q);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ar_err_q       <= 1'b0;
+        aw_err_q       <= 1'b0;
         aw_err_first_q <= 1'b0;
-      end else if (ar_err_valid) begin
-        aw_err_first_q <= aw_err_q;
+      end else begin
+        if (ar_err_valid) begin
+          ar_err_q <= 1'b1;
+        end else if (err_ready && ar_err_q && !err_show_aw) begin
+          ar_err_q <= 1'b0;
+        end
+        if (aw_err_valid) begin
+          aw_err_q <= 1'b1;
+        end else if (err_ready && err_show_aw) begin
+          aw_err_q <= 1'b0;
+        end
+        if (aw_err_valid) begin
+          aw_err_first_q <= 1'b0;
+        end else if (ar_err_valid) begin
+          aw_err_first_q <= aw_err_q;
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (ar_err_valid) begin
-      ar_err_line_q <= ar_err_line;
+    always_ff @(posedge clk) begin
+      if (ar_err_valid) begin
+        ar_err_line_q <= ar_err_line;
+      end
+      if (aw_err_valid) begin
+        aw_err_line_q <= aw_err_line;
+      end
     end
-    if (aw_err_valid) begin
-      aw_err_line_q <= aw_err_line;
-    end
-  end
 
-  assign err_valid = ar_err_q || aw_err_q;
-  assign err_line  = err_show_aw ? aw_err_line_q : ar_err_line_q;
+    assign err_valid = ar_err_q || aw_err_q;
+    assign err_line  = err_show_aw ? aw_err_line_q : ar_err_line_q;
+  end else begin : g_no_part_err
+    logic unused_err;
+
+    assign ar_err_q   = 1'b0;
+    assign aw_err_q   = 1'b0;
+    assign err_valid  = 1'b0;
+    assign err_line   = '0;
+    assign unused_err = ^{ar_err_valid, ar_err_line, aw_err_valid, aw_err_line, err_ready};
+  end
 
 endmodule

@@ -72,7 +72,7 @@ module sbk_port_ar
     push_req.line   = line;
     push_req.part   = ar.user;
     push_req.axi_id = ar.id;
-    push_req.rtag   = RTAG_W'(slot_index);
+    push_req.rtag   = QUEUE_TAG_W'(slot_index);
     push_req.excl   = ar_excl;
   end
 

@@ -15,6 +15,8 @@ package sbk_port_pkg;
   localparam int unsigned SLOT_SPAN = 2 ** SLOT_W;
   localparam int unsigned WRITE_TAGS = 32;
   localparam int unsigned WTAG_W = $clog2(WRITE_TAGS);
+  // a queued request's tag, a read slot or a write tag, widened to the bank's tag on issue
+  localparam int unsigned QUEUE_TAG_W = (SLOT_W > WTAG_W) ? SLOT_W : WTAG_W;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned NUM_IDS = 2 ** S_ID_W;
   localparam int unsigned BANK_SEL_W = 2;
@@ -36,7 +38,7 @@ package sbk_port_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic [PART_W-1:0]      part;
     logic [S_ID_W-1:0]      axi_id;
-    logic [RTAG_W-1:0]      rtag;
+    logic [QUEUE_TAG_W-1:0] rtag;
     logic [WSLOT_W-1:0]     wslot;
     logic                   excl;
     logic                   full_line;

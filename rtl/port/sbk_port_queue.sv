@@ -92,7 +92,7 @@ module sbk_port_queue
     req.part      = presented.part;
     req.port      = PORT_W'(PORT_INDEX);
     req.axi_id    = presented.axi_id;
-    req.rtag      = presented.rtag;
+    req.rtag      = RTAG_W'(presented.rtag);
     req.wslot     = presented.wslot;
     req.excl      = presented.excl;
     req.full_line = presented.full_line;

@@ -134,7 +134,7 @@ module sbk_port_wcol
     push_req.line      = addr[ADDR_W-1:OFFSET_W];
     push_req.part      = aw.user;
     push_req.axi_id    = aw.id;
-    push_req.rtag      = RTAG_W'(tag);
+    push_req.rtag      = QUEUE_TAG_W'(tag);
     push_req.wslot     = slot;
     push_req.excl      = excl;
     push_req.full_line = &merged_strb;
