@@ -72,6 +72,7 @@ synthesize -stages [out_file stages]
 set synthesized [clock seconds]
 
 write_netlist [out_file $option(top).v]
+write_register_record -declared [out_file registers.txt]
 report_results > [out_file results.txt]
 report_cell_usage > [out_file cells.txt]
 report_memories > [out_file memories.txt]
@@ -172,6 +173,13 @@ foreach register [all_registers -cells] {
 }
 
 # figures for the summary
+set fates [dict create removed 0 merged 0]
+foreach line [split [read_text [out_file registers.txt]] "\n"] {
+  set fields [split $line "\t"]
+  if {[llength $fields] >= 2 && [dict exists $fates [lindex $fields 1]]} {
+    dict incr fates [lindex $fields 1]
+  }
+}
 set results [read_text [out_file results.txt]]
 foreach key {cells registers area} {
   regexp -line "^$key (\\S+)" $results -> figure($key)
@@ -212,6 +220,11 @@ foreach row $stage_rows {
     lassign $row name slack start end depth ends
     puts $summary [format "%-13s %9.3f %6d  %s -> %s (%s)" $name $slack $depth $start $end $ends]
   }
+}
+puts $summary ""
+puts $summary "register bits of the source without a cell of their own (registers.txt):"
+foreach fate {removed merged} {
+  puts $summary [format "  %s %d" $fate [dict get $fates $fate]]
 }
 puts $summary ""
 puts $summary "registers that no stage ends at: $uncovered_bits"

@@ -75,12 +75,15 @@ define pnr_run
 endef
 
 # $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES,MACRO_NAMES,WORK_DIR[,PARAMETERS])
-# Proves NETLIST equal to the RTL of TOP, with the macros compared at their pins. Registers that
-# synthesis found constant have no partner in the netlist, so they are not paired one to one: the
-# mode is replace, where every power-up of the netlist must act as one of the RTL. The checker
-# refuses inputs in its working folder and paths through links, so they are copied one folder
-# below WORK_DIR. Only its exit 0 passes.
+# Proves NETLIST equal to the RTL of TOP, with the macros compared at their pins. The tops of
+# EQUIV_STRICT_TOPS run in mode strict, where registers pair one to one from the first frame. The
+# others run in mode replace, where every power-up of the netlist must act as one of the RTL,
+# because synthesis removes registers of theirs that it finds constant or equal to another, and
+# those have no partner. The checker refuses inputs in its working folder and paths through links,
+# so they are copied one folder below WORK_DIR. Only its exit 0 passes.
 EQUIV_WALL_S ?= 3600
+EQUIV_STRICT_TOPS ?=
+equiv_mode = $(if $(filter $(1),$(EQUIV_STRICT_TOPS)),strict,replace)
 define equiv_run
 	@rm -rf $(7) && mkdir -p $(7)/in
 	@cp $(3) $(7)/in/net.v
@@ -95,7 +98,7 @@ define equiv_run
 	  echo "verilog_design1_top: '$(1)'"; \
 	  echo "verilog_design2_top: '$(1)'"; \
 	  echo "liberty_files: [$$(printf "'%s', " $(5) | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
+	  echo "mode: $(call equiv_mode,$(1))"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
