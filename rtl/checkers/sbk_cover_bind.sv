@@ -114,7 +114,7 @@ bind sbk_dnm sbk_cover_dnm u_cover_dnm (
     .ar_take     (ar_take),
     .fill_match  (fill_match),
     .fill_error  (r_valid_q && r_err_q),
-    .err_event   (err_q)
+    .err_event   (evt.err)
 );
 
 bind sbk_regs sbk_cover_regs #(
@@ -122,7 +122,7 @@ bind sbk_regs sbk_cover_regs #(
 ) u_cover_regs (
     .clk      (clk),
     .rst_n    (rst_n),
-    .irq_set  (irq_set),
+    .irq_set  (REG_W'(irq_set)),
     .err_event(err_event),
     .commit   (mask.commit)
 );
