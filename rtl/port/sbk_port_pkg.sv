@@ -8,6 +8,8 @@ package sbk_port_pkg;
   // sizes inside one port
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned LEN_W = 8;
+  // a wrapping burst has at most 16 beats, so its length fits in the low bits
+  localparam int unsigned WRAP_LEN_W = 4;
   localparam int unsigned SIZE_W = 3;
   localparam int unsigned LINE_COUNT_W = 9;
   localparam int unsigned SLOT_W = $clog2(RRB_LINES);

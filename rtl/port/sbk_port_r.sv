@@ -69,7 +69,7 @@ module sbk_port_r
     logic [S_ID_W-1:0]     id;
     logic [PAGE_W-1:0]     addr;
     logic [LEN_W-1:0]      left;
-    logic [LEN_W-1:0]      len;
+    logic [WRAP_LEN_W-1:0] len;
     logic [SIZE_W-1:0]     size;
     logic [1:0]            burst;
     logic                  part_err;
@@ -89,7 +89,7 @@ module sbk_port_r
     context_value.id = entry.id;
     context_value.addr = entry.addr;
     context_value.left = entry.len;
-    context_value.len = entry.len;
+    context_value.len = entry.len[WRAP_LEN_W-1:0];
     context_value.size = entry.size;
     context_value.burst = entry.burst;
     context_value.part_err = entry.part_err;
@@ -104,7 +104,7 @@ module sbk_port_r
     r_context_t                  marked;
     logic       [LINE_SEL_W-1:0] after;
     marked = position;
-    after = LINE_SEL_W'(next_beat_addr(ADDR_W'(position.addr), position.size, position.len[3:0],
+    after = LINE_SEL_W'(next_beat_addr(ADDR_W'(position.addr), position.size, position.len,
                                        position.burst) >> OFFSET_W);
     marked.ends_line = position.left == '0 || position.burst == BURST_FIXED
         || after != position.addr[PAGE_W-1:OFFSET_W];
@@ -235,7 +235,7 @@ module sbk_port_r
   // it is worked out from the registered burst, and for a first beat sent straight from a bank
   // response from what the splitter stored with the slot.
   assign held_next_addr = PAGE_W'(next_beat_addr(
-      ADDR_W'(context_q.addr), context_q.size, context_q.len[3:0], context_q.burst
+      ADDR_W'(context_q.addr), context_q.size, context_q.len, context_q.burst
   ));
   assign next_addr = idle_arrival ? second_addr_span[fill_index] : held_next_addr;
   assign burst_end = idle_arrival ? desc_span[fill_index].len == '0 : held_burst_end;
