@@ -140,10 +140,11 @@ module sbk_bank_arb
         end
 
         assign ahead[source][other] = ahead_q;
-      end else if (other < source) begin : g_mirrored
-        assign ahead[source][other] = !ahead[other][source];
-      end else begin : g_self
-        assign ahead[source][other] = 1'b0;
+      end else begin : g_derived
+        logic unused_next;
+
+        assign unused_next = ahead_next[source][other];
+        assign ahead[source][other] = (other < source) ? !ahead[other][source] : 1'b0;
       end
     end
   end
