@@ -2448,7 +2448,53 @@ The routed netlist of each unit is then checked against the unit's RTL by the eq
 Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one line per unit and corner from the reports.
 The summary fails when a report, a figure or a line of it is missing or cannot be read.
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
-The checker runs in its replace mode, in which every power-up of the netlist must act as one of the RTL, because synthesis removes registers that it finds constant and those have no partner to pair with.
+Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
+The units whose synthesis removes and merges no register bit (regs, umon_atd and umon_ctr) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
+The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
+
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a).
+The bank was not changed and is not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 27 55
+
+   * - Unit
+     - Bits
+     - Registers
+     - Reason
+   * - frontend
+     - 72 merged
+     - ``g_bank[*].u_arb.share``
+     - Each bank's arbiter registers the weights that it is given, so the four arbiters hold equal copies and synthesis keeps one. The arbiter also reads the weights before their register, so one shared register would need a second weight port on the arbiter and in the fairness proof and the engine testbench, which instantiate it alone.
+   * - port
+     - 25 constant
+     - ``u_rrb.desc[*].part_err``, ``u_r.context_q.part_err``
+     - The partition error flag of a read record, which no read can set when every AxUSER value names a built partition, as with 16 partitions. The record type is shared by the splitter, the return buffer and the beat generator, and the flag is needed in builds with fewer partitions. The port's other partition error state is built only when AxUSER can name a partition that is not built.
+   * - engines
+     - 352 constant, 4 merged
+     - ``g_bank[*].u_eng_queue.entry``
+     - Each engine queue holds the bank's full request record, in which an engine request leaves the miss entry, ID, tag, write slot and flag fields and the top bits of the port and of the operation at 0, and whose line holds the bank's own index in its low bits (equal bits in bank 3). A record with the engine fields alone has not been written.
+   * - engines
+     - 584 merged
+     - ``u_lock.g_bank[*].u_walk``, ``u_maint.g_bank[*].u_walk``
+     - The four walkers of an engine register the same range, split into groups, in their first stages, so synthesis keeps the registers of one walker and drops 534 copies in the others. These stages have not been shared between the walkers. The other 50 bits equal another bit of the same walker, such as the low bit of a segment sum and of the sum one group on (``second_low_q[0]`` and ``first_low_q[0]``), or bits of the group registers in the padding.
+   * - engines
+     - 170 constant, 46 unread
+     - ``u_lock.g_bank[*].u_walk``, ``u_maint.g_bank[*].u_walk``
+     - The range and cursor registers are padded from the group width to whole segments, and the padding is constant or, in the cursor, not read. The line registers hold the bank's index in their low bits, two bits of the segment sums cannot be set in banks 0 and 3, and the maintenance engine ties its walkers' all-sets input to 0, so their register of it is constant.
+   * - engines
+     - 5 constant, 1 merged
+     - ``u_lock.run_op``, ``u_maint.run_op``, ``u_maint.way_single``
+     - Each engine keeps the operation code of its running command, of which only one bit differs between the operations that it issues, and the single-way flag of the maintenance engine equals a bit of its scope.
+   * - alloc
+     - 192 constant
+     - ``g_slot[*].u_search.*_product_q``
+     - A product is registered as a sum row and a carry row. The carry row's four low bits are always 0, because every adder row shifts it left, and synthesis finds bit 32 of both rows never set.
+   * - alloc
+     - 128 constant
+     - ``u_rank.g_level[*].g_node[*].u_node``
+     - The same bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
@@ -2487,28 +2533,28 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - b66cba3
    * - umon_atd
      - default
-     - 9,663
-     - 0.743
-     - 1.580
-     - 0.245
-     - 2.000
-     - 0.114
+     - 9,594
+     - 0.744
+     - 1.573
+     - 0.280
+     - 2.009
+     - 0.139
      - 0
      - 0
-     - proved (exit 0)
-     - 326479b
+     - proved, strict (exit 0)
+     - 333fe3a
    * - regs
      - default
-     - 35,296
+     - 34,762
      - 0.469
-     - 0.547
-     - 0.269
-     - 0.870
-     - 0.187
+     - 0.474
+     - 0.276
+     - 0.846
+     - 0.190
      - 0
      - 0
-     - proved (exit 0)
-     - d6435c9
+     - proved, strict (exit 0)
+     - 333fe3a
    * - umon_ctr
      - default
      - 50,297
@@ -2519,8 +2565,8 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0.184
      - 0
      - 0
-     - proved (exit 0)
-     - 4cd5b1c
+     - proved, strict (exit 0)
+     - 333fe3a
    * - engines
      - default
      - 20,901
