@@ -2449,11 +2449,11 @@ Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one 
 The summary fails when a report, a figure or a line of it is missing or cannot be read.
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
 Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
-The units whose synthesis removes and merges no register bit (regs, umon_atd and umon_ctr) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
+The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
 Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a).
-The bank was not changed and is not listed.
+The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register bits and merges 21 (``make pnr-synth-bank``, sources 24fdd7e), among them the bits of its set registers above the 8 sets of that build.
 
 .. list-table::
    :header-rows: 1
@@ -2474,7 +2474,7 @@ The bank was not changed and is not listed.
    * - engines
      - 352 constant, 4 merged
      - ``g_bank[*].u_eng_queue.entry``
-     - Each engine queue holds the bank's full request record, in which an engine request leaves the miss entry, ID, tag, write slot and flag fields and the top bits of the port and of the operation at 0, and whose line holds the bank's own index in its low bits (equal bits in bank 3). A record with the engine fields alone has not been written.
+     - Each engine queue holds the bank's full request record, in which an engine request leaves the miss entry, ID, tag, write slot and flag fields and the top bits of the port and of the operation at 0, and whose line holds the bank's own index in its two low bits, of which synthesis removes those that are 0 and merges the two of bank 3. A record with the engine fields alone has not been written.
    * - engines
      - 584 merged
      - ``u_lock.g_bank[*].u_walk``, ``u_maint.g_bank[*].u_walk``
@@ -2486,7 +2486,7 @@ The bank was not changed and is not listed.
    * - engines
      - 5 constant, 1 merged
      - ``u_lock.run_op``, ``u_maint.run_op``, ``u_maint.way_single``
-     - Each engine keeps the operation code of its running command, of which only one bit differs between the operations that it issues, and the single-way flag of the maintenance engine equals a bit of its scope.
+     - Each engine keeps the operation code of its running command, of which some bits are the same for every operation that it issues, and the single-way flag of the maintenance engine equals a bit of its scope.
    * - alloc
      - 192 constant
      - ``g_slot[*].u_search.*_product_q``
@@ -2605,16 +2605,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - a3fb13e
    * - evict
      - default
-     - 79,335
-     - 1.950
-     - 0.234
-     - 0.460
-     - 1.345
-     - 0.181
+     - 80,216
+     - 1.954
+     - 0.315
+     - 0.394
+     - 1.333
+     - 0.184
      - 0
      - 0
-     - proved (exit 0)
-     - 5f19143
+     - proved, strict (exit 0)
+     - 24fdd7e
    * - bank
      - 16 ways, 8 sets
      - 248,319
@@ -2662,8 +2662,8 @@ The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
 The last column gives the sources of each run.
-The RTL of alloc, umon_atd, umon_ctr, regs and frontend and of the packages and wrappers they use is the same in those sources as in the final ones, and engines and port ran on the final sources.
-The RTL of 5f19143 is that of the final sources (145c8d3), and its bank and eviction buffer wrappers carry the wait order's ownership signals (``eb_want``, ``eb_done``), which the wrappers of 145c8d3 lacked.
+regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same), and their RTL is that of the current sources. FRONTEND_PORT_SENTENCE
+The RTL of alloc and engines and of the packages and wrappers they use is the same in their sources as in the final ones.
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
