@@ -2452,7 +2452,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a).
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a, whose RTL is that of the layout runs in the table of figures below).
 The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register bits and merges 21 (``make pnr-synth-bank``, sources 24fdd7e), among them the bits of its set registers above the 8 sets of that build.
 
 .. list-table::
@@ -2474,7 +2474,7 @@ The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register
    * - engines
      - 352 constant, 4 merged
      - ``g_bank[*].u_eng_queue.entry``
-     - Each engine queue holds the bank's full request record, in which an engine request leaves the miss entry, ID, tag, write slot and flag fields and the top bits of the port and of the operation at 0, and whose line holds the bank's own index in its two low bits, of which synthesis removes those that are 0 and merges the two of bank 3. A record with the engine fields alone has not been written.
+     - Each engine queue holds the bank's full request record, in which an engine request leaves the miss entry, ID, tag, write slot and flag fields and the top bit of the port and of the operation at 0, and whose line holds the bank's own index in its two low bits, of which synthesis removes those that are 0 and merges the two of bank 3. A record with the engine fields alone has not been written.
    * - engines
      - 584 merged
      - ``u_lock.g_bank[*].u_walk``, ``u_maint.g_bank[*].u_walk``
@@ -2581,28 +2581,28 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 92815fe
    * - frontend
      - default
-     - 51,432
-     - 0.508
-     - 0.111
-     - 0.524
-     - 1.085
+     - 51,670
+     - 0.503
+     - 0.105
+     - 0.454
+     - 1.093
      - 0.195
      - 0
      - 0
      - proved (exit 0)
-     - b76bb5c
+     - 24fdd7e
    * - port
      - default
-     - 81,472
-     - 1.977
-     - 0.394
-     - 0.338
-     - 1.213
-     - 0.146
+     - 80,557
+     - 1.974
+     - 0.275
+     - 0.397
+     - 1.123
+     - 0.176
      - 0
      - 0
      - proved (exit 0)
-     - a3fb13e
+     - fbbc7e4
    * - evict
      - default
      - 80,216
@@ -2662,8 +2662,9 @@ The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
 The last column gives the sources of each run.
-regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same), and their RTL is that of the current sources. FRONTEND_PORT_SENTENCE
-The RTL of alloc and engines and of the packages and wrappers they use is the same in their sources as in the final ones.
+regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same), and their RTL is that of the current sources.
+frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and in the replace mode of the checker because of the bits in the table above.
+The RTL of alloc and engines and of the packages and wrappers they use is the same in their sources as in the current ones.
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
@@ -2729,7 +2730,7 @@ Not run yet
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
    * - layout of the bank on the final RTL
-     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank's RTL after its last run. The eviction buffer was laid out again on the final RTL (sources 5f19143) and the bank was not. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered. Its synthesis on the final RTL estimates -0.280 ns to ``req_ready`` and -0.094 ns to ``xmon_hold`` (``make pnr-synth-bank``, sources 138d1c4).
+     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank's RTL after its last run. The eviction buffer was laid out again on the final RTL (sources 5f19143) and the bank was not. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered. Its synthesis on the final RTL estimates -0.280 ns to ``req_ready`` and -0.094 ns to ``xmon_hold`` (``make pnr-synth-bank``, sources 138d1c4). The RAM wrappers have since lost their read select register where an array is one macro row deep, as the bank's tag and data arrays are at 8 sets, and the bank was not laid out on that RTL either.
 
 Known weaknesses
 ----------------
