@@ -2730,7 +2730,7 @@ Not run yet
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
    * - layout of the bank on the final RTL
-     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank's RTL after its last run. The eviction buffer was laid out again on the final RTL (sources 5f19143) and the bank was not. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered. Its synthesis on the final RTL estimates -0.280 ns to ``req_ready`` and -0.094 ns to ``xmon_hold`` (``make pnr-synth-bank``, sources 138d1c4). The RAM wrappers have since lost their read select register where an array is one macro row deep, as the bank's tag and data arrays are at 8 sets, and the bank was not laid out on that RTL either.
+     - The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank's RTL after its last run. The eviction buffer was laid out again on the final RTL (sources 5f19143) and the bank was not. The bank's layout at 16 ways and 8 sets takes about 36 minutes and its equivalence proof 45 minutes on the shared machine, and it ran once, before the exclusive monitor's answer was registered. Its synthesis on the final RTL estimates -0.280 ns to ``req_ready`` and -0.094 ns to ``xmon_hold`` (``make pnr-synth-bank``, sources 138d1c4). The RAM wrappers have since lost their read select register where an array needs one row of macros only, as the bank's tag and data arrays do at 8 sets, and the bank was not laid out on that RTL either.
 
 Known weaknesses
 ----------------
