@@ -142,12 +142,17 @@ module sbk_frontend
       .index  (err_port)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_start <= '0;
-    end else if (err_found) begin
-      err_start <= (err_port == PORT_SEL_W'(NUM_PORTS - 1)) ? '0 : err_port + 1'b1;
+  // the ports raise no partition error when every AxUSER value names a built partition
+  if (NUM_PARTITIONS < 2 ** USER_W) begin : g_err_start
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        err_start <= '0;
+      end else if (err_found) begin
+        err_start <= (err_port == PORT_SEL_W'(NUM_PORTS - 1)) ? '0 : err_port + 1'b1;
+      end
     end
+  end else begin : g_no_err_start
+    assign err_start = '0;
   end
 
   // padded to every value of a port index, so a read past the last port gives zero
