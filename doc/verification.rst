@@ -2496,6 +2496,10 @@ The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register
      - ``u_rank.g_level[*].g_node[*].u_node``
      - The same bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
 
+The synthesis of the whole default build (``make synth``, sources 5140937) removes more, because the units' ports are tied or unread there.
+Of those bits, the partition error flags in the read records of the four ports (125 bits) stay for the reason in the table.
+The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
+
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
