@@ -21,10 +21,13 @@ package sbk_alloc_pkg;
   localparam int unsigned RANK_CYCLES = 2 * RANK_LEVELS;
 
   // A product is registered as two rows whose sum it is, and the compare behind the register adds
-  // them. Formed with its carry network, a product did not fit one cycle.
+  // them. Formed with its carry network, a product did not fit one cycle. Every adder row shifts
+  // the carry row left, so its bits below CARRY_LSB are 0 and are not kept.
+  localparam int unsigned CARRY_LSB = EXTENT_W - 1;
+
   typedef struct packed {
-    logic [PRODUCT_W-1:0] sum;
-    logic [PRODUCT_W-1:0] carry;
+    logic [PRODUCT_W-1:0]         sum;
+    logic [PRODUCT_W-1:CARRY_LSB] carry;
   } sbk_alloc_product_t;
 
   // sum x extent: one shifted row per extent bit, reduced to two rows by full adders
@@ -32,24 +35,26 @@ package sbk_alloc_pkg;
                                                        input logic [EXTENT_W-1:0] extent);
     logic               [ EXTENT_W-1:0][PRODUCT_W-1:0] rows;
     logic               [PRODUCT_W-1:0]                row_sum;
+    logic               [PRODUCT_W-1:0]                row_carry;
     sbk_alloc_product_t                                product;
     for (int row = 0; row < EXTENT_W; row++) begin
       rows[row] = extent[row] ? PRODUCT_W'(sum) << row : '0;
     end
-    product.sum   = rows[0];
-    product.carry = rows[1];
+    product.sum = rows[0];
+    row_carry   = rows[1];
     for (int row = 2; row < EXTENT_W; row++) begin
-      row_sum = product.sum ^ product.carry ^ rows[row];
-      product.carry = ((product.sum & product.carry) | (product.sum & rows[row]) |
-                       (product.carry & rows[row])) << 1;
+      row_sum = product.sum ^ row_carry ^ rows[row];
+      row_carry = ((product.sum & row_carry) | (product.sum & rows[row]) |
+                   (row_carry & rows[row])) << 1;
       product.sum = row_sum;
     end
+    product.carry = row_carry[PRODUCT_W-1:CARRY_LSB];
     return product;
   endfunction
 
   function automatic logic product_greater(input sbk_alloc_product_t left,
                                            input sbk_alloc_product_t right);
-    return left.sum + left.carry > right.sum + right.carry;
+    return left.sum + {left.carry, CARRY_LSB'(0)} > right.sum + {right.carry, CARRY_LSB'(0)};
   endfunction
 
   // best extent of one slot, or the winner of a ranking node
