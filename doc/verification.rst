@@ -2452,7 +2452,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a, whose RTL is that of the layout runs in the table of figures below).
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc).
 The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register bits and merges 21 (``make pnr-synth-bank``, sources 24fdd7e), among them the bits of its set registers above the 8 sets of that build.
 
 .. list-table::
@@ -2488,13 +2488,13 @@ The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register
      - ``u_lock.run_op``, ``u_maint.run_op``, ``u_maint.way_single``
      - Each engine keeps the operation code of its running command, of which some bits are the same for every operation that it issues, and the single-way flag of the maintenance engine equals a bit of its scope.
    * - alloc
-     - 192 constant
+     - 64 constant
      - ``g_slot[*].u_search.*_product_q``
-     - A product is registered as a sum row and a carry row. The carry row's four low bits are always 0, because every adder row shifts it left, and synthesis finds bit 32 of both rows never set.
+     - A product is registered as a sum row and a carry row, and synthesis finds the top bit of both rows never set for the ranges of the sum and the extent. The carry row's low bits, which every adder row shifts out, are not registered.
    * - alloc
-     - 128 constant
+     - 72 constant
      - ``u_rank.g_level[*].g_node[*].u_node``
-     - The same bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
+     - The same two bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
 
 The synthesis of the whole default build (``make synth``, sources 5140937) removes more, because the units' ports are tied or unread there.
 Of those bits, the partition error flags in the read records of the four ports (125 bits) stay for the reason in the table.
@@ -2668,7 +2668,7 @@ The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``
 The last column gives the sources of each run.
 regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same), and their RTL is that of the current sources.
 frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and in the replace mode of the checker because of the bits in the table above.
-The RTL of alloc and engines and of the packages and wrappers they use is the same in their sources as in the current ones.
+The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones. The allocation engine's products lost the low bits of their carry row after its run (sources 48a93bc).
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
