@@ -2525,16 +2525,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - Sources
    * - alloc
      - default
-     - 87,724
-     - 1.112
-     - 2.031
-     - 0.455
-     - 3.731
+     - 87,948
+     - 1.114
+     - 1.555
+     - 0.449
+     - 1.997
      - 0.184
      - 0
      - 0
      - proved (exit 0)
-     - b66cba3
+     - 9f98c73
    * - umon_atd
      - default
      - 9,594
@@ -2667,8 +2667,8 @@ The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``
 
 The last column gives the sources of each run.
 regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same), and their RTL is that of the current sources.
-frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and in the replace mode of the checker because of the bits in the table above.
-The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones. The allocation engine's products lost the low bits of their carry row after its run (sources 48a93bc).
+frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
+The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
 The bank was run on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and its figures are not those of the final RTL (see Not run yet).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
