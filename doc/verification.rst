@@ -2660,7 +2660,57 @@ The routed netlist of each unit is then checked against the unit's RTL by the eq
 Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one line per unit and corner from the reports.
 The summary fails when a report, a figure or a line of it is missing or cannot be read.
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
-The checker runs in its replace mode, in which every power-up of the netlist must act as one of the RTL, because synthesis removes registers that it finds constant and those have no partner to pair with.
+Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
+The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
+The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
+
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc).
+The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register bits and merges 21 (``make pnr-synth-bank``, sources 24fdd7e), among them the bits of its set registers above the 8 sets of that build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 27 55
+
+   * - Unit
+     - Bits
+     - Registers
+     - Reason
+   * - frontend
+     - 72 merged
+     - ``g_bank[*].u_arb.share``
+     - Each bank's arbiter registers the weights that it is given, so the four arbiters hold equal copies and synthesis keeps one. The arbiter also reads the weights before their register, so one shared register would need a second weight port on the arbiter and in the fairness proof and the engine testbench, which instantiate it alone.
+   * - port
+     - 25 constant
+     - ``u_rrb.desc[*].part_err``, ``u_r.context_q.part_err``
+     - The partition error flag of a read record, which no read can set when every AxUSER value names a built partition, as with 16 partitions. The record type is shared by the splitter, the return buffer and the beat generator, and the flag is needed in builds with fewer partitions. The port's other partition error state is built only when AxUSER can name a partition that is not built.
+   * - engines
+     - 352 constant, 4 merged
+     - ``g_bank[*].u_eng_queue.entry``
+     - Each engine queue holds the bank's full request record, in which an engine request leaves the miss entry, ID, tag, write slot and flag fields and the top bit of the port and of the operation at 0, and whose line holds the bank's own index in its two low bits, of which synthesis removes those that are 0 and merges the two of bank 3. A record with the engine fields alone has not been written.
+   * - engines
+     - 584 merged
+     - ``u_lock.g_bank[*].u_walk``, ``u_maint.g_bank[*].u_walk``
+     - The four walkers of an engine register the same range, split into groups, in their first stages, so synthesis keeps the registers of one walker and drops 534 copies in the others. These stages have not been shared between the walkers. The other 50 bits equal another bit of the same walker, such as the low bit of a segment sum and of the sum one group on (``second_low_q[0]`` and ``first_low_q[0]``), or bits of the group registers in the padding.
+   * - engines
+     - 170 constant, 46 unread
+     - ``u_lock.g_bank[*].u_walk``, ``u_maint.g_bank[*].u_walk``
+     - The range and cursor registers are padded from the group width to whole segments, and the padding is constant or, in the cursor, not read. The line registers hold the bank's index in their low bits, two bits of the segment sums cannot be set in banks 0 and 3, and the maintenance engine ties its walkers' all-sets input to 0, so their register of it is constant.
+   * - engines
+     - 5 constant, 1 merged
+     - ``u_lock.run_op``, ``u_maint.run_op``, ``u_maint.way_single``
+     - Each engine keeps the operation code of its running command, of which some bits are the same for every operation that it issues, and the single-way flag of the maintenance engine equals a bit of its scope.
+   * - alloc
+     - 64 constant
+     - ``g_slot[*].u_search.*_product_q``
+     - A product is registered as a sum row and a carry row, and synthesis finds the top bit of both rows never set for the ranges of the sum and the extent. The carry row's low bits, which every adder row shifts out, are not registered.
+   * - alloc
+     - 72 constant
+     - ``u_rank.g_level[*].g_node[*].u_node``
+     - The same two bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
+
+The synthesis of the whole default build (``make synth``, sources 5140937) removes more, because the units' ports are tied or unread there.
+Of those bits, the partition error flags in the read records of the four ports (125 bits) stay for the reason in the table.
+The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
@@ -2687,40 +2737,40 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - Sources
    * - alloc
      - default
-     - 87,724
-     - 1.112
-     - 2.031
-     - 0.455
-     - 3.731
+     - 87,948
+     - 1.114
+     - 1.555
+     - 0.449
+     - 1.997
      - 0.184
      - 0
      - 0
      - proved (exit 0)
-     - b66cba3
+     - 9f98c73
    * - umon_atd
      - default
-     - 9,663
-     - 0.743
-     - 1.580
-     - 0.245
-     - 2.000
-     - 0.114
+     - 9,594
+     - 0.744
+     - 1.573
+     - 0.280
+     - 2.009
+     - 0.139
      - 0
      - 0
-     - proved (exit 0)
-     - 326479b
+     - proved, strict (exit 0)
+     - 333fe3a
    * - regs
      - default
-     - 35,296
+     - 34,762
      - 0.469
-     - 0.547
-     - 0.269
-     - 0.870
-     - 0.187
+     - 0.474
+     - 0.276
+     - 0.846
+     - 0.190
      - 0
      - 0
-     - proved (exit 0)
-     - d6435c9
+     - proved, strict (exit 0)
+     - 333fe3a
    * - umon_ctr
      - default
      - 50,297
@@ -2731,8 +2781,8 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0.184
      - 0
      - 0
-     - proved (exit 0)
-     - 4cd5b1c
+     - proved, strict (exit 0)
+     - 333fe3a
    * - engines
      - default
      - 20,901
@@ -2747,40 +2797,40 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 92815fe
    * - frontend
      - default
-     - 51,432
-     - 0.508
-     - 0.111
-     - 0.524
-     - 1.085
+     - 51,670
+     - 0.503
+     - 0.105
+     - 0.454
+     - 1.093
      - 0.195
      - 0
      - 0
      - proved (exit 0)
-     - b76bb5c
+     - 24fdd7e
    * - port
      - default
-     - 81,472
-     - 1.977
-     - 0.394
-     - 0.338
-     - 1.213
-     - 0.146
+     - 80,557
+     - 1.974
+     - 0.275
+     - 0.397
+     - 1.123
+     - 0.176
      - 0
      - 0
      - proved (exit 0)
-     - a3fb13e
+     - fbbc7e4
    * - evict
      - default
-     - 79,335
-     - 1.950
-     - 0.234
-     - 0.460
-     - 1.345
-     - 0.181
+     - 80,216
+     - 1.954
+     - 0.315
+     - 0.394
+     - 1.333
+     - 0.184
      - 0
      - 0
-     - proved (exit 0)
-     - 5f19143
+     - proved, strict (exit 0)
+     - 24fdd7e
    * - bank
      - 16 ways, 8 sets
      - 237,420
@@ -2828,8 +2878,9 @@ The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
 The last column gives the sources of each run.
-The RTL of alloc, umon_atd, umon_ctr, regs and frontend and of the packages and wrappers they use is the same in those sources as in the final ones, and engines and port ran on the final sources.
-The RTL of 5f19143 is that of the final sources (145c8d3), and its bank and eviction buffer wrappers carry the wait order's ownership signals (``eb_want``, ``eb_done``), which the wrappers of 145c8d3 lacked.
+regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same).
+frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
+The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
 The bank ran on sources e4e75a3, whose RTL takes its ready and the monitor's hold flag off the tag syndromes and the masks (microarchitecture manual, section Same-cycle crossings).
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.

@@ -8,6 +8,8 @@ package sbk_port_pkg;
   // sizes inside one port
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned LEN_W = 8;
+  // a wrapping burst has at most 16 beats, so its length fits in the low bits
+  localparam int unsigned WRAP_LEN_W = 4;
   localparam int unsigned SIZE_W = 3;
   localparam int unsigned LINE_COUNT_W = 9;
   localparam int unsigned SLOT_W = $clog2(RRB_LINES);
@@ -15,6 +17,8 @@ package sbk_port_pkg;
   localparam int unsigned SLOT_SPAN = 2 ** SLOT_W;
   localparam int unsigned WRITE_TAGS = 32;
   localparam int unsigned WTAG_W = $clog2(WRITE_TAGS);
+  // a queued request's tag, a read slot or a write tag, widened to the bank's tag on issue
+  localparam int unsigned QUEUE_TAG_W = (SLOT_W > WTAG_W) ? SLOT_W : WTAG_W;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned NUM_IDS = 2 ** S_ID_W;
   localparam int unsigned BANK_SEL_W = 2;
@@ -36,7 +40,7 @@ package sbk_port_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic [PART_W-1:0]      part;
     logic [S_ID_W-1:0]      axi_id;
-    logic [RTAG_W-1:0]      rtag;
+    logic [QUEUE_TAG_W-1:0] rtag;
     logic [WSLOT_W-1:0]     wslot;
     logic                   excl;
     logic                   full_line;
