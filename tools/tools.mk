@@ -44,7 +44,7 @@ synth_lint = $(SYNTH_LINT) --top $(1) --rules chip --no-latches $(addprefix -G ,
 define synth_run
 	@rm -rf $(4) && mkdir -p $(4)
 	@started=$$(date +%s); \
-	  sources="$$(git describe --always --dirty 2>/dev/null || echo unknown), digest $$(cd $(dir $(2)) \
+	  sources="$(or $(SYNTH_SOURCES_ID),$$(git describe --always --dirty 2>/dev/null || echo unknown)), digest $$(cd $(dir $(2)) \
 	    && grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*#' $(notdir $(2)) | xargs cat | sha256sum | cut -c1-12)"; \
 	  $(SYNTH) tools/synth.tcl top=$(1) file_list=$(2) sdc=$(3) out_dir=$(4) stages=$(5) \
 	  threads=$(SYNTH_THREADS) libs="$(6)" lefs="$(7)" dont_use="$(8)" macros="$(9)" parameters="$(10)" \
