@@ -279,9 +279,14 @@ pnr-unit-%:
 	@$(MAKE) --no-print-directory pnr-equiv-$* || echo "layout $*: equivalence not proved"
 	@$(MAKE) --no-print-directory pnr-clean-$*
 
+# Synthesis and the equivalence proof read a copy of the sources taken here, so that a tree
+# changed during the run cannot pair the netlist with other sources. sources.txt names the copy.
 pnr-unit-prepare-%:
-	@rm -rf $(LAYOUT_BUILD)/$* && mkdir -p $(LAYOUT_BUILD)/$*
-	@realpath $(LAYOUT_SOURCES) > $(LAYOUT_BUILD)/$*/files.f
+	@rm -rf $(LAYOUT_BUILD)/$* && mkdir -p $(LAYOUT_BUILD)/$*/sources
+	@cp --parents $(LAYOUT_SOURCES) $(LAYOUT_BUILD)/$*/sources/
+	@printf 'sources/%s\n' $(patsubst /%,%,$(LAYOUT_SOURCES)) > $(LAYOUT_BUILD)/$*/files.f
+	@echo "$$(git describe --always --dirty 2>/dev/null || echo unknown), digest $$(cd $(LAYOUT_BUILD)/$* \
+	  && xargs cat < files.f | sha256sum | cut -c1-12)" > $(LAYOUT_BUILD)/$*/sources.txt
 	@echo "$(or $(LAYOUT_BUILD_NAME_$*),default) $(LAYOUT_PARAMS_$*)" > $(LAYOUT_BUILD)/$*/build.txt
 
 # large intermediate files, once the reports are kept
@@ -289,7 +294,9 @@ pnr-clean-%:
 	@rm -rf $(LAYOUT_BUILD)/$*/flow/objects $(LAYOUT_BUILD)/$*/equivalence/in $(LAYOUT_BUILD)/$*/synth/stages
 	@find $(call layout_results,$*) -type f ! -name 6_final.v ! -name '*.sdc' -delete
 
+pnr-synth-%: SYNTH_SOURCES_ID = $(shell cut -d, -f1 $(LAYOUT_BUILD)/$*/sources.txt 2>/dev/null)
 pnr-synth-%:
+	@test -s $(LAYOUT_BUILD)/$*/sources.txt || { echo "layout $*: no source copy, run make pnr UNIT=$*"; exit 1; }
 	$(call synth_run,$(LAYOUT_TOP_$*),$(LAYOUT_BUILD)/$*/files.f,$(SYNTH_SDC),$(LAYOUT_BUILD)/$*/synth,$(LAYOUT_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES),$(LAYOUT_PARAMS_$*))
 
 pnr-flow-%:

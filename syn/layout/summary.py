@@ -57,6 +57,9 @@ def unit_rows(build, unit):
     build_name = read_text(unit_dir / "build.txt").split()
     if not build_name:
         raise ReportError(f"{unit_dir / 'build.txt'}: empty")
+    sources = read_text(unit_dir / "sources.txt").strip()
+    if not sources:
+        raise ReportError(f"{unit_dir / 'sources.txt'}: empty")
 
     unrouted = None
     for match in figure_lines(reports / "5_route_figures.txt", r"unrouted_nets (\d+)"):
@@ -98,7 +101,8 @@ def unit_rows(build, unit):
             f"drc {drc} unrouted {unrouted} cells {cells} area {area} "
             f"equivalence {equal} {'pass' if passed else 'FAIL'}"
         )
-    return rows, all(row.endswith("pass") for row in rows)
+    passed = all(row.endswith("pass") for row in rows)
+    return [f"{unit:<9} sources {sources}"] + rows, passed
 
 
 def main():
