@@ -602,12 +602,38 @@ module sbk_evict
   );
 
   // forwarded lines
+  // The line is registered here after the data array's read, so that the bank takes it from a
+  // register and not from the array's slow read data. The claiming miss entry waits for it, so
+  // the cycle only lengthens a miss served from the buffer.
+  logic                      forward_send_q;
+  logic [         SEL_W-1:0] forward_send_bank_q;
+  logic [        MSHR_W-1:0] forward_send_mshr_q;
+  logic [        LINE_W-1:0] forward_data_q;
+  logic [WORDS_PER_LINE-1:0] forward_poison_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_send_q <= 1'b0;
+    end else begin
+      forward_send_q <= forward_out_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_out_q) begin
+      forward_send_bank_q <= forward_bank_q;
+      forward_send_mshr_q <= forward_mshr_q;
+      forward_data_q      <= read_data[LINE_W-1:0];
+      forward_poison_q    <= read_data[ENTRY_W-1-:WORDS_PER_LINE];
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_forward
-    assign forward_valid[b] = forward_out_q && forward_bank_q == SEL_W'(b);
+    assign forward_valid[b] = forward_send_q && forward_send_bank_q == SEL_W'(b);
     assign eb[b].fwd_valid  = forward_valid[b];
-    assign eb[b].fwd_mshr   = forward_mshr_q;
-    assign eb[b].fwd_data   = read_data[LINE_W-1:0];
-    assign eb[b].fwd_poison = read_data[ENTRY_W-1-:WORDS_PER_LINE];
+    assign eb[b].fwd_mshr   = forward_send_mshr_q;
+    assign eb[b].fwd_data   = forward_data_q;
+    assign eb[b].fwd_poison = forward_poison_q;
   end
 
   // write-backs
