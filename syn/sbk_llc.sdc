@@ -262,9 +262,10 @@ set unit_budgets {
 # fill_ar: the buffer's master grants one bank's fill read in the cycle that the bank offers it.
 # The miss entries offer it from their state registers by 0.35 of the cycle, the master answers
 # by 0.7, and the bank's miss entries register the answer.
-# eb_fwd: a forwarded line leaves the buffer's data array without a register, and the array takes
-# over half of the cycle from its clock to its data at the slow corner. The bank writes the line
-# into the claiming miss entry's register.
+# eb_fwd: the buffer registers a forwarded line after its data array's read and drives it from
+# that register. The split was set while the line came straight from the array, which takes over
+# half of the cycle from its clock to its data at the slow corner, and is kept. The bank writes
+# the line into the claiming miss entry's register.
 # eb_data: the bank offers a victim line from its own registers, and the buffer picks one bank,
 # writes the line into its data array and answers in the same cycle.
 # cfg_mask and cfg_quota: the mask table drives each partition's active mask from a register, the
