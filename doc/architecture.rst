@@ -427,7 +427,7 @@ An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, it
   A pass that needs the victim register while it is full is rejected.
 * The lookup at D is combinational on registered buffer state, and only the newest entry for a line can match.
   A full match is claimed by the allocating MSHR, which receives the data once it is in the buffer.
-  Forwarding reads leave the buffer one per cycle.
+  Forwarding reads leave the buffer one per cycle, and the line is registered after the read, so the miss entry receives it two cycles after the read is chosen.
 * An entry is freed when its B has returned and no MSHR is still waiting to read it, including an MSHR that claims it in the cycle the B arrives.
 * The targets of bypass entries are completed one per cycle on the write-done channel, which is driven from registers.
   The next target is picked a cycle ahead, so the first completion of an entry is offered 4 cycles after its downstream B handshake, and the targets of entries that wait together follow each other without a gap.
@@ -687,9 +687,10 @@ Most signals between units leave one unit from a register and are captured by a 
 The crossings below pass logic of two or three units in one cycle, and the constraints split that cycle between the units (test plan, section Layout).
 Each split is given as the share of the cycle by which the driving unit presents the signal, and the receiving unit has the rest, the wire between them included.
 
-A crossing is kept where a target or the specification needs the same-cycle path, or where it starts at a register and passes only a gate or two.
-The rows marked as having no target could take a register, at the cost of one cycle on a path that no target counts and of the hazard logic that the later arrival needs.
-Those registers have not been added.
+A crossing is kept where a target or the specification needs the same-cycle path, where it starts at a register and passes only a gate or two, or where a register would cost more than the cycle.
+The rows marked as having no target name what a register outside the bank would change.
+The forwarded line (``eb_fwd*``) is registered in the eviction buffer after its data array's read, so it leaves the buffer from a register and no longer crosses.
+The claiming miss entry waits for it, and a miss served from the buffer takes one cycle more, which no target counts.
 
 .. list-table::
    :header-rows: 1
@@ -725,41 +726,38 @@ Those registers have not been added.
      - 0.25
    * - Monitor update (``xmon_commit``, ``xmon_hold``)
      - bank, front end
-     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the next request is current. A registered update would need a bypass into that answer.
+     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the request behind is current. A registered update would leave that answer stale for an exclusive access to the same line one cycle behind, and the bypass that corrects it would put the commit back on the path into the answer register.
      - 0.55, hold 0.5
    * - Decision result (``dres``, ``stat_dres``)
      - bank, port, engines
-     - No target. A register would let a rejected source issue once more, and the bank would have to kill that request in A.
+     - No target. A reject rewinds the source's queue in its own cycle, and the bank kills only the request that enters A in that cycle. A register in the port or the engines would let the source issue once more, and that request would have to be killed in the bank as well.
      - 0.55
    * - Victim allocation (``eb_alloc*``)
      - bank, eviction buffer
-     - No target. A registered record would need a bypass compare for the lookups of the next cycle.
+     - No target. A lookup at D in the next cycle must find the new entry, and the promise of a free entry must count it. A registered record would need a compare of every lookup with the held record and a correction of the promise, both on paths that already cross in the same cycle.
      - 0.63
    * - Lookup and claim (``eb_lookup_*``, ``eb_claim*``)
      - bank, eviction buffer
-     - No target. The lookup could move to C and be corrected at D, as the MSHR compare is.
+     - No target. A claim registered in the buffer would need the entry's free to check the held claim as well, or a B that arrives in the cycle between would free the entry before the miss entry has its data. Moving the lookup to C and correcting it at D, as the MSHR compare is, would change the bank.
      - 0.25, 0.6, claim 0.75
    * - Fill read grant (``fill_ar_*``)
      - bank, downstream master
-     - No target. A register would add one cycle to a miss, within the miss bandwidth's margin.
+     - Miss bandwidth. A grant registered from the offers of the cycle before would add one cycle to every miss and keep each miss entry one cycle longer, which would lower the miss bandwidth at 4 miss entries per bank (87.7%, ``top_dr9_miss_bandwidth_m4``), a figure bound by the entries' lifetime.
      - 0.35, 0.7
-   * - Forwarded line (``eb_fwd*``)
-     - eviction buffer, bank
-     - No target. A register on the buffer's read data would add one cycle to a miss served from the buffer.
-     - 0.76
    * - Victim data (``eb_data*``)
      - bank, eviction buffer
-     - No target. A grant registered from the offers of the cycle before would replace the same-cycle pick.
+     - No target. A grant registered from the offers of the cycle before would hold every victim in the bank's victim register one cycle longer, and a pass that needs that register while it is full is rejected, so the bank would reject more dirty misses.
      - 0.3, ready 0.65
    * - Engine commands and slot clears (``ctl_lock_*``, ``ctl_maint_*``, ``umon_bind_write``)
      - registers, engines, counter block
-     - No target. A register in the register block would start the engine one cycle after the APB write.
+     - No target. A write to UMON_BIND clears the slot's counters in the write's access phase, so that a counter read in the next transfer, whose data is taken in its setup phase, reads them cleared. A register in the counter block would leave that read with the old count. A register in the engines would start a lock or maintenance command one cycle later, which a status read in the next transfer still sees, since the status is read in its access phase. That register has not been added, and the commands meet with margin in both units (see below).
      - 0.55
 
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
 The synthesis figures come from sources 145c8d3, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from 5f19143.
 The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
+The forwarded line's figures were taken while it came straight from the buffer's data array, before it was registered, and its constraint keeps the split of that time.
 
 .. list-table::
    :header-rows: 1
