@@ -755,9 +755,9 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The synthesis figures come from sources 145c8d3, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from f171238, with the forwarded line registered.
+The synthesis figures come from sources b2f8d70, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from f171238, with the forwarded line registered.
 The bank's come from its layout at 16 ways and 8 sets on the RTL of b2db2b3, before the exclusive monitor's answer was registered, and under the earlier splits where noted.
-The bank's figure for the forwarded line and the synthesis figures were taken while the line came straight from the buffer's data array, and the constraint keeps the split of that time.
+The bank's figure for the forwarded line was taken while the line came straight from the buffer's data array, and the constraint keeps the split of that time.
 
 .. list-table::
    :header-rows: 1
@@ -768,11 +768,11 @@ The bank's figure for the forwarded line and the synthesis figures were taken wh
      - Layout, driving unit (ns)
      - Layout, receiving unit (ns)
    * - Arbitration
-     - 0.235 (port queue to tag array address)
+     - -0.147 (port queue to tag array address)
      - port 0.394 (``queue_valid``), engines 0.720 (``engine_q_valid``)
      - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.130 (``req_valid``)
    * - Responses
-     - -2.478 (bank), -1.921 (eviction buffer), both into the port's read return buffer
+     - -2.643 (bank), -2.434 (eviction buffer), both into the port's read return buffer
      - bank 0.756 (``rsp_valid``), eviction buffer 0.772 (``wdone_*``)
      - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.457 (``port_rsp``)
    * - Write buffer read
@@ -780,7 +780,7 @@ The bank's figure for the forwarded line and the synthesis figures were taken wh
      - port 2.542 (``wbuf_*``)
      - bank 3.602 (``wbuf_rd_*``)
    * - Counter read
-     - -0.072 (``paddr`` to ``read_q``, the whole crossing)
+     - -0.187 (``paddr`` to ``read_q``, the whole crossing)
      - registers 0.547 (``umon_read_slot``), 0.860 (``umon_read_data`` back in)
      - counter block 0.165 (``umon_read_*``)
    * - Wake levels and grant
@@ -796,31 +796,31 @@ The bank's figure for the forwarded line and the synthesis figures were taken wh
      - bank 0.275 (``xmon_commit``, at the earlier split of 0.7)
      - front end 0.289 (``xmon_commit``, ``xmon_c_*``)
    * - Decision result
-     - -0.323 (bank MSHR pick to a port's queue)
+     - -0.238 (bank C stage row to a port's queue)
      - bank 0.129 (``stat_dres``, at the earlier split of 0.68)
      - port 1.987 (``dres``), engines 2.318 (``stat_dres``)
    * - Victim allocation
-     - -1.173 (bank wait record to the eviction buffer, any crossing)
+     - -1.362 (bank reservation record to the eviction buffer, any crossing)
      - bank 0.058 (``eb_alloc``)
      - eviction buffer 0.434 (``eb_alloc``)
    * - Lookup and claim
-     - -1.173 and 1.760 (each direction between bank and eviction buffer, any crossing)
+     - -1.362 and 1.436 (each direction between bank and eviction buffer, any crossing)
      - bank 0.793 (``eb_lookup`` out), 0.445 (``eb_claim``)
      - eviction buffer 0.429 (``eb_lookup``), 0.458 (``eb_claim``), bank 0.445 (``eb_lookup`` in)
    * - Fill read grant
-     - -1.089 (bank MSHR to the master), 2.427 (master to bank)
+     - -1.873 (bank MSHR to the master), 2.469 (master to bank)
      - bank 0.141 (``fill_ar`` out)
      - eviction buffer 1.007 (``fill_ar`` in), 1.007 (``fill_ar_ready`` out), bank 0.493 (``fill_ar`` in)
    * - Forwarded line
-     - 1.760 (eviction buffer to bank, any crossing)
+     - 1.436 (eviction buffer to bank, any crossing)
      - eviction buffer 5.554 (``eb_fwd``, from its register)
      - bank 0.084 (``eb_fwd``)
    * - Victim data
-     - -1.173 (bank to eviction buffer, any crossing)
+     - -1.362 (bank to eviction buffer, any crossing)
      - bank 1.153 (``eb_data`` out)
      - eviction buffer 0.529 (``eb_data`` in, ``eb_data_ready`` out), bank 2.696 (``eb_data_ready``)
    * - Engine commands and slot clears
-     - 0.621 (APB inputs to the engines and the counter block)
+     - 0.242 (APB inputs to the engines and the counter block)
      - registers 0.673 (``ctl_lock_*``), 0.738 (``ctl_maint_*``), 0.598 (``umon_bind_write``)
      - engines 2.053 (``ctl_lock_*``), 1.375 (``ctl_maint_*``), counter block 1.299 (``umon_bind_write``)
 
