@@ -431,7 +431,7 @@ An entry holds the line address, 64 bytes, a byte strobe mask, a poison mask, it
   A pass that needs the victim register while it is full is rejected.
 * The lookup at D is combinational on registered buffer state, and only the newest entry for a line can match.
   A full match is claimed by the allocating MSHR, which receives the data once it is in the buffer.
-  Forwarding reads leave the buffer one per cycle.
+  Forwarding reads leave the buffer one per cycle, and the line is registered after the read, so the miss entry receives it two cycles after the read is chosen.
 * An entry is freed when its B has returned and no MSHR is still waiting to read it, including an MSHR that claims it in the cycle the B arrives.
 * The targets of bypass entries are completed one per cycle on the write-done channel, which is driven from registers.
   The next target is picked a cycle ahead, so the first completion of an entry is offered 4 cycles after its downstream B handshake, and the targets of entries that wait together follow each other without a gap.
@@ -692,9 +692,10 @@ Most signals between units leave one unit from a register and are captured by a 
 The crossings below pass logic of two or three units in one cycle, and the constraints split that cycle between the units (test plan, section Layout).
 Each split is given as the share of the cycle by which the driving unit presents the signal, and the receiving unit has the rest, the wire between them included.
 
-A crossing is kept where a target or the specification needs the same-cycle path, or where it starts at a register and passes only a gate or two.
-The rows marked as having no target could take a register, at the cost of one cycle on a path that no target counts and of the hazard logic that the later arrival needs.
-Those registers have not been added.
+A crossing is kept where a target or the specification needs the same-cycle path, where it starts at a register and passes only a gate or two, or where a register would cost more than the cycle.
+The rows marked as having no target name what a register outside the bank would change.
+The forwarded line (``eb_fwd*``) is registered in the eviction buffer after its data array's read, so it leaves the buffer from a register and no longer crosses.
+The claiming miss entry waits for it, and a miss served from the buffer takes one cycle more, which no target counts.
 
 .. list-table::
    :header-rows: 1
@@ -734,41 +735,37 @@ Those registers have not been added.
      - 0.25
    * - Monitor update (``xmon_commit``, ``xmon_hold``)
      - bank, front end
-     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the next request is current. A registered update would need a bypass into that answer. The hold flag is formed from the bank's registers and leaves out the mask change, which only a fill pass or preload waits for.
+     - No target. The monitor applies the decisions of D in their own cycle, so that its registered answer for the request behind is current. A registered update would leave that answer stale for an exclusive access to the same line one cycle behind, and the bypass that corrects it would put the commit back on the path into the answer register. The hold flag is formed from the bank's registers and leaves out the mask change, which only a fill pass or preload waits for.
      - 0.55, hold 0.5
    * - Decision result (``dres``, ``stat_dres``)
      - bank, port, engines
-     - No target. A register would let a rejected source issue once more, and the bank would have to kill that request in A.
+     - No target. A reject rewinds the source's queue in its own cycle, and the bank kills only the request that enters A in that cycle. A register in the port or the engines would let the source issue once more, and that request would have to be killed in the bank as well.
      - 0.55
    * - Victim allocation (``eb_alloc*``)
      - bank, eviction buffer
-     - No target. A registered record would need a bypass compare for the lookups of the next cycle.
+     - No target. A lookup at D in the next cycle must find the new entry, and the promise of a free entry must count it. A registered record would need a compare of every lookup with the held record and a correction of the promise, both on paths that already cross in the same cycle.
      - 0.63
    * - Lookup and claim (``eb_lookup_*``, ``eb_claim*``)
      - bank, eviction buffer
-     - No target. The lookup could move to C and be corrected at D, as the MSHR compare is.
+     - No target. A claim registered in the buffer would need the entry's free to check the held claim as well, or a B that arrives in the cycle between would free the entry before the miss entry has its data. Moving the lookup to C and correcting it at D, as the MSHR compare is, would change the bank.
      - 0.25, 0.6, claim 0.75
    * - Fill read grant (``fill_ar_*``)
      - bank, downstream master
-     - No target. A register would add one cycle to a miss, within the miss bandwidth's margin.
+     - Miss bandwidth. A grant registered from the offers of the cycle before would add one cycle to every miss and keep each miss entry one cycle longer, which would lower the miss bandwidth at 4 miss entries per bank (87.7%, ``top_dr9_miss_bandwidth_m4``), a figure bound by the entries' lifetime.
      - 0.35, 0.7
-   * - Forwarded line (``eb_fwd*``)
-     - eviction buffer, bank
-     - No target. A register on the buffer's read data would add one cycle to a miss served from the buffer.
-     - 0.76
    * - Victim data (``eb_data*``)
      - bank, eviction buffer
-     - No target. A grant registered from the offers of the cycle before would replace the same-cycle pick.
+     - No target. A grant registered from the offers of the cycle before would hold every victim in the bank's victim register one cycle longer, and a pass that needs that register while it is full is rejected, so the bank would reject more dirty misses.
      - 0.3, ready 0.65
    * - Engine commands and slot clears (``ctl_lock_*``, ``ctl_maint_*``, ``umon_bind_write``)
      - registers, engines, counter block
-     - No target. A register in the register block would start the engine one cycle after the APB write.
+     - No target. A write to UMON_BIND clears the slot's counters in the write's access phase, so that a counter read in the next transfer, whose data is taken in its setup phase, reads them cleared. A register in the counter block would leave that read with the old count. A register in the engines would start a lock or maintenance command one cycle later, which a status read in the next transfer still sees, since the status is read in its access phase. That register has not been added, and the commands meet with margin in both units (see below).
      - 0.55
 
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The synthesis figures come from sources 145c8d3, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from 5f19143.
-The bank's come from its layout at 16 ways and 8 sets on sources e4e75a3.
+The synthesis figures come from sources b2f8d70, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from f171238, with the forwarded line registered.
+The bank's come from its layout at 16 ways and 8 sets on sources e4e75a3, whose forwarded line still came straight from the buffer's data array, and the constraint keeps the split of that time.
 The layout reports no crossing for ``req_ready``, whose figure was timed by hand on the finished layout and parasitics of the same run.
 
 .. list-table::
@@ -780,7 +777,7 @@ The layout reports no crossing for ``req_ready``, whose figure was timed by hand
      - Layout, driving unit (ns)
      - Layout, receiving unit (ns)
    * - Arbitration
-     - 0.235 (port queue to tag array address)
+     - -0.147 (port queue to tag array address)
      - port 0.394 (``queue_valid``), engines 0.720 (``engine_q_valid``)
      - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.029 (``req_valid``)
    * - Bank ready
@@ -788,20 +785,20 @@ The layout reports no crossing for ``req_ready``, whose figure was timed by hand
      - bank 0.141 (``req_ready``)
      - front end not reported
    * - Responses
-     - -2.478 (bank), -1.921 (eviction buffer), both into the port's read return buffer
-     - bank 1.101 (``rsp_valid``), eviction buffer 0.989 (``wdone_*``)
+     - -2.643 (bank), -2.434 (eviction buffer), both into the port's read return buffer
+     - bank 1.101 (``rsp_valid``), eviction buffer 0.772 (``wdone_*``)
      - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.457 (``port_rsp``)
    * - Write buffer read
      - no row
      - port 2.542 (``wbuf_*``)
      - bank 3.633 (``wbuf_rd_*``)
    * - Counter read
-     - -0.072 (``paddr`` to ``read_q``, the whole crossing)
+     - -0.187 (``paddr`` to ``read_q``, the whole crossing)
      - registers 0.547 (``umon_read_slot``), 0.860 (``umon_read_data`` back in)
      - counter block 0.165 (``umon_read_*``)
    * - Wake levels and grant
      - no row
-     - bank 0.173 (``stat_wake``), eviction buffer 0.779 (``eb_grant_ready``)
+     - bank 0.173 (``stat_wake``), eviction buffer 0.510 (``eb_grant_ready``)
      - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.173 (``eb_grant_ready``)
    * - Masks and quotas
      - no row
@@ -812,31 +809,31 @@ The layout reports no crossing for ``req_ready``, whose figure was timed by hand
      - bank 0.054 (``xmon_commit``), 0.995 (``xmon_hold``)
      - front end 0.289 (``xmon_commit``, ``xmon_c_*``)
    * - Decision result
-     - -0.323 (bank MSHR pick to a port's queue)
+     - -0.238 (bank C stage row to a port's queue)
      - bank 0.083 (``stat_dres``)
      - port 1.987 (``dres``), engines 2.318 (``stat_dres``)
    * - Victim allocation
-     - -1.173 (bank wait record to the eviction buffer, any crossing)
+     - -1.362 (bank reservation record to the eviction buffer, any crossing)
      - bank 0.032 (``eb_alloc``)
-     - eviction buffer 0.234 (``eb_alloc``)
+     - eviction buffer 0.434 (``eb_alloc``)
    * - Lookup and claim
-     - -1.173 and 1.760 (each direction between bank and eviction buffer, any crossing)
+     - -1.362 and 1.436 (each direction between bank and eviction buffer, any crossing)
      - bank 0.854 (``eb_lookup`` out), 0.541 (``eb_claim``)
-     - eviction buffer 0.366 (``eb_lookup``), 0.384 (``eb_claim``), bank 0.541 (``eb_lookup`` in)
+     - eviction buffer 0.429 (``eb_lookup``), 0.458 (``eb_claim``), bank 0.541 (``eb_lookup`` in)
    * - Fill read grant
-     - -1.089 (bank MSHR to the master), 2.427 (master to bank)
+     - -1.873 (bank MSHR to the master), 2.469 (master to bank)
      - bank 0.096 (``fill_ar`` out)
-     - eviction buffer 1.018 (``fill_ar`` in), 1.018 (``fill_ar_ready`` out), bank 0.824 (``fill_ar`` in)
+     - eviction buffer 1.007 (``fill_ar`` in), 1.007 (``fill_ar_ready`` out), bank 0.824 (``fill_ar`` in)
    * - Forwarded line
-     - 1.760 (eviction buffer to bank, any crossing)
-     - eviction buffer 1.070 (``eb_fwd``)
+     - 1.436 (eviction buffer to bank, any crossing)
+     - eviction buffer 5.554 (``eb_fwd``, from its register)
      - bank 0.037 (``eb_fwd``)
    * - Victim data
-     - -1.173 (bank to eviction buffer, any crossing)
+     - -1.362 (bank to eviction buffer, any crossing)
      - bank 1.213 (``eb_data`` out)
-     - eviction buffer 0.429 (``eb_data`` in, ``eb_data_ready`` out), bank 2.684 (``eb_data_ready``)
+     - eviction buffer 0.529 (``eb_data`` in, ``eb_data_ready`` out), bank 2.684 (``eb_data_ready``)
    * - Engine commands and slot clears
-     - 0.621 (APB inputs to the engines and the counter block)
+     - 0.242 (APB inputs to the engines and the counter block)
      - registers 0.673 (``ctl_lock_*``), 0.738 (``ctl_maint_*``), 0.598 (``umon_bind_write``)
      - engines 2.053 (``ctl_lock_*``), 1.375 (``ctl_maint_*``), counter block 1.299 (``umon_bind_write``)
 
