@@ -210,7 +210,7 @@ set unit_budgets {
   {fill_ar_line* 0.35 0.65}
   {fill_ar_mshr* 0.35 0.65}
   {fill_ar_ready* 0.7 0.3}
-  {eb_fwd* 0.76 0.24}
+  {eb_fwd* 0.4 0.6}
   {eb_data* 0.3 0.7}
   {eb_data_ready* 0.65 0.35}
   {cfg_mask* 0.25 0.75}
@@ -263,9 +263,9 @@ set unit_budgets {
 # The miss entries offer it from their state registers by 0.35 of the cycle, the master answers
 # by 0.7, and the bank's miss entries register the answer.
 # eb_fwd: the buffer registers a forwarded line after its data array's read and drives it from
-# that register. The split was set while the line came straight from the array, which takes over
-# half of the cycle from its clock to its data at the slow corner, and is kept. The bank writes
-# the line into the claiming miss entry's register.
+# that register through the select of the claiming bank, which its layout met with 5.55 ns to
+# spare at 0.76. It takes 0.4, more than the 0.2 of a bare register because the line fans out to
+# every bank, and the bank writes the line into the claiming miss entry's register in the rest.
 # eb_data: the bank offers a victim line from its own registers, and the buffer picks one bank,
 # writes the line into its data array and answers in the same cycle.
 # cfg_mask and cfg_quota: the mask table drives each partition's active mask from a register, the
