@@ -32,6 +32,7 @@ module sbk_bank_arb
   logic     [SHARED_SPAN-1:0][WEIGHT_W-1:0] share_span;
   logic                                     keep;
   logic     [     SHARED-1:0][  SHARED-1:0] ahead;
+  logic     [     SHARED-1:0][  SHARED-1:0] ahead_upper;
   logic     [     SHARED-1:0]               grant;
   logic                                     shared_found;
   logic     [   SHARED_W-1:0]               shared_index;
@@ -139,12 +140,15 @@ module sbk_bank_arb
           end
         end
 
+        assign ahead_upper[source][other] = ahead_q;
         assign ahead[source][other] = ahead_q;
       end else begin : g_derived
         logic unused_next;
 
+        // read from the stored half only, so the two halves form no loop
         assign unused_next = ahead_next[source][other];
-        assign ahead[source][other] = (other < source) ? !ahead[other][source] : 1'b0;
+        assign ahead_upper[source][other] = 1'b0;
+        assign ahead[source][other] = (other < source) ? !ahead_upper[other][source] : 1'b0;
       end
     end
   end
