@@ -183,9 +183,9 @@ No test of `make test` is known to fail.
 | --- | --- |
 | Clock at the top level | The layout estimate of `make synth` at the default build (sources 145c8d3, 1,259,877 cells, 335 macros) meets 96 MHz with no margin. Its worst path runs inside a bank's pipeline from the D stage request register to the C stage row, 47 cells deep, with a slack of 0.000 ns. On sources b76bb5c, before the wait order was merged, the estimate missed by 0.314 ns inside a bank's miss entries, and that path no longer leads. The synthesis timing report before repair misses by up to 3.206 ns at that build (a port's read channel -3.206, exclusive monitor -2.562, response into a port's read return buffer -2.478 ns) and by 2.586 ns at the smallest build (`make pnr-top-synth`, sources b76bb5c). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. `make pnr` elaborates the RTL for the equivalence proof from the working tree when the proof starts, after layout, so a tree changed during a run pairs a netlist with other sources. The eviction buffer's earlier proof ended without an answer (exit 2) for that reason. The bank presents `eb_done` from its D stage decision. Under the default half-cycle split, the bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimated it at -0.636 ns. The constraints now give it the split of `eb_alloc` (0.63 of the cycle to the bank), under which the same synthesis estimates the bank at -0.280 ns, from its C stage row to `req_ready`, and -0.094 ns from the masks to `xmon_hold` (`make pnr-synth-bank`, sources 138d1c4). The bank has not been laid out on the final RTL, so these two ports are the first to look at. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
-| Equivalence mode | the equivalence checker runs in replace mode, so registers are not paired one to one, because synthesis removes constant registers that then have no partner |
-| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. With the port, pipeline and order proofs on abc bmc3, `make formal` took 418 s at two proofs at a time on the shared machine (load average about 9, 686 s of processor time) and 1,344 s at a load average of about 27, against 1,423 s before on an idle machine at eight at a time. The top level and a whole bank from reset did not fit the solver's time (test plan, Formal proofs) |
-| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. At sources 138d1c4 `.ci/run` took 2,151 s (36 minutes) on 8 cores: `make test` 1,254 s (313 tests, 8,048 s of CPU), lint 597 s, synthesis lint 15 s, `make formal` 1,349 s, planted faults 136 s, the coverage builds 1,796 s and the coverage runs 355 s. The coverage builds and runs, which follow each other, set the length of the run. Since b2db2b3, 11 long monitor and allocation tests have left `make test` for `make test-long` (six of them still run in CI in the coverage run), lint runs at the normal priority, and the port, order and pipeline proofs run abc bmc3, but the new starvation, fairness and fill tests added about 1,650 s of CPU to `make test`. From the CPU seconds of every stage, a 2-core machine would need about two hours, at or above the 120-minute limit, so CI may not land there. A run pinned to two cores was not made |
+| Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
+| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), and `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. That brought the proofs' processor time, each task run alone, from 1,019 s to 618 s, and `make formal` at two proofs at a time to 315 s of wall clock (594 s of CPU) on the shared machine (test plan, Formal proofs, Results). The top level and a whole bank from reset did not fit the solver's time |
+| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. The default and min top-level tests run once in CI, in the coverage run, which gives both their result and their coverage with the same bound checkers, and nine of them also run in the simulator (test plan, section Simulators). One `.ci/run` on a clean clone pinned to two cores (`taskset -c 6,7`, so that `nproc` gave 2) at sources 5d958bb passed in 4,682 s (78 minutes): `make test` 3,220 s (212 tests, 3,974 s of CPU), lint 656 s, synthesis lint 9 s, `make formal` 2,864 s, planted faults 719 s, coverage builds 3,474 s and coverage runs 1,208 s. Other work shared those two cores (load average 16 to 49 on the 8 cores), so the figure is pessimistic. That run came before the shorter proofs (about 600 s of CPU instead of about 1,000 s) and before the release stress tests (about 200 s of CPU) were merged |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
@@ -193,8 +193,10 @@ No test of `make test` is known to fail.
 | Counterexample tests against faulted designs | `top_model_cex_1` and `top_model_cex_16` pass on a copy of the design that carries the fault of their trace. `top_victim_register_rush` and `top_partial_write_pairs` catch those two faults (rows 25 and 26 of the fault table), first through bound checkers and, in copies built without assertions, through their own checks (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
 | Model order at small builds | the reference model installs the misses of a burst that need a fill after the burst's last line request, unless a test holds the installs until the fills it has timed (`top_fill_same_set` does, at the default and b2s4 builds) |
 | Proof build in simulation | tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag |
-| Progress bound | the bound of the specification (section Fairness and progress) is sound but loose, because it multiplies worst cases that the hardware overlaps (2,161,484 cycles for one line at the default build, against longest waits of 660 cycles (default build) and 944 cycles (4 MSHRs per bank) that `top_progress_starvation` measures for the starved port, which waited up to 1,593 cycles and saw 68 fills of other ports ahead of its own on the design before the wait order). The composition of the proved parts (wait orders, arbiter, one port) into the cycle bound, and the buffer's ownership across banks, are checked in simulation only. A COMMIT of masks or quotas while a request waits adds a stated amount to its bound. The bank bench accepts an MSHR-full or quota refusal when the wait order hid the resource, reading that from the design, because the bench has no model of the order of its own |
+| Progress bound | the bound of the specification (section Fairness and progress) is sound but loose, because it multiplies worst cases that the hardware overlaps (2,161,484 cycles for one line at the default build, against longest waits of 660 cycles (default build) and 944 cycles (4 MSHRs per bank) that `top_progress_starvation` measures for the starved port, which waited up to 1,593 cycles and saw 68 fills of other ports ahead of its own on the design before the wait order). The composition of the proved parts (wait orders, arbiter, one port) into the cycle bound, and the buffer's ownership across banks, are checked in simulation only. A COMMIT of masks or quotas while a request waits adds a stated amount to its bound. The bank bench checks every decision at D against its own model of the wait order, exactly where the order is fixed and as bounds where the specification leaves a cycle open (test plan, section Bank); it does not check the buffer's ownership across banks or the counts of the order bounds. The bank leaves a source's wake gate (`behind`) low for the first of a quota order whose MSHRs go to an older waiter, which the specification leaves open; that source may then retry at D and be refused again, which costs arbitration slots but no order |
 | Longest test | `top_alloc_epochs` took 911 s of wall clock against the runner's limit of 1,200 s per test in a CI run on the shared machine. It now runs in CI only in the coverage run, where Verilator took 620 s of wall clock and 485 s of CPU at two jobs on the shared machine (`make coverage-run`), and the runner's limit is the same there |
+| Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
+| Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) are kept on lines that no port writes, so write-back errors of dirty victims under traffic are not exercised, error counts are checked only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs only in `make test-long` |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
