@@ -239,7 +239,7 @@ module fair_formal
       ahead = '0;
       for (int t = 0; t < SOURCES; t++) begin
         // an engine that took its entry in a preload's first cycle is no longer ahead
-        if (SRC_W'(t) != tracked && u_rsv.rec_valid_q[t] && u_rsv.older_q[t][tracked]
+        if (SRC_W'(t) != tracked && u_rsv.rec_valid_q[t] && u_rsv.older[t][tracked]
             && !(SRC_W'(t) == SRC_ENGINE && u_rsv.took_q)) begin
           ahead = ahead + 1'b1;
         end
@@ -262,7 +262,7 @@ module fair_formal
       for (int s = 0; s < SOURCES; s++) begin
         qfirst[s] = act[s];
         for (int t = 0; t < SOURCES; t++) begin
-          if (t != s && act[t] && u_rsv.older_q[t][s] && u_rsv.rec_class_q[t] == u_rsv.rec_class_q[s]
+          if (t != s && act[t] && u_rsv.older[t][s] && u_rsv.rec_class_q[t] == u_rsv.rec_class_q[s]
               && (u_rsv.rec_class_q[t] != 2'd1 || u_rsv.rec_part_q[t] == u_rsv.rec_part_q[s])) begin
             qfirst[s] = 1'b0;
           end
@@ -273,7 +273,7 @@ module fair_formal
       d_first  = qfirst[d_src];
       d_mfirst = mcand[d_src];
       for (int t = 0; t < SOURCES; t++) begin
-        if (SRC_W'(t) != d_src && mcand[t] && u_rsv.older_q[t][d_src]) d_mfirst = 1'b0;
+        if (SRC_W'(t) != d_src && mcand[t] && u_rsv.older[t][d_src]) d_mfirst = 1'b0;
       end
     end
 

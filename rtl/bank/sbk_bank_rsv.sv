@@ -52,8 +52,27 @@ module sbk_bank_rsv
   src_vec_t                                 rec_susp_q;
   rsv_class_e [RSV_SOURCES-1:0]             rec_class_q;
   logic       [RSV_SOURCES-1:0][PART_W-1:0] rec_part_q;
-  // older_q[s][t]: s joined before t, read only while both hold a record
-  src_vec_t   [RSV_SOURCES-1:0]             older_q;
+  // older[s][t]: s joined before t, read only while both hold a record
+  src_vec_t   [RSV_SOURCES-1:0]             older;
+
+  // Only pairs of two sources are stored, because a source is never older than itself. Row s
+  // holds source t at bit t below s and at bit t - 1 above it.
+  typedef logic [RSV_SOURCES-2:0] other_vec_t;
+
+  other_vec_t [RSV_SOURCES-1:0]             others_q;
+
+  function automatic int unsigned other_index(input int unsigned s, input int unsigned t);
+    return (t < s) ? t : t - 1;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < RSV_SOURCES; s++) begin
+      for (int t = 0; t < RSV_SOURCES; t++) begin
+        older[s][t] = 1'b0;
+        if (t != s) older[s][t] = others_q[s][other_index(s, t)];
+      end
+    end
+  end
 
   // A freed unit goes to the source that has waited longest for it: while an order has an active
   // record, its resource is hidden at D from every source but the oldest (the first). The first
@@ -72,7 +91,7 @@ module sbk_bank_rsv
     for (int s = 0; s < RSV_SOURCES; s++) begin
       first[s] = active[s];
       for (int t = 0; t < RSV_SOURCES; t++) begin
-        if (t != s && active[t] && older_q[t][s] && rec_class_q[t] == rec_class_q[s]
+        if (t != s && active[t] && older[t][s] && rec_class_q[t] == rec_class_q[s]
             && (rec_class_q[s] != RC_QUOTA || rec_part_q[t] == rec_part_q[s])) begin
           first[s] = 1'b0;
         end
@@ -85,7 +104,7 @@ module sbk_bank_rsv
     for (int s = 0; s < RSV_SOURCES; s++) begin
       first_mshr[s] = mshr_cand[s];
       for (int t = 0; t < RSV_SOURCES; t++) begin
-        if (t != s && mshr_cand[t] && older_q[t][s]) first_mshr[s] = 1'b0;
+        if (t != s && mshr_cand[t] && older[t][s]) first_mshr[s] = 1'b0;
       end
     end
     for (int p = 0; p < MAX_PARTS; p++) begin
@@ -155,16 +174,20 @@ module sbk_bank_rsv
   end
 
   // sources behind an older record, registered
+  src_vec_t behind_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      behind <= '0;
+      behind_q <= '0;
     end else begin
-      behind <= '0;
       for (int s = 0; s < RSV_SOURCES; s++) begin
-        behind[s] <= active[s] && !((rec_class_q[s] == RC_MSHR) ? first_mshr[s] : first[s]);
+        behind_q[s] <= active[s] && !((rec_class_q[s] == RC_MSHR) ? first_mshr[s] : first[s]);
       end
     end
   end
+
+  // the correction source never waits in an order
+  assign behind = NUM_SOURCES'(behind_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -172,7 +195,7 @@ module sbk_bank_rsv
       rec_susp_q  <= '0;
       rec_class_q <= {RSV_SOURCES{RC_MSHR}};
       rec_part_q  <= '0;
-      older_q     <= '0;
+      others_q    <= '0;
     end else if (own) begin
       for (int s = 0; s < RSV_SOURCES; s++) begin
         if (dres.src == SRC_W'(s)) begin
@@ -188,8 +211,10 @@ module sbk_bank_rsv
             rec_part_q[s]  <= dres_part;
             if (!rec_valid_q[s]) begin
               for (int t = 0; t < RSV_SOURCES; t++) begin
-                older_q[s][t] <= 1'b0;
-                older_q[t][s] <= t != s;
+                if (t != s) begin
+                  others_q[s][other_index(s, t)] <= 1'b0;
+                  others_q[t][other_index(t, s)] <= 1'b1;
+                end
               end
             end
           end else begin

@@ -141,7 +141,7 @@ bind sbk_bank sbk_bank_rsv_sva #(
     .rec_susp   (u_rsv.rec_susp_q),
     .rec_class  (u_rsv.rec_class_q),
     .rec_part   (u_rsv.rec_part_q),
-    .older      (u_rsv.older_q),
+    .older      (u_rsv.older),
     .first_mshr (u_rsv.first_mshr),
     .first_eb   (u_rsv.first_eb),
     .first_quota(u_rsv.first_quota),
