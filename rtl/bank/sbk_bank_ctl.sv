@@ -727,11 +727,16 @@ module sbk_bank_ctl
   assign preload_pass = leave && is_fill && accept && pass_preload;
 
   // events and engine results, registered
+  logic              tag_err_valid_q;
+  logic              tag_err_uncorr_q;
+  logic [ SET_W-1:0] tag_err_set_q;
+  logic [ WAY_W-1:0] tag_err_way_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      perf          <= '0;
-      tag_err.valid <= 1'b0;
-      eng           <= '0;
+      perf            <= '0;
+      tag_err_valid_q <= 1'b0;
+      eng             <= '0;
     end else begin
       perf.hit          <= count_hit;
       perf.miss         <= count_miss;
@@ -745,7 +750,7 @@ module sbk_bank_ctl
       end
       perf.writeback      <= (install && victim_dirty) || (is_engine && eng_writeback);
       perf.writeback_part <= is_engine ? eng_writeback_part : victim_owner;
-      tag_err.valid       <= leave && (bad_any || corr_any);
+      tag_err_valid_q     <= leave && (bad_any || corr_any);
       eng.valid           <= eng_result_valid || preload_pass;
       eng.engine          <= preload_pass ? ENG_LOCK : req.port;
       eng.pending         <= eng_result_pending && !preload_pass;
@@ -754,11 +759,19 @@ module sbk_bank_ctl
   end
 
   always_ff @(posedge clk) begin
-    tag_err.etype <= bad_any ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-    tag_err.line  <= way_line('0, d_set, BANK_ID, BANK_BITS, SET_BITS);
-    tag_err.bank  <= BANK_ID;
-    tag_err.set   <= d_set;
-    tag_err.way   <= bad_any ? lowest_way(d_bad) : lowest_way(d_corr);
+    tag_err_uncorr_q <= bad_any;
+    tag_err_set_q    <= d_set;
+    tag_err_way_q    <= bad_any ? lowest_way(d_bad) : lowest_way(d_corr);
+  end
+
+  // A tag event logs set and bank only, so its line is formed from the stored set.
+  always_comb begin
+    tag_err.valid = tag_err_valid_q;
+    tag_err.etype = tag_err_uncorr_q ? ERR_TAG_UNCORR : ERR_TAG_CORR;
+    tag_err.line  = way_line('0, tag_err_set_q, BANK_ID, BANK_BITS, SET_BITS);
+    tag_err.bank  = BANK_ID;
+    tag_err.set   = tag_err_set_q;
+    tag_err.way   = tag_err_way_q;
   end
 
 endmodule

@@ -466,20 +466,31 @@ module sbk_mshr
 
   assign failed_idx = IDX_W'(lowest(fill_failed));
 
+  logic                   fill_err_valid_q;
+  logic [LINE_ADDR_W-1:0] fill_err_line_q;
+  logic [      SET_W-1:0] fill_err_set_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_err.valid <= 1'b0;
+      fill_err_valid_q <= 1'b0;
     end else begin
-      fill_err.valid <= |fill_failed;
+      fill_err_valid_q <= |fill_failed;
     end
   end
 
   always_ff @(posedge clk) begin
-    fill_err.etype <= ERR_DN_FILL;
-    fill_err.line  <= lines[failed_idx];
-    fill_err.bank  <= BANK_W'(BANK_INDEX);
-    fill_err.set   <= line_set(lines[failed_idx], BANK_BITS, SET_BITS);
-    fill_err.way   <= '0;
+    fill_err_line_q <= lines[failed_idx];
+    fill_err_set_q  <= line_set(lines[failed_idx], BANK_BITS, SET_BITS);
+  end
+
+  // a failed fill names no way
+  always_comb begin
+    fill_err.valid = fill_err_valid_q;
+    fill_err.etype = ERR_DN_FILL;
+    fill_err.line  = fill_err_line_q;
+    fill_err.bank  = BANK_W'(BANK_INDEX);
+    fill_err.set   = fill_err_set_q;
+    fill_err.way   = '0;
   end
 
 endmodule
