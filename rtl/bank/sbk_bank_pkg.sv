@@ -73,6 +73,14 @@ package sbk_bank_pkg;
     resp_e             resp;
   } mshr_target_t;
 
+  // target as a miss entry holds it, whose response is OKAY or EXOKAY until read out
+  typedef struct packed {
+    logic              is_write;
+    logic [PORT_W-1:0] port;
+    logic [RTAG_W-1:0] rtag;
+    logic              exokay;
+  } mshr_slot_t;
+
   // how a new miss entry gets its line
   typedef enum logic [1:0] {
     SRC_LINE_NONE    = 2'd0,

@@ -77,7 +77,7 @@ module sbk_mshr_entry
   logic         [       COUNT_W-1:0] writes_q;
   logic         [      TARGET_W-1:0] next_q;
   logic         [        BEAT_W-1:0] beat_q;
-  mshr_target_t [   MAX_TARGETS-1:0] targets_q;
+  mshr_slot_t   [   MAX_TARGETS-1:0] targets_q;
 
   logic                              add;
   logic                              add_target;
@@ -170,6 +170,13 @@ module sbk_mshr_entry
   end
 
   // line, owner and targets
+  mshr_slot_t stored_target;
+
+  assign stored_target.is_write = target.is_write;
+  assign stored_target.port     = target.port;
+  assign stored_target.rtag     = target.rtag;
+  assign stored_target.exokay   = target.resp == RESP_EXOKAY;
+
   always_ff @(posedge clk) begin
     if (alloc) begin
       line_q   <= alloc_line;
@@ -177,7 +184,7 @@ module sbk_mshr_entry
       eb_idx_q <= alloc_eb_idx;
     end
     if (add_target) begin
-      targets_q[alloc?'0 : count_q[TARGET_W-1:0]] <= target;
+      targets_q[alloc?'0 : count_q[TARGET_W-1:0]] <= stored_target;
       partial_q[alloc?'0 : count_q[TARGET_W-1:0]] <= add_partial;
     end
   end
@@ -227,7 +234,10 @@ module sbk_mshr_entry
   // a partial write into a word that the line brought poisoned fails
   always_comb begin
     for (int i = 0; i < MAX_TARGETS; i++) begin
-      targets[i] = targets_q[i];
+      targets[i].is_write = targets_q[i].is_write;
+      targets[i].port     = targets_q[i].port;
+      targets[i].rtag     = targets_q[i].rtag;
+      targets[i].resp     = targets_q[i].exokay ? RESP_EXOKAY : RESP_OKAY;
       if (targets_q[i].is_write && |(partial_q[i] & poison_q)) targets[i].resp = RESP_SLVERR;
     end
   end

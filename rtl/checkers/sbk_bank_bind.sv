@@ -91,6 +91,7 @@ bind sbk_mshr sbk_mshr_sva #(
     .merge          (merge),
     .merge_idx      (merge_idx),
     .target_is_write(target.is_write),
+    .target_resp    (target.resp),
     .pass           (pass),
     .pass_idx       (pass_idx),
     .ar_valid       (ar_valid),

@@ -29,6 +29,7 @@ module sbk_mshr_sva
     input logic              merge,
     input logic [MSHR_W-1:0] merge_idx,
     input logic              target_is_write,
+    input resp_e             target_resp,
     input logic              pass,
     input logic [MSHR_W-1:0] pass_idx,
 
@@ -122,6 +123,11 @@ module sbk_mshr_sva
   write_merge_before_reads :
   assert property (merge && target_is_write |-> !has_read[merge_idx])
   else $error("sbk_mshr: write merged behind a read target");
+
+  // entries store only whether a target is exclusive
+  target_resp_stored :
+  assert property ((alloc && !alloc_preload) || merge |-> target_resp inside {RESP_OKAY, RESP_EXOKAY})
+  else $error("sbk_mshr: target stored with response %0d", target_resp);
 
   not_alloc_and_merge :
   assert property (!(alloc && merge))
