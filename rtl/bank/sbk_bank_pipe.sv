@@ -129,13 +129,12 @@ module sbk_bank_pipe
   logic                      d_valid_q;
   stage_req_t                d_req_q;
 
-  // RAM write registers
+  // RAM write registers, the set being that of D for both writes
+  logic       [   SET_W-1:0] write_set_q;
   logic                      tag_write_q;
-  logic       [   SET_W-1:0] tag_write_set_q;
   logic       [NUM_WAYS-1:0] tag_write_ways_q;
   row_t                      tag_write_row_q;
   logic                      lru_write_q;
-  logic       [   SET_W-1:0] lru_write_set_q;
   ranks_t                    lru_write_ranks_q;
   logic                      lru_prev_q;
   logic       [   SET_W-1:0] lru_prev_set_q;
@@ -173,7 +172,7 @@ module sbk_bank_pipe
 
   assign tag_ram_write      = sweep_valid || tag_write_q;
   assign tag_ram_req        = tag_ram_write || req_valid;
-  assign tag_ram_addr       = sweep_valid ? sweep_set : tag_write_q ? tag_write_set_q : a_set;
+  assign tag_ram_addr       = sweep_valid ? sweep_set : tag_write_q ? write_set_q : a_set;
   assign tag_ram_write_row  = sweep_valid ? '0 : tag_write_row_q;
   assign tag_ram_write_ways = sweep_valid ? '1 : tag_write_ways_q;
 
@@ -231,7 +230,7 @@ module sbk_bank_pipe
   // the row comes from the write register instead.
   logic lru_ram_read;
 
-  assign lru_ram_read = req_valid && !(lru_write_q && lru_write_set_q == a_set);
+  assign lru_ram_read = req_valid && !(lru_write_q && write_set_q == a_set);
 
   sbk_sram_2p #(
       .DEPTH(SETS_PER_BANK),
@@ -240,7 +239,7 @@ module sbk_bank_pipe
       .clk       (clk),
       .rst_n     (rst_n),
       .write_en  (sweep_valid || lru_write_q),
-      .write_addr(sweep_valid ? sweep_set[SET_BITS-1:0] : lru_write_set_q[SET_BITS-1:0]),
+      .write_addr(sweep_valid ? sweep_set[SET_BITS-1:0] : write_set_q[SET_BITS-1:0]),
       .write_data(lru_ram_wdata),
       .read_en   (lru_ram_read),
       .read_addr (a_set[SET_BITS-1:0]),
@@ -266,12 +265,12 @@ module sbk_bank_pipe
     end
   end
 
-  assign ram_tag_patched = tag_write_q && tag_write_set_q == t_set;
+  assign ram_tag_patched = tag_write_q && write_set_q == t_set;
 
   always_comb begin
     ram_ranks = lru_ram_rdata;
     if (lru_prev_q && lru_prev_set_q == t_set) ram_ranks = lru_prev_ranks_q;
-    if (lru_write_q && lru_write_set_q == t_set) ram_ranks = lru_write_ranks_q;
+    if (lru_write_q && write_set_q == t_set) ram_ranks = lru_write_ranks_q;
   end
 
   assign t_row   = !t_first_q ? skid_row_q : ram_tag_patched ? tag_write_row_q : ram_row;
@@ -685,12 +684,11 @@ module sbk_bank_pipe
   end
 
   always_ff @(posedge clk) begin
-    tag_write_set_q   <= d_set;
+    write_set_q       <= d_set;
     tag_write_ways_q  <= tag_write_ways;
     tag_write_row_q   <= tag_write_row;
-    lru_write_set_q   <= d_set;
     lru_write_ranks_q <= lru_write_ranks;
-    lru_prev_set_q    <= lru_write_set_q;
+    lru_prev_set_q    <= write_set_q;
     lru_prev_ranks_q  <= lru_write_ranks_q;
   end
 
