@@ -468,7 +468,6 @@ module sbk_mshr
 
   logic                   fill_err_valid_q;
   logic [LINE_ADDR_W-1:0] fill_err_line_q;
-  logic [      SET_W-1:0] fill_err_set_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -480,7 +479,6 @@ module sbk_mshr
 
   always_ff @(posedge clk) begin
     fill_err_line_q <= lines[failed_idx];
-    fill_err_set_q  <= line_set(lines[failed_idx], BANK_BITS, SET_BITS);
   end
 
   // a failed fill names no way
@@ -489,7 +487,7 @@ module sbk_mshr
     fill_err.etype = ERR_DN_FILL;
     fill_err.line  = fill_err_line_q;
     fill_err.bank  = BANK_W'(BANK_INDEX);
-    fill_err.set   = fill_err_set_q;
+    fill_err.set   = line_set(fill_err_line_q, BANK_BITS, SET_BITS);
     fill_err.way   = '0;
   end
 
