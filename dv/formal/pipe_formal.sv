@@ -82,6 +82,7 @@ module pipe_formal
   logic [ LINE_BYTES-1:0] d_wstrb;
   logic [ WAY_W-1:0] d_way;
   logic [ WAY_W-1:0] d_alt_way;
+  logic [ SET_W-1:0] prev_d_set;
   logic [ NUM_WAYS-1:0] d_mask;
   logic d_bypass;
   logic d_respec;
@@ -195,6 +196,7 @@ module pipe_formal
       .d_wstrb          (d_wstrb),
       .d_way            (d_way),
       .d_alt_way        (d_alt_way),
+      .prev_d_set       (prev_d_set),
       .d_mask           (d_mask),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
@@ -235,6 +237,7 @@ module pipe_formal
       .d_wstrb           (d_wstrb),
       .d_way             (d_way),
       .d_alt_way         (d_alt_way),
+      .prev_d_set        (prev_d_set),
       .d_mask            (d_mask),
       .d_bypass          (d_bypass),
       .d_respec          (d_respec),

@@ -57,6 +57,7 @@ module sbk_bank
   logic         [    LINE_BYTES-1:0]                  d_wstrb;
   logic         [         WAY_W-1:0]                  d_way;
   logic         [         WAY_W-1:0]                  d_alt_way;
+  logic         [         SET_W-1:0]                  prev_d_set;
   logic         [      NUM_WAYS-1:0]                  d_mask;
   logic                                               d_bypass;
   logic                                               d_respec;
@@ -189,6 +190,7 @@ module sbk_bank
       .d_wstrb          (d_wstrb),
       .d_way            (d_way),
       .d_alt_way        (d_alt_way),
+      .prev_d_set       (prev_d_set),
       .d_mask           (d_mask),
       .d_bypass         (d_bypass),
       .d_respec         (d_respec),
@@ -259,6 +261,7 @@ module sbk_bank
       .d_wstrb           (d_wstrb),
       .d_way             (d_way),
       .d_alt_way         (d_alt_way),
+      .prev_d_set        (prev_d_set),
       .d_mask            (d_mask),
       .d_bypass          (d_bypass),
       .d_respec          (d_respec),

@@ -25,6 +25,8 @@ module sbk_bank_ctl
     input logic       [    LINE_BYTES-1:0]             d_wstrb,
     input logic       [         WAY_W-1:0]             d_way,
     input logic       [         WAY_W-1:0]             d_alt_way,
+    // set of the request at D a cycle ago
+    input logic       [         SET_W-1:0]             prev_d_set,
     input logic       [      NUM_WAYS-1:0]             d_mask,
     input logic                                        d_bypass,
     input logic                                        d_respec,
@@ -729,7 +731,6 @@ module sbk_bank_ctl
   // events and engine results, registered
   logic              tag_err_valid_q;
   logic              tag_err_uncorr_q;
-  logic [ SET_W-1:0] tag_err_set_q;
   logic [ WAY_W-1:0] tag_err_way_q;
 
   always_ff @(posedge clk) begin
@@ -760,17 +761,17 @@ module sbk_bank_ctl
 
   always_ff @(posedge clk) begin
     tag_err_uncorr_q <= bad_any;
-    tag_err_set_q    <= d_set;
     tag_err_way_q    <= bad_any ? lowest_way(d_bad) : lowest_way(d_corr);
   end
 
-  // A tag event logs set and bank only, so its line is formed from the stored set.
+  // A tag event logs set and bank only, so its line is formed from the set of D, which the
+  // pipeline keeps for its RAM writes.
   always_comb begin
     tag_err.valid = tag_err_valid_q;
     tag_err.etype = tag_err_uncorr_q ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-    tag_err.line  = way_line('0, tag_err_set_q, BANK_ID, BANK_BITS, SET_BITS);
+    tag_err.line  = way_line('0, prev_d_set, BANK_ID, BANK_BITS, SET_BITS);
     tag_err.bank  = BANK_ID;
-    tag_err.set   = tag_err_set_q;
+    tag_err.set   = prev_d_set;
     tag_err.way   = tag_err_way_q;
   end
 

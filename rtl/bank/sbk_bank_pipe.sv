@@ -53,6 +53,7 @@ module sbk_bank_pipe
     output logic       [    LINE_BYTES-1:0]             d_wstrb,
     output logic       [         WAY_W-1:0]             d_way,
     output logic       [         WAY_W-1:0]             d_alt_way,
+    output logic       [         SET_W-1:0]             prev_d_set,
     output logic       [      NUM_WAYS-1:0]             d_mask,
     output logic                                        d_bypass,
     output logic                                        d_respec,
@@ -173,6 +174,7 @@ module sbk_bank_pipe
   assign tag_ram_write      = sweep_valid || tag_write_q;
   assign tag_ram_req        = tag_ram_write || req_valid;
   assign tag_ram_addr       = sweep_valid ? sweep_set : tag_write_q ? write_set_q : a_set;
+  assign prev_d_set         = write_set_q;
   assign tag_ram_write_row  = sweep_valid ? '0 : tag_write_row_q;
   assign tag_ram_write_ways = sweep_valid ? '1 : tag_write_ways_q;
 
