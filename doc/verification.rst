@@ -2878,7 +2878,7 @@ The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
 The last column gives the sources of each run.
-regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same).
+regs, umon_atd and umon_ctr ran after the registers that never change were taken out of their RTL (sources 333fe3a), and evict on sources f1f287e, after that change and with its forwarded line registered.
 frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
 The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
 The bank ran on sources e4e75a3, whose RTL takes its ready and the monitor's hold flag off the tag syndromes and the masks (microarchitecture manual, section Same-cycle crossings).
