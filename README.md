@@ -79,7 +79,7 @@ and of the sets per bank (4 each, in `b2s4`).
 | `p8` | 8 partitions | 3 | 1 long form |
 | `min` | 1 bank, 8 ways, 4 MSHRs per bank, 16 sampled sets, 8 partitions | 21 | 2 long forms, coverage in CI, lint |
 | `max` | 64 sampled sets | 2 | 1 long form, lint with every other parameter at its maximum |
-| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 22 | 1 long form, every proof of `make formal`, lint, synthesis lint |
+| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 27 | 3 long forms, every proof of `make formal`, lint, synthesis lint |
 | `umon_b1`, `umon_s16` | 1 bank and 64 sampled sets, or 8 ways and 16 sampled sets | none | 1 long form each, outside CI |
 
 `make test` also holds the reference model's own test, the check of the register table against the
