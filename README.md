@@ -162,17 +162,17 @@ In the last `.ci/run` on a clean clone of the main branch (sources 138d1c4), eve
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
-| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build with no margin: 0.000 ns inside a bank's pipeline, from the D stage request (`u_pipe.d_req_q`) to the C stage row (`u_pipe.c_row_q`); ports +0.357 ns in and +0.428 ns out. The miss entries' path that missed by 0.314 ns on sources b76bb5c no longer leads. Met with 0.007 ns to spare at the smallest build | `make synth` (sources 145c8d3), `make pnr-top-synth` (sources b76bb5c) |
-| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.206 ns at the default build (inside a port's read channel, `u_r.context_q`), -2.586 ns at the smallest build (see Known issues) | `make synth` (sources 145c8d3), `make pnr-top-synth` (sources b76bb5c) |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.212 ns register to register (a bank's D stage request, `u_pipe.d_req_q`, to the exclusive monitor's registered answer), +0.625 ns in and +0.553 ns out; met with +0.017 ns at the smallest build | `make synth`, `make pnr-top-synth` (sources f34a769) |
+| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -2.663 ns at the default build (the exclusive monitor's lookup, `u_xmon.entry_q` to `hit_q`, then a port's read channel at -2.475 ns), -2.377 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` (sources f34a769) |
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); the bank not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit on the sources of its last run, the bank's 248,319 cells and the eviction buffer's 79,335 (sources 5f19143) included | `make pnr` |
-| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (485,688 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources b76bb5c) |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources f34a769) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.3% of lines, 98.9% of branches | `make coverage` (sources 145c8d3) |
-| Cover points of the test plan | every point reached or listed with its reason | 183 of 194 reached, 13 listed in the test plan as not reached, of which `cp_wrr_weights` and `cp_eb_newest_claimed` were reached in this run | `make coverage` (sources 145c8d3) |
+| Cover points of the test plan | every point reached or listed with its reason | 183 of 194 reached, 11 listed in the test plan as not reached | `make coverage` (sources 138d1c4) |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`); every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal`, `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
-| Size, default build | | 1.26 million cells (179,543 registers, 335 SRAM macros), 69.0 mm2 of which 50.0 mm2 macros | `make synth` (sources 145c8d3) |
+| Size, default build | | 1.29 million cells (179,963 registers, 335 SRAM macros), 69.2 mm2 of which 50.0 mm2 macros | `make synth` (sources f34a769) |
 
 ## Known issues
 
@@ -181,7 +181,7 @@ No test of `make test` is known to fail.
 
 | Item | State and reason |
 | --- | --- |
-| Clock at the top level | The layout estimate of `make synth` at the default build (sources 145c8d3, 1,259,877 cells, 335 macros) meets 96 MHz with no margin. Its worst path runs inside a bank's pipeline from the D stage request register to the C stage row, 47 cells deep, with a slack of 0.000 ns. On sources b76bb5c, before the wait order was merged, the estimate missed by 0.314 ns inside a bank's miss entries, and that path no longer leads. The synthesis timing report before repair misses by up to 3.206 ns at that build (a port's read channel -3.206, exclusive monitor -2.562, response into a port's read return buffer -2.478 ns) and by 2.586 ns at the smallest build (`make pnr-top-synth`, sources b76bb5c). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
+| Clock at the top level | The layout estimate of `make synth` at the default build (sources f34a769, 1,289,199 cells, 335 macros) meets 96 MHz by 0.212 ns register to register, from a bank's D stage request to the exclusive monitor's registered answer, and by 0.625 ns in and 0.553 ns out. Runs of the same target on sources between 145c8d3 and f34a769 gave from -0.320 ns to +0.212 ns on paths that the RTL changes did not touch, so the estimate moves by a few tenths of a nanosecond from run to run, and its margin is small. The synthesis timing report before repair misses by up to 2.663 ns at that build (the exclusive monitor's lookup -2.663, a port's read channel -2.475, a bank's response into a port's read return buffer -2.117 ns) and by 2.377 ns at the smallest build (`make pnr-top-synth`, sources f34a769). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. `make pnr` elaborates the RTL for the equivalence proof from the working tree when the proof starts, after layout, so a tree changed during a run pairs a netlist with other sources. The eviction buffer's earlier proof ended without an answer (exit 2) for that reason. The bank presents `eb_done` from its D stage decision. Under the default half-cycle split, the bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimated it at -0.636 ns. The constraints now give it the split of `eb_alloc` (0.63 of the cycle to the bank), under which the same synthesis estimates the bank at -0.280 ns, from its C stage row to `req_ready`, and -0.094 ns from the masks to `xmon_hold` (`make pnr-synth-bank`, sources 138d1c4). The bank has not been laid out on the final RTL, so these two ports are the first to look at. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), and `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. That brought the proofs' processor time, each task run alone, from 1,019 s to 618 s, and `make formal` at two proofs at a time to 315 s of wall clock (594 s of CPU) on the shared machine (test plan, Formal proofs, Results). The top level and a whole bank from reset did not fit the solver's time |
