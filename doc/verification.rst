@@ -2633,8 +2633,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc).
-The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register bits and merges 21 (``make pnr-synth-bank``, sources 24fdd7e), among them the bits of its set registers above the 8 sets of that build.
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc, and for the bank 1357c60 at its layout build of 16 ways and 8 sets).
 
 .. list-table::
    :header-rows: 1
@@ -2676,10 +2675,31 @@ The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register
      - 72 constant
      - ``u_rank.g_level[*].g_node[*].u_node``
      - The same two bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
+   * - bank
+     - 30 constant
+     - ``u_pipe.write_set_q``, ``u_pipe.lru_prev_set_q``, ``u_data.m_q``, ``u_data.e_q``, ``u_corr.slot_q``
+     - Bits 7 to 3 of the set registers and set fields, which are as wide as the 256 sets of the default build and are 0 only at the 8 sets of the layout build. At the default build every bit is used.
+   * - bank
+     - 3 merged
+     - ``u_data.m_q`` (set field)
+     - The data path registers the set of stage D for stage M, and the pipeline registers the same set for its RAM writes. The data path has not yet been given the pipeline's register, which needs a port between the two.
+   * - bank
+     - 4 merged
+     - ``u_ctl.perf`` (``occ_inc_part``)
+     - The partition of an occupancy increase is loaded from the request's partition, as the hit and miss partition (``req_part``) is. It was found after the layout had started and has not yet been taken out.
+   * - bank
+     - 3 unread
+     - ``u_pipe.d_req_q`` (``wslot``)
+     - The stages share one request record, and the write slot is read at stage C only.
+   * - bank
+     - 1 unread
+     - ``u_evt.lost``
+     - The flag of an error event lost to a full event queue is read by the bound checker only, which asserts that it is never set.
 
 The synthesis of the whole default build (``make synth``, sources 5140937) removes more, because the units' ports are tied or unread there.
 Of those bits, the partition error flags in the read records of the four ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
+The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build. ``make synth`` was not run on these sources.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
