@@ -2822,16 +2822,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 24fdd7e
    * - bank
      - 16 ways, 8 sets
-     - 237,420
-     - 4.575
-     - 0.029
-     - 0.088
-     - 0.508
-     - 0.088
+     - 239,066
+     - 4.583
+     - -0.093
+     - 0.098
+     - 0.536
+     - 0.066
      - 0
      - 0
      - proved (exit 0)
-     - e4e75a3
+     - 1357c60
 
 The units hold these modules:
 
@@ -2870,7 +2870,8 @@ The last column gives the sources of each run.
 regs, umon_atd, umon_ctr and evict ran after the registers that never change were taken out of their RTL (sources 333fe3a and 24fdd7e, whose RTL is the same), and their RTL is that of the current sources.
 frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
 The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
-The bank ran on sources e4e75a3, whose RTL takes its ready and the monitor's hold flag off the tag syndromes and the masks (microarchitecture manual, section Same-cycle crossings).
+The bank ran on sources 1357c60, after the registers that never change were taken out of its RTL and with the RAM wrappers that build no read select for one row of macros, and in the replace mode of the checker because of the bits in the table above. Its RTL is that of the current sources.
+That run misses setup at the slow corner by 0.093 ns, from the forwarded line (``eb_fwd_data``) into a miss entry's data register, so the bank fails ``make pnr``. Its other criteria are met. The previous run, on sources e4e75a3, met every criterion with +0.029 ns at the slow corner (``req_valid``). The registers taken out do not lie on that path, and the synthesis estimate of these sources (``make pnr-synth-bank``) already named the forwarded line's inputs as its worst, at -0.525 ns before repair. The layout took 22 minutes and the equivalence proof 4 minutes on the shared machine.
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
