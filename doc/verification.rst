@@ -2664,8 +2664,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc).
-The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register bits and merges 21 (``make pnr-synth-bank``, sources 24fdd7e), among them the bits of its set registers above the 8 sets of that build.
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc, and for the bank 1357c60 at its layout build of 16 ways and 8 sets).
 
 .. list-table::
    :header-rows: 1
@@ -2707,10 +2706,31 @@ The bank is not listed. Its synthesis at 16 ways and 8 sets removes 229 register
      - 72 constant
      - ``u_rank.g_level[*].g_node[*].u_node``
      - The same two bits of the node products, and the slot index of a node's inputs where the node's place in the tree fixes it.
+   * - bank
+     - 30 constant
+     - ``u_pipe.write_set_q``, ``u_pipe.lru_prev_set_q``, ``u_data.m_q``, ``u_data.e_q``, ``u_corr.slot_q``
+     - Bits 7 to 3 of the set registers and set fields, which are as wide as the 256 sets of the default build and are 0 only at the 8 sets of the layout build. At the default build every bit is used.
+   * - bank
+     - 3 merged
+     - ``u_data.m_q`` (set field)
+     - The data path registers the set of stage D for stage M, and the pipeline registers the same set for its RAM writes. The data path has not yet been given the pipeline's register, which needs a port between the two.
+   * - bank
+     - 4 merged
+     - ``u_ctl.perf`` (``occ_inc_part``)
+     - The partition of an occupancy increase is loaded from the request's partition, as the hit and miss partition (``req_part``) is. It was found after the layout had started and has not yet been taken out.
+   * - bank
+     - 3 unread
+     - ``u_pipe.d_req_q`` (``wslot``)
+     - The stages share one request record, and the write slot is read at stage C only.
+   * - bank
+     - 1 unread
+     - ``u_evt.lost``
+     - The flag of an error event lost to a full event queue is read by the bound checker only, which asserts that it is never set.
 
 The synthesis of the whole default build (``make synth``, sources 5140937) removes more, because the units' ports are tied or unread there.
 Of those bits, the partition error flags in the read records of the four ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
+The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build. ``make synth`` was not run on these sources.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
@@ -2833,16 +2853,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 24fdd7e
    * - bank
      - 16 ways, 8 sets
-     - 237,420
-     - 4.575
-     - 0.029
-     - 0.088
-     - 0.508
-     - 0.088
+     - 239,066
+     - 4.583
+     - -0.093
+     - 0.098
+     - 0.536
+     - 0.066
      - 0
      - 0
      - proved (exit 0)
-     - e4e75a3
+     - 1357c60
 
 The units hold these modules:
 
@@ -2881,7 +2901,8 @@ The last column gives the sources of each run.
 regs, umon_atd and umon_ctr ran after the registers that never change were taken out of their RTL (sources 333fe3a), and evict on sources f1f287e, after that change and with its forwarded line registered.
 frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
 The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
-The bank ran on sources e4e75a3, whose RTL takes its ready and the monitor's hold flag off the tag syndromes and the masks (microarchitecture manual, section Same-cycle crossings).
+The bank ran on sources 1357c60, after the registers that never change were taken out of its RTL and with the RAM wrappers that build no read select for one row of macros, and in the replace mode of the checker because of the bits in the table above. Its RTL is that of the current sources.
+That run misses setup at the slow corner by 0.093 ns, from the forwarded line (``eb_fwd_data``) into a miss entry's data register, so the bank fails ``make pnr``. Its other criteria are met. The previous run, on sources e4e75a3, met every criterion with +0.029 ns at the slow corner (``req_valid``). The registers taken out do not lie on that path, and the synthesis estimate of these sources (``make pnr-synth-bank``) already named the forwarded line's inputs as its worst, at -0.525 ns before repair. The layout took 22 minutes and the equivalence proof 4 minutes on the shared machine.
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
