@@ -1706,14 +1706,10 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
      - Reason
    * - ``cp_reject_tag_ecc``
      - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
-   * - ``cc_all_ways_locked``
-     - No harness test preloads a line held outside its mask while every way of the mask is locked. ``top_lock_all_ways`` fails its preloads on lines that miss, which ``cp_bypass_locked_mask`` counts.
    * - ``cp_alloc_pin_unheld``
      - No harness test pins a pool way that no participant holds.
    * - ``cp_epoch_halving_with_event``
      - No monitor event fell in the cycle of an epoch end. ``umon_ctr_epoch`` makes this case in the monitor bench.
-   * - ``cp_preload_fill_failed``
-     - No harness test injects a fill error into a preload. ``bank_preload`` makes this case in the bank bench.
    * - ``cp_wrr_port0_min``
      - The register block turns a weight field of 0 into 1 before the arbiter, so the arbiter never sees 0. ``top_cover_weights`` writes 0 to every field, and the grants then come at weight 1.
    * - ``cp_wrr_port1_min``
@@ -2944,7 +2940,7 @@ Known failures
 --------------
 
 No test is known to fail.
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 138d1c4), all 313 tests of ``make test`` and the 116 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (38 rows, 37 killed and 1 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
 -----------

@@ -150,7 +150,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In the last `.ci/run` on a clean clone of the main branch (sources 138d1c4), every check passed: lint, all 313 tests of `make test`, the synthesis lint, coverage (116 runs), every proof of `make formal` and the planted faults of every unit (38 rows, 37 killed and 1 waived). It took 2,151 s on 8 cores with no other work on the machine.
+In the last `.ci/run` on a clean clone of the main branch (sources e694844), every check passed: lint, the 218 tests of `make test` that CI runs in the simulator, the 122 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint, every proof of `make formal` and the planted faults of every unit (41 rows, 40 killed and 1 waived). It took 1,856 s on 8 cores, while a synthesis and a bank layout ran beside it. The commits after e694844 change documents and the test plan's list of cover points not reached; the coverage summary was rerun on that run's data against the changed list and passed.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -167,8 +167,8 @@ In the last `.ci/run` on a clean clone of the main branch (sources 138d1c4), eve
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); the bank not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit on the sources of its last run, the bank's 248,319 cells and the eviction buffer's 79,335 (sources 5f19143) included | `make pnr` |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources f34a769) |
-| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.3% of lines, 98.9% of branches | `make coverage` (sources 145c8d3) |
-| Cover points of the test plan | every point reached or listed with its reason | 183 of 194 reached, 11 listed in the test plan as not reached | `make coverage` (sources 138d1c4) |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (sources e694844) |
+| Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (sources e694844) |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`); every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal`, `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
@@ -185,7 +185,7 @@ No test of `make test` is known to fail.
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. `make pnr` elaborates the RTL for the equivalence proof from the working tree when the proof starts, after layout, so a tree changed during a run pairs a netlist with other sources. The eviction buffer's earlier proof ended without an answer (exit 2) for that reason. The bank presents `eb_done` from its D stage decision. Under the default half-cycle split, the bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimated it at -0.636 ns. The constraints now give it the split of `eb_alloc` (0.63 of the cycle to the bank), under which the same synthesis estimates the bank at -0.280 ns, from its C stage row to `req_ready`, and -0.094 ns from the masks to `xmon_hold` (`make pnr-synth-bank`, sources 138d1c4). The bank has not been laid out on the final RTL, so these two ports are the first to look at. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), and `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. That brought the proofs' processor time, each task run alone, from 1,019 s to 618 s, and `make formal` at two proofs at a time to 315 s of wall clock (594 s of CPU) on the shared machine (test plan, Formal proofs, Results). The top level and a whole bank from reset did not fit the solver's time |
-| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. The default and min top-level tests run once in CI, in the coverage run, which gives both their result and their coverage with the same bound checkers, and nine of them also run in the simulator (test plan, section Simulators). One `.ci/run` on a clean clone pinned to two cores (`taskset -c 6,7`, so that `nproc` gave 2) at sources 5d958bb passed in 4,682 s (78 minutes): `make test` 3,220 s (212 tests, 3,974 s of CPU), lint 656 s, synthesis lint 9 s, `make formal` 2,864 s, planted faults 719 s, coverage builds 3,474 s and coverage runs 1,208 s. Other work shared those two cores (load average 16 to 49 on the 8 cores), so the figure is pessimistic. That run came before the shorter proofs (about 600 s of CPU instead of about 1,000 s) and before the release stress tests (about 200 s of CPU) were merged |
+| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. The default and min top-level tests run once in CI, in the coverage run, which gives both their result and their coverage with the same bound checkers, and nine of them also run in the simulator (test plan, section Simulators). At sources e694844 `.ci/run` took 1,856 s (31 minutes) on 8 cores with a synthesis and a layout running beside it: `make test` 766 s (218 tests, 4,389 s of CPU), lint 582 s, synthesis lint 25 s, `make formal` 899 s, planted faults 402 s, coverage builds 1,328 s and coverage runs 528 s (122 runs, 2,434 s of CPU); the coverage builds and runs, which follow each other, set its length. One `.ci/run` on a clean clone pinned to two cores (`taskset -c 6,7`, so that `nproc` gave 2) at sources 5d958bb passed in 4,682 s (78 minutes): `make test` 3,220 s (212 tests, 3,974 s of CPU), lint 656 s, synthesis lint 9 s, `make formal` 2,864 s, planted faults 719 s, coverage builds 3,474 s and coverage runs 1,208 s. Other work shared those two cores (load average 16 to 49 on the 8 cores), so the figure is pessimistic. That run came before the shorter proofs (about 600 s of CPU instead of about 1,000 s) and before the release stress tests (about 200 s of CPU) were merged, and no pinned run was made on e694844 |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
