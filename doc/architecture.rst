@@ -764,9 +764,9 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The synthesis figures come from sources b2f8d70, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c, the engines' from 92815fe and the eviction buffer's from f171238, with the forwarded line registered.
-The bank's come from its layout at 16 ways and 8 sets on sources e4e75a3, whose forwarded line still came straight from the buffer's data array, and the constraint keeps the split of that time.
-The layout reports no crossing for ``req_ready``, whose figure was timed by hand on the finished layout and parasitics of the same run.
+The synthesis figures come from sources b2f8d70, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c and the engines' from 92815fe.
+The eviction buffer's come from its layout on sources f1f287e and the bank's from its layout at 16 ways and 8 sets on sources e694844, both with the forwarded line registered in the buffer and given the split of 0.4 and 0.6.
+The layout reports no crossing for ``req_ready``, whose figure was timed by hand on the finished layout and parasitics of the bank's run on sources e4e75a3 and was not taken again.
 
 .. list-table::
    :header-rows: 1
@@ -779,59 +779,59 @@ The layout reports no crossing for ``req_ready``, whose figure was timed by hand
    * - Arbitration
      - -0.147 (port queue to tag array address)
      - port 0.394 (``queue_valid``), engines 0.720 (``engine_q_valid``)
-     - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.029 (``req_valid``)
+     - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.043 (``req_valid``)
    * - Bank ready
      - no row
      - bank 0.141 (``req_ready``)
      - front end not reported
    * - Responses
      - -2.643 (bank), -2.434 (eviction buffer), both into the port's read return buffer
-     - bank 1.101 (``rsp_valid``), eviction buffer 0.772 (``wdone_*``)
+     - bank 1.078 (``rsp_valid``), eviction buffer 0.514 (``wdone_*``)
      - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.457 (``port_rsp``)
    * - Write buffer read
      - no row
      - port 2.542 (``wbuf_*``)
-     - bank 3.633 (``wbuf_rd_*``)
+     - bank 3.918 (``wbuf_rd_*``)
    * - Counter read
      - -0.187 (``paddr`` to ``read_q``, the whole crossing)
      - registers 0.547 (``umon_read_slot``), 0.860 (``umon_read_data`` back in)
      - counter block 0.165 (``umon_read_*``)
    * - Wake levels and grant
      - no row
-     - bank 0.173 (``stat_wake``), eviction buffer 0.510 (``eb_grant_ready``)
-     - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.173 (``eb_grant_ready``)
+     - bank 0.232 (``stat_wake``), eviction buffer 0.520 (``eb_grant_ready``)
+     - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.232 (``eb_grant_ready``)
    * - Masks and quotas
      - no row
      - registers 1.410 (``cfg_mask``), 1.230 (``cfg_quota``)
-     - bank 0.032 (``cfg_mask``), 0.117 (``cfg_quota``)
+     - bank 0.067 (``cfg_mask``), 0.148 (``cfg_quota``)
    * - Monitor update
      - no row
-     - bank 0.054 (``xmon_commit``), 0.995 (``xmon_hold``)
+     - bank 0.079 (``xmon_commit``), 1.039 (``xmon_hold``)
      - front end 0.289 (``xmon_commit``, ``xmon_c_*``)
    * - Decision result
      - -0.238 (bank C stage row to a port's queue)
-     - bank 0.083 (``stat_dres``)
+     - bank 0.088 (``stat_dres``)
      - port 1.987 (``dres``), engines 2.318 (``stat_dres``)
    * - Victim allocation
      - -1.362 (bank reservation record to the eviction buffer, any crossing)
-     - bank 0.032 (``eb_alloc``)
-     - eviction buffer 0.434 (``eb_alloc``)
+     - bank 0.067 (``eb_alloc``)
+     - eviction buffer 0.338 (``eb_alloc``)
    * - Lookup and claim
      - -1.362 and 1.436 (each direction between bank and eviction buffer, any crossing)
-     - bank 0.854 (``eb_lookup`` out), 0.541 (``eb_claim``)
-     - eviction buffer 0.429 (``eb_lookup``), 0.458 (``eb_claim``), bank 0.541 (``eb_lookup`` in)
+     - bank 0.742 (``eb_lookup`` out), 0.313 (``eb_claim``)
+     - eviction buffer 0.473 (``eb_lookup``), 0.470 (``eb_claim``), bank 0.313 (``eb_lookup`` in)
    * - Fill read grant
      - -1.873 (bank MSHR to the master), 2.469 (master to bank)
-     - bank 0.096 (``fill_ar`` out)
-     - eviction buffer 1.007 (``fill_ar`` in), 1.007 (``fill_ar_ready`` out), bank 0.824 (``fill_ar`` in)
+     - bank 0.126 (``fill_ar`` out)
+     - eviction buffer 0.853 (``fill_ar`` in), 1.512 (``fill_ar_ready`` out), bank 0.859 (``fill_ar`` in)
    * - Forwarded line
      - 1.436 (eviction buffer to bank, any crossing)
-     - eviction buffer 5.554 (``eb_fwd``, from its register)
-     - bank 0.037 (``eb_fwd``)
+     - eviction buffer 2.237 (``eb_fwd``, from its register, at the split of 0.4)
+     - bank 1.097 (``eb_fwd``)
    * - Victim data
      - -1.362 (bank to eviction buffer, any crossing)
-     - bank 1.213 (``eb_data`` out)
-     - eviction buffer 0.529 (``eb_data`` in, ``eb_data_ready`` out), bank 2.684 (``eb_data_ready``)
+     - bank 1.276 (``eb_data`` out)
+     - eviction buffer 0.667 (``eb_data`` in, ``eb_data_ready`` out), bank 2.716 (``eb_data_ready``)
    * - Engine commands and slot clears
      - 0.242 (APB inputs to the engines and the counter block)
      - registers 0.673 (``ctl_lock_*``), 0.738 (``ctl_maint_*``), 0.598 (``umon_bind_write``)

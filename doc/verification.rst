@@ -2837,28 +2837,28 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - fbbc7e4
    * - evict
      - default
-     - 80,216
-     - 1.954
-     - 0.315
-     - 0.394
-     - 1.333
-     - 0.184
+     - 81,132
+     - 1.986
+     - 0.338
+     - 0.349
+     - 1.266
+     - 0.154
      - 0
      - 0
      - proved, strict (exit 0)
-     - 24fdd7e
+     - f1f287e
    * - bank
      - 16 ways, 8 sets
-     - 239,066
-     - 4.583
-     - -0.093
-     - 0.098
-     - 0.536
-     - 0.066
+     - 233,255
+     - 4.511
+     - 0.043
+     - 0.230
+     - 0.528
+     - 0.107
      - 0
      - 0
      - proved (exit 0)
-     - 1357c60
+     - e694844
 
 The units hold these modules:
 
@@ -2897,8 +2897,8 @@ The last column gives the sources of each run.
 regs, umon_atd and umon_ctr ran after the registers that never change were taken out of their RTL (sources 333fe3a), and evict on sources f1f287e, after that change and with its forwarded line registered.
 frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
 The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
-The bank ran on sources 1357c60, after the registers that never change were taken out of its RTL and with the RAM wrappers that build no read select for one row of macros, and in the replace mode of the checker because of the bits in the table above. Its RTL is that of the current sources.
-That run misses setup at the slow corner by 0.093 ns, from the forwarded line (``eb_fwd_data``) into a miss entry's data register, so the bank fails ``make pnr``. Its other criteria are met. The previous run, on sources e4e75a3, met every criterion with +0.029 ns at the slow corner (``req_valid``). The registers taken out do not lie on that path, and the synthesis estimate of these sources (``make pnr-synth-bank``) already named the forwarded line's inputs as its worst, at -0.525 ns before repair. The layout took 22 minutes and the equivalence proof 4 minutes on the shared machine.
+The bank ran on sources e694844, after the registers that never change were taken out of its RTL, with the RAM wrappers that build no read select for one row of macros, and with the forwarded line's split at 0.4 and 0.6 now that the eviction buffer drives it from a register. It ran in the replace mode of the checker because of the bits in the table above, and its RTL is that of the current sources.
+The run before it, on sources 1357c60 with the same bank RTL but the forwarded line still at the split of 0.76 and 0.24, missed setup at the slow corner by 0.093 ns from ``eb_fwd_data`` into a miss entry's data register, and met every other criterion. On sources e694844 that port has +1.097 ns and the worst setup slack is +0.043 ns (``req_valid``). The layout took about 20 minutes and the equivalence proof 4 minutes on the shared machine.
 
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.

@@ -164,8 +164,8 @@ In the last `.ci/run` on a clean clone of the main branch (sources e694844), eve
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.212 ns register to register (a bank's D stage request, `u_pipe.d_req_q`, to the exclusive monitor's registered answer), +0.625 ns in and +0.553 ns out; met with +0.017 ns at the smallest build | `make synth`, `make pnr-top-synth` (sources f34a769) |
 | Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -2.663 ns at the default build (the exclusive monitor's lookup, `u_xmon.entry_q` to `hit_q`, then a port's read channel at -2.475 ns), -2.377 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` (sources f34a769) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | with port delays counted from each unit's own clock: met by the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank (16 ways, 8 sets, 16 miss entries, with its 20 macros); the bank not yet laid out on the RTL of the wait order (see Known issues) | `make pnr` (sources in the test plan, section Layout) |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit on the sources of its last run, the bank's 248,319 cells and the eviction buffer's 79,335 (sources 5f19143) included | `make pnr` |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit (allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer, and the bank at 16 ways, 8 sets, 16 miss entries with its 20 macros), with port delays counted from each unit's own clock; the bank +0.043 ns slow setup on the final RTL | `make pnr` (sources in the test plan, section Layout; bank e694844) |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit on the sources of its last run, in strict mode for the register block, directory slice, counter block and eviction buffer (81,132 cells, sources f1f287e), in replace mode for the others, the bank's 233,255 cells (sources e694844) included | `make pnr` |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources f34a769) |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (sources e694844) |
 | Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (sources e694844) |
@@ -182,7 +182,7 @@ No test of `make test` is known to fail.
 | Item | State and reason |
 | --- | --- |
 | Clock at the top level | The layout estimate of `make synth` at the default build (sources f34a769, 1,289,199 cells, 335 macros) meets 96 MHz by 0.212 ns register to register, from a bank's D stage request to the exclusive monitor's registered answer, and by 0.625 ns in and 0.553 ns out. Runs of the same target on sources between 145c8d3 and f34a769 gave from -0.320 ns to +0.212 ns on paths that the RTL changes did not touch, so the estimate moves by a few tenths of a nanosecond from run to run, and its margin is small. The synthesis timing report before repair misses by up to 2.663 ns at that build (the exclusive monitor's lookup -2.663, a port's read channel -2.475, a bank's response into a port's read return buffer -2.117 ns) and by 2.377 ns at the smallest build (`make pnr-top-synth`, sources f34a769). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout). Under that rule the allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer and bank meet every criterion. The wait order of the miss entries, quota units and eviction buffer entries (sources 57d24e6) changed the bank after its last run, and the bank was not laid out on that RTL. The engines, the port and the eviction buffer, which it also changed, meet on it. The layout wrappers of the bank and the eviction buffer lacked the wait order's ownership signals (`eb_want`, `eb_done`) until sources 5f19143, which carry them and leave the RTL as it is in 145c8d3. `make pnr` elaborates the RTL for the equivalence proof from the working tree when the proof starts, after layout, so a tree changed during a run pairs a netlist with other sources. The eviction buffer's earlier proof ended without an answer (exit 2) for that reason. The bank presents `eb_done` from its D stage decision. Under the default half-cycle split, the bank's synthesis at 16 ways and 8 sets on sources 5f19143 estimated it at -0.636 ns. The constraints now give it the split of `eb_alloc` (0.63 of the cycle to the bank), under which the same synthesis estimates the bank at -0.280 ns, from its C stage row to `req_ready`, and -0.094 ns from the masks to `xmon_hold` (`make pnr-synth-bank`, sources 138d1c4). The bank has not been laid out on the final RTL, so these two ports are the first to look at. The bank was laid out at 16 ways, 8 sets and 16 miss entries, the fewest sets whose tag array is an SRAM macro, and only on the RTL before the exclusive monitor's answer was registered, so its figures are not those of the final RTL. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and every unit meets every criterion. The bank and the eviction buffer ran on the final RTL (sources e694844 and f1f287e), the others on sources whose RTL equals the final one for that unit. The bank's run on its final RTL with the forwarded line still at the split of 0.76 and 0.24 missed by 0.093 ns on that input, and met (+0.043 ns) once the constraints gave the bank 0.6 of the cycle, which the buffer can spare since it drives the line from a register. `make pnr` now copies each unit's sources when the unit starts, and its synthesis and equivalence proof read that copy (`sources.txt` in the unit's build folder), so an edit during a run no longer pairs a netlist with other sources; the netlist test of the top level still reads the working tree. The bank is laid out at 8 sets and its `req_ready` figure was timed by hand on the run of sources e4e75a3, because the layout's crossing report does not list that port. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), and `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. That brought the proofs' processor time, each task run alone, from 1,019 s to 618 s, and `make formal` at two proofs at a time to 315 s of wall clock (594 s of CPU) on the shared machine (test plan, Formal proofs, Results). The top level and a whole bank from reset did not fit the solver's time |
 | CI time | CI aims at half an hour and must finish within its limit of 120 minutes. The default and min top-level tests run once in CI, in the coverage run, which gives both their result and their coverage with the same bound checkers, and nine of them also run in the simulator (test plan, section Simulators). At sources e694844 `.ci/run` took 1,856 s (31 minutes) on 8 cores with a synthesis and a layout running beside it: `make test` 766 s (218 tests, 4,389 s of CPU), lint 582 s, synthesis lint 25 s, `make formal` 899 s, planted faults 402 s, coverage builds 1,328 s and coverage runs 528 s (122 runs, 2,434 s of CPU); the coverage builds and runs, which follow each other, set its length. One `.ci/run` on a clean clone pinned to two cores (`taskset -c 6,7`, so that `nproc` gave 2) at sources 5d958bb passed in 4,682 s (78 minutes): `make test` 3,220 s (212 tests, 3,974 s of CPU), lint 656 s, synthesis lint 9 s, `make formal` 2,864 s, planted faults 719 s, coverage builds 3,474 s and coverage runs 1,208 s. Other work shared those two cores (load average 16 to 49 on the 8 cores), so the figure is pessimistic. That run came before the shorter proofs (about 600 s of CPU instead of about 1,000 s) and before the release stress tests (about 200 s of CPU) were merged, and no pinned run was made on e694844 |
