@@ -12,6 +12,17 @@
 
 namespace sbk {
 
+// lock and maintenance command fields
+inline constexpr int kPreload = SBK_LOCK_CMD_CMD_PRELOAD;
+inline constexpr int kRelease = SBK_LOCK_CMD_CMD_RELEASE;
+inline constexpr int kSuspend = SBK_LOCK_CMD_CMD_SUSPEND;
+inline constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
+inline constexpr int kInvalidate = SBK_MAINT_CMD_OP_INVALIDATE;
+inline constexpr int kCleanInvalidate = SBK_MAINT_CMD_OP_CLEAN_INVALIDATE;
+inline constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
+inline constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
+inline constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
+
 inline AxiBurst burst_at(uint64_t addr, int len, int size, int type) {
   AxiBurst b;
   b.addr = addr;

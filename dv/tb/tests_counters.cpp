@@ -8,13 +8,6 @@ namespace sbk {
 
 namespace {
 
-constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
-constexpr int kInvalidate = SBK_MAINT_CMD_OP_INVALIDATE;
-constexpr int kCleanInvalidate = SBK_MAINT_CMD_OP_CLEAN_INVALIDATE;
-constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
-constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
-constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
-
 // OCC, HIT, MISS and WB predicted by the model in sequences whose order the test fixes
 void counters(Harness& h) {
   const uint32_t all = (1u << h.build.num_ways) - 1;

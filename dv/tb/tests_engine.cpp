@@ -9,16 +9,6 @@ namespace sbk {
 
 namespace {
 
-constexpr int kPreload = SBK_LOCK_CMD_CMD_PRELOAD;
-constexpr int kRelease = SBK_LOCK_CMD_CMD_RELEASE;
-constexpr int kSuspend = SBK_LOCK_CMD_CMD_SUSPEND;
-constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
-constexpr int kInvalidate = SBK_MAINT_CMD_OP_INVALIDATE;
-constexpr int kCleanInvalidate = SBK_MAINT_CMD_OP_CLEAN_INVALIDATE;
-constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
-constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
-constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
-
 void expect_outcome(Harness& h, Outcome got, Outcome want, const char* step) {
   if (got != want) h.env.fail("%s: model outcome %s, the sequence needs %s", step, outcome_name(got), outcome_name(want));
 }

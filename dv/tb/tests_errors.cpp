@@ -10,9 +10,6 @@ namespace sbk {
 
 namespace {
 
-constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
-constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
-
 struct Place {
   int bank;
   int set;

@@ -13,15 +13,6 @@ namespace sbk {
 
 namespace {
 
-constexpr int kPreload = SBK_LOCK_CMD_CMD_PRELOAD;
-constexpr int kSuspend = SBK_LOCK_CMD_CMD_SUSPEND;
-constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
-constexpr int kInvalidate = SBK_MAINT_CMD_OP_INVALIDATE;
-constexpr int kCleanInvalidate = SBK_MAINT_CMD_OP_CLEAN_INVALIDATE;
-constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
-constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
-constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
-
 void model_write(Harness& h, const TxnPtr& t) {
   h.model->write(t->port, t->id, t->user, t->burst, t->lock, t->wdata, t->wstrb);
 }

@@ -12,16 +12,6 @@ namespace sbk {
 
 namespace {
 
-constexpr int kPreload = SBK_LOCK_CMD_CMD_PRELOAD;
-constexpr int kRelease = SBK_LOCK_CMD_CMD_RELEASE;
-constexpr int kSuspend = SBK_LOCK_CMD_CMD_SUSPEND;
-constexpr int kClean = SBK_MAINT_CMD_OP_CLEAN;
-constexpr int kInvalidate = SBK_MAINT_CMD_OP_INVALIDATE;
-constexpr int kCleanInvalidate = SBK_MAINT_CMD_OP_CLEAN_INVALIDATE;
-constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
-constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
-constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
-
 // partitions 0 to 3 carry the shared traffic
 constexpr int kTrafficParts = 4;
 constexpr int kLockPart = 4;
