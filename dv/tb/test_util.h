@@ -23,6 +23,18 @@ inline constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
 inline constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
 inline constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
 
+// a busy master: ready most cycles, short gaps, up to 12 bursts open each way
+inline void busy_port_knobs(AxiMaster& m) {
+  m.knobs.r_ready = 0.7;
+  m.knobs.b_ready = 0.7;
+  m.knobs.ar_idle = 0.2;
+  m.knobs.aw_idle = 0.2;
+  m.knobs.w_idle = 0.3;
+  m.knobs.w_lead = 3;
+  m.knobs.max_reads = 12;
+  m.knobs.max_writes = 12;
+}
+
 inline AxiBurst burst_at(uint64_t addr, int len, int size, int type) {
   AxiBurst b;
   b.addr = addr;

@@ -108,17 +108,7 @@ class ReleaseMix {
     h_.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_AUTO_ALLOC_EN_MASK | SBK_CTRL_SCRUB_EN_MASK);
     ctrl_ = SBK_CTRL_AUTO_ALLOC_EN_MASK | SBK_CTRL_SCRUB_EN_MASK;
 
-    for (int p = 0; p < kNumPorts; p++) {
-      AxiMaster& m = *h_.ports[size_t(p)];
-      m.knobs.r_ready = 0.7;
-      m.knobs.b_ready = 0.7;
-      m.knobs.ar_idle = 0.2;
-      m.knobs.aw_idle = 0.2;
-      m.knobs.w_idle = 0.3;
-      m.knobs.w_lead = 3;
-      m.knobs.max_reads = 12;
-      m.knobs.max_writes = 12;
-    }
+    for (int p = 0; p < kNumPorts; p++) busy_port_knobs(*h_.ports[size_t(p)]);
     MemKnobs& k = h_.mem->knobs;
     k.ar_ready = 0.7;
     k.aw_ready = 0.7;

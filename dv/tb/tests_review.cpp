@@ -131,14 +131,7 @@ static void configure_busy_traffic(Harness& h, std::vector<TrafficMix>& mixes, c
                                    bool exclusives) {
   for (int p = 0; p < kNumPorts; p++) {
     AxiMaster& m = *h.ports[size_t(p)];
-    m.knobs.r_ready = 0.7;
-    m.knobs.b_ready = 0.7;
-    m.knobs.ar_idle = 0.2;
-    m.knobs.aw_idle = 0.2;
-    m.knobs.w_idle = 0.3;
-    m.knobs.w_lead = 3;
-    m.knobs.max_reads = 12;
-    m.knobs.max_writes = 12;
+    busy_port_knobs(m);
     TrafficMix mix;
     mix.lines = pool;
     mix.partitions = {p, p < 4 ? 8 : 9};
