@@ -619,34 +619,27 @@ class ReleaseMix {
 
 }  // namespace
 
-static void release_mix(Harness& h) {
+// the short forms for CI, and the long ones for make test-long, which pass at least one epoch
+// end of the allocation engine
+static void run_release_mix(Harness& h, bool keep_ways, bool long_form) {
   const bool small = h.build.num_banks * h.build.sets_per_bank < 64;
-  ReleaseMix mix(h, small ? ReleaseSize{450, 150, 45, 30, false} : ReleaseSize{200, 60, 20, 8, false});
+  ReleaseSize size = long_form ? (small ? ReleaseSize{6000, 2000, 400, 150, keep_ways} : ReleaseSize{8000, 2000, 400, 150, keep_ways})
+                               : (small ? ReleaseSize{450, 150, 45, 30, keep_ways} : ReleaseSize{200, 60, 20, 8, keep_ways});
+  ReleaseMix mix(h, size);
   mix.run();
 }
+
+static void release_mix(Harness& h) { run_release_mix(h, false, false); }
 SBK_TEST("top_release_mix", release_mix);
 
 // the same mix without exclusive writes that become bypass writes
-static void release_mix_kept(Harness& h) {
-  const bool small = h.build.num_banks * h.build.sets_per_bank < 64;
-  ReleaseMix mix(h, small ? ReleaseSize{450, 150, 45, 30, true} : ReleaseSize{200, 60, 20, 8, true});
-  mix.run();
-}
+static void release_mix_kept(Harness& h) { run_release_mix(h, true, false); }
 SBK_TEST("top_release_mix_kept", release_mix_kept);
 
-// the same mix for make test-long, over at least one epoch end of the allocation engine
-static void release_mix_long(Harness& h) {
-  const bool small = h.build.num_banks * h.build.sets_per_bank < 64;
-  ReleaseMix mix(h, small ? ReleaseSize{6000, 2000, 400, 150, false} : ReleaseSize{8000, 2000, 400, 150, false});
-  mix.run();
-}
+static void release_mix_long(Harness& h) { run_release_mix(h, false, true); }
 SBK_TEST("top_release_mix_long", release_mix_long);
 
-static void release_mix_kept_long(Harness& h) {
-  const bool small = h.build.num_banks * h.build.sets_per_bank < 64;
-  ReleaseMix mix(h, small ? ReleaseSize{6000, 2000, 400, 150, true} : ReleaseSize{8000, 2000, 400, 150, true});
-  mix.run();
-}
+static void release_mix_kept_long(Harness& h) { run_release_mix(h, true, true); }
 SBK_TEST("top_release_mix_kept_long", release_mix_kept_long);
 
 // Exclusive pairs of a partition whose active mask is empty, one at a time in model order. The
