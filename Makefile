@@ -268,11 +268,14 @@ layout_netlist = $(LAYOUT_BUILD)/$(1)/synth/$(LAYOUT_TOP_$(1)).v
 
 .PHONY: pnr pnr-top-synth pnr-top-sim
 
-# Every unit is run even when one fails. The summary fails on any missing figure.
+# Every unit is run even when one fails, PNR_JOBS units at a time. The summary fails on any
+# missing figure.
+PNR_JOBS ?= 1
+
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
-	done; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=target \
+	  $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	if [ -z "$(UNIT)" ]; then \
 	  $(MAKE) --no-print-directory pnr-top-synth || echo "pnr: top-level synthesis missed timing or failed"; \
 	  $(MAKE) --no-print-directory pnr-top-sim || status=1; \
@@ -321,12 +324,25 @@ pnr-equiv-%:
 GLS_PARAMS := NUM_BANKS=1 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
 GLS_BUILD := $(LAYOUT_BUILD)/top
 
-pnr-top-synth:
-	$(call synth_run,$(TOP),$(DESIGN_F),$(SYNTH_SDC),$(GLS_BUILD)/synth,$(LAYOUT_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES),$(GLS_PARAMS))
+GLS_COPY := $(GLS_BUILD)/sources
+GLS_TB := dv/gls/sbk_llc_gls_tb.sv
 
-GLS_SOURCES := $(RTL)/common/sbk_pkg.sv $(RTL)/common/sbk_regs_pkg.sv $(GLS_BUILD)/synth/$(TOP).v \
+# As for the units, synthesis and the netlist test read a copy of the sources taken here.
+pnr-top-synth:
+	@rm -rf $(GLS_BUILD) && mkdir -p $(GLS_COPY)
+	@cp --parents $(addprefix $(RTL)/,$(call list_entries,$(DESIGN_F))) $(GLS_TB) $(GLS_COPY)/
+	@printf 'sources/%s\n' $(addprefix $(RTL)/,$(call list_entries,$(DESIGN_F))) > $(GLS_BUILD)/files.f
+	@echo "$$(git describe --always --dirty 2>/dev/null || echo unknown), digest $$(cd $(GLS_BUILD) \
+	  && xargs cat < files.f | sha256sum | cut -c1-12)" > $(GLS_BUILD)/sources.txt
+	$(MAKE) --no-print-directory pnr-top-synth-run SYNTH_SOURCES_ID="$$(cut -d, -f1 $(GLS_BUILD)/sources.txt)"
+
+pnr-top-synth-run:
+	$(call synth_run,$(TOP),$(GLS_BUILD)/files.f,$(SYNTH_SDC),$(GLS_BUILD)/synth,$(LAYOUT_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES),$(GLS_PARAMS))
+
+GLS_SOURCES := $(GLS_COPY)/$(RTL)/common/sbk_pkg.sv $(GLS_COPY)/$(RTL)/common/sbk_regs_pkg.sv \
+  $(GLS_BUILD)/synth/$(TOP).v \
   $(addprefix -v ,$(MACRO_FILES) $(STDCELL_DIR)/verilog/sg13g2_stdcell.v $(STDCELL_DIR)/verilog/sg13g2_udp.v) \
-  dv/gls/sbk_llc_gls_tb.sv
+  $(GLS_COPY)/$(GLS_TB)
 
 pnr-top-sim:
 	@test -s $(GLS_BUILD)/synth/$(TOP).v || { echo "pnr-top-sim: no netlist, run make pnr-top-synth"; exit 1; }
