@@ -55,29 +55,33 @@ Units
      - 1 directory slice per bank, 1 counter block
      - sampled tag directories, stack-distance counters, epoch halving
    * - Allocation engine
-     - ``sbk_alloc``
-     - 1
+     - ``sbk_alloc``, ``sbk_alloc_search``, ``sbk_alloc_rank``, ``sbk_alloc_rank_node``
+     - 1, with a search per monitor slot
      - snapshot, marginal-utility search, way assignment, commit
    * - Lock engine
-     - ``sbk_lock``
-     - 1
-     - preload walker, release and suspend
+     - ``sbk_lock``, ``sbk_eng_walk``, ``sbk_eng_track``
+     - 1, with a walker per bank
+     - preload walker, release and suspend, results outstanding per bank
    * - Maintenance engine
-     - ``sbk_maint``
-     - 1
-     - range, set/way and partition walkers
+     - ``sbk_maint``, ``sbk_eng_walk``, ``sbk_eng_track``
+     - 1, with a walker per bank
+     - range, set/way and partition walkers, results outstanding per bank
+   * - Engine queues
+     - ``sbk_eng_queue``
+     - 1 per bank
+     - round robin over the three engines, issue and commit pointers, registered wake level
    * - ECC and scrubbing
-     - ``sbk_secded64_enc``, ``sbk_secded64_dec``, ``sbk_secded_tag_enc``, ``sbk_secded_tag_dec``, ``sbk_scrub``
+     - ``sbk_secded64_enc``, ``sbk_secded64_dec``, ``sbk_secded_tag_enc``, ``sbk_secded_tag_dec``, ``sbk_scrub`` (with its own ``sbk_eng_track``)
      - codecs per array port, 1 scrubber
      - Hsiao codecs, patrol walker
    * - Registers and counters
      - ``sbk_regs``, ``sbk_perf``
      - 1 each
      - APB slave, configuration, command launch, status, error log, interrupts, per-partition counters
-   * - RAM wrappers
-     - ``sbk_sram_1p``, ``sbk_sram_2p``
-     - per array
-     - macro tiling and byte or bit masks
+   * - RAM wrappers and FIFO
+     - ``sbk_sram_1p``, ``sbk_sram_2p``, ``sbk_fifo``
+     - per array, per bank response queue
+     - macro tiling and byte or bit masks, small queues in flops
 
 Shared types sit in ``sbk_pkg`` (records, opcodes, reject reasons, event records) and ``sbk_ecc_pkg`` (code matrices).
 Register offsets and field positions sit in ``sbk_regs_pkg``, which is generated from the register table.
@@ -100,7 +104,7 @@ Interfaces between units
      - winning request and its source
    * - ``sbk_bank_stat_if``
      - bank to every source of that bank
-     - stage D outcome, wake levels, sweep done
+     - stage D outcome, wake levels, engine results, sweep done
    * - ``sbk_wbuf_if``
      - bank stage C to the port write buffers
      - same-cycle read of a write buffer slot
@@ -128,6 +132,15 @@ Interfaces between units
    * - ``sbk_cfg_if``
      - registers and mask table to every unit
      - active masks, quotas, weights
+   * - ``sbk_eng_if``
+     - lock, maintenance and scrub engines to the engine queue of each bank
+     - one request with its valid and ready
+   * - ``sbk_engctl_if``
+     - register block to the lock, maintenance and scrub engines
+     - command pulses with their fields, range registers, scrub settings, busy and done levels, failure count
+   * - ``sbk_umon_if``
+     - register block, monitor counter block and allocation engine
+     - slot bindings and clears, epoch and allocation settings, counter reads, the counters at epoch end, allocation status
    * - ``sbk_axi_if``, ``sbk_apb_if``
      - port and register block internals
      - AXI4 and APB4 channels
@@ -199,17 +212,17 @@ Pipeline
    * - Stage
      - Work
    * - A
-     - arbitration; the winner's set index goes to the tag and state arrays
+     - arbitration, with the winner's set index sent to the tag and state arrays
    * - T
-     - arrays read; tag error flag of the row as read
+     - arrays read, and the tag error flag of the row as read
    * - C
      - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, write buffer read, exclusive monitor lookup
    * - D
-     - accept or reject; data array access issued; MSHR allocate or merge; eviction buffer reservation; tag, state and directory writes; monitor update and counter events
+     - accept or reject, data array access issued, MSHR allocate or merge, eviction buffer reservation, tag, state and directory writes, monitor update and counter events
    * - M
-     - data array read; output registered behind a 4:1 macro mux
+     - data array read, output registered behind a 4:1 macro mux
    * - E
-     - data SECDED correction; line to the response path or the victim register
+     - data SECDED correction, line to the response path or the victim register
 
 Nothing before D has a side effect, so a request killed before D leaves no trace.
 The tag and state arrays are read whenever the arbiter offers a request, even in a cycle in which C holds and nothing enters A, because the hold is decided late.
@@ -296,7 +309,7 @@ Other sources keep going, so one partition at quota never blocks another partiti
      - merge into an MSHR whose 8 targets are in use
      - ``mshr_busy[m]`` low
    * - ``RSN_LINE_BUSY``
-     - write to a line whose MSHR holds a read target; any request to a line whose MSHR has started its fill pass; a preload or maintenance request to a line with an MSHR
+     - a write to a line whose MSHR holds a read target, any request to a line whose MSHR has started its fill pass, or a preload or maintenance request to a line with an MSHR
      - ``mshr_busy[m]`` low
    * - ``RSN_EB_FULL``
      - a write-back, clean or bypass write with no eviction buffer grant, or a fill pass whose victim register is still full
@@ -562,16 +575,16 @@ Macro outputs are registered at once, because their clock-to-output time at the 
      - Macros
    * - Data
      - 4,096 x 576 (row = {set, way})
-     - 36 x ``RM_IHPSG13_1P_1024x64``, 4 deep by 9 wide
+     - 36 x ``RM_IHPSG13_1P_1024x64_c2_bm_bist``, 4 deep by 9 wide
    * - Tags
      - 256 x 16 entries of 38 to 40 bits
-     - 10 x ``RM_IHPSG13_1P_256x64`` with bit mask, so one way is written alone
+     - 10 x ``RM_IHPSG13_1P_256x64_c2_bm_bist`` with bit mask, so one way is written alone
    * - LRU ranks
      - 256 x 64
-     - 2 x ``RM_IHPSG13_2P_256x32``
+     - 2 x ``RM_IHPSG13_2P_256x32_c2_bm_bist``
    * - Directory slice
      - 32 to 512 rows x 336
-     - 11 x two-port x32 macros of 64, 256 or 512 rows (64 x 336 by default, ``RM_IHPSG13_2P_64x32``)
+     - 11 x two-port x32 macros of 64, 256 or 512 rows (64 x 336 by default, ``RM_IHPSG13_2P_64x32_c2``)
    * - MSHR line buffers
      - 16 x (512 + masks)
      - flops
@@ -595,7 +608,7 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 
 * A data row is ``{set, way}``, that is set x 2^k + way with k the number of way index bits (4 at 16 ways, 3 at 8), and word w of the line occupies row bits ``w*72`` to ``w*72+71``, data in the low 64 bits and check bits in the high 8.
   The wrapper places row r in macro row group r / 1024 at address r mod 1024, and column c holds row bits ``c*64`` to ``c*64+63``.
-* A tag row holds way w at bits ``w*E`` to ``w*E+E-1``, where E is the entry width plus 7 check bits (38, 39 or 40).
+* A tag row holds way w at bits ``w*E`` to ``w*E+E-1``, where E is the entry width plus 7 check bits (38, 39 or 40 at 256 sets per bank, 45 at the proof build).
   Inside an entry the tag sits at the bottom, followed by valid, dirty, lock and the 4-bit owner, and the check bits are on top.
 
 Area by unit
@@ -851,9 +864,9 @@ Measured figures are reported with the make target that produced them.
    * - 8-cycle hit latency
      - the cycle table above, with no slack
    * - 3.2 read beats per cycle
-     - the ports drain at most 5 beats per cycle and the banks accept 4 lines per cycle; a port needs about 3 reads in flight to cover the 8-cycle latency
+     - the ports drain at most 5 beats per cycle and the banks accept 4 lines per cycle. A port needs about 3 reads in flight to cover the 8-cycle latency
    * - 90% downstream R busy
-     - 0.225 lines per cycle at about 81 cycles per RRB slot needs 18 slots in flight (24 per port); an MSHR lives about 68 cycles and 64 are built; builds with 16 MSHRs in all reach about 94% only with the early wake, and smaller builds report their own figure
+     - 0.225 lines per cycle at about 81 cycles per RRB slot needs 18 slots in flight (24 per port). An MSHR lives about 68 cycles and 64 are built. Builds with 16 MSHRs in all reach about 94% only with the early wake, and smaller builds report their own figure
    * - isolation
      - victims stay inside the mask, and other partitions' hits leave the relative LRU order of a partition's own ways unchanged
    * - no stall on reallocation
