@@ -7,6 +7,7 @@ Rows DR-12 to DR-16 come from a second review of the plan, and DR-17 from the pr
 Rows DR-18 to DR-20 come from a review of the wait order for MSHRs, quota units and eviction buffer entries (architecture manual, section Wait order).
 
 The status is the result of the last complete CI run on a clean clone of the main branch.
+In CI the top-level tests of the default and min builds run in the coverage run, which gives their result with the same checkers, and a status of "passes in make test" covers that run for them (test plan, section Simulators).
 Four of the named tests are long forms, which ``make test`` leaves to ``make test-long`` (test plan, section Long forms).
 CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run, and ``top_umon_counters_b1`` and ``top_umon_counters_s16`` not at all, and their rows say so.
 
@@ -36,8 +37,8 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
      - A byte store reads its word at D, and before its merge write a second store, a read or a fill pass choosing that way uses the data array. A byte is lost or stale data returned. Correction passes and relocations have the same window.
      - data corruption
      - An operation whose write depends on its own read holds its set from D until the write is issued, and younger requests to the set wait at D.
-     - ``bank_dr3`` covers back-to-back byte stores to one word, a byte store followed by a full-word store, and a fill pass into the stored way one cycle after the store under a one-way mask (required by the test). ``top_dr3_store_then_fill_one_way`` sends byte stores to one word from four ports beside such a fill. ``bank_ecc_data`` places a byte write right behind the read that queues a data correction but does not check that the two overlap. No test reads right after a relocation.
-     - passes in make test; the relocation case is covered by ``bank_preload`` (a read right after a relocation, with and without a dirty victim) and ``top_lock_relocate``
+     - ``bank_dr3`` covers back-to-back byte stores to one word, a byte store followed by a full-word store, and a fill pass into the stored way one cycle after the store under a one-way mask (required by the test). ``top_dr3_store_then_fill_one_way`` sends byte stores to one word from four ports beside such a fill. ``bank_ecc_data`` places a byte write right behind the read that queues a data correction but does not check that the two overlap. ``bank_preload`` requires a port read to enter A one cycle after a relocation, with and without a dirty victim, and ``top_lock_relocate`` sends reads 0 to 30 cycles after the preload command.
+     - passes in make test
    * - DR-4
      - Nine stores merge into one MSHR during its fill. The ninth finds the target list full, has no rule, is dropped, and its ID hangs.
      - hang
@@ -59,7 +60,7 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
    * - DR-7
      - Sampling on the global set index puts every sampled set in bank 0. Bank 0's directory needs four times the rows, and partitions that avoid bank 0 show no utility.
      - performance, sizing
-     - Sample on the set-within-bank index, a multiple of ``NUM_BANKS`` x 256 / ``UMON_SAMPLED_SETS`` in every bank.
+     - Sample on the set-within-bank index, a multiple of ``NUM_BANKS`` x ``SETS_PER_BANK`` / ``UMON_SAMPLED_SETS`` in every bank.
      - ``top_dr7_sampling_all_banks`` and ``top_dr7_sampling_all_banks_max`` send a partition's traffic to banks 1 to 3 only and require its counters as the model predicts them. ``top_umon_counters_b1`` and ``top_umon_counters_s16`` cover one bank and 16 sampled sets, and ``umon_atd_random`` runs the slice at every bank and sampled-set count.
      - passes in make test, except ``top_umon_counters_b1`` and ``top_umon_counters_s16``, long forms that CI does not run, which passed in the last ``make test`` that held them
    * - DR-8
@@ -133,7 +134,7 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
      - unbounded wait
      - The buffer ownership ends when the first waiter is decided at D (accepted, rejected on another reason, or rejected after taking an entry in its first cycle), not at an allocation. The specification states that each such commit adds one entry to its bank's ownership.
      - ``fair.eb`` (``make formal``) lets the engine take an entry in a cycle without an outcome and proves the order bound with it. ``owner_in_turn`` and ``owner_promise_steady`` of the eviction buffer checker run in every top-level test. No test commits a mask in the cycle after a preload's first cycle.
-     - passes in make formal (``fair.eb``, 58 s) for one entry per visit at D; the commit case is not simulated
+     - passes in make formal (``fair.eb``, 58 s) for one entry per visit at D. The commit case is not simulated
    * - DR-20
      - Every waiter that is not first wakes on the same level, returns to D, is rejected again and kills its own younger requests, so a D slot is lost in each retry and units are handed out one per retry loop.
      - performance
