@@ -48,7 +48,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - ``harness.cpp``
      - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
@@ -189,7 +189,7 @@ Every top-level test of the m4, p8, max and b2s4 builds runs in the simulator in
    * - ``make test-long``
      - the simulator, as ``make test``
      - as ``make test``
-   * - ``make coverage-run``, in CI at the default and min builds, the only CI run of their other top-level tests and of six long forms
+   * - ``make coverage-run``, in CI at the default and min builds, the only CI run of their other top-level tests and of eight long forms
      - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``), in two states
      - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass, as in ``make test``.
    * - ``bank_verilator`` in ``make test``
@@ -306,7 +306,7 @@ Top level
    * - ``top_reset_access``
      - default
      - 18
-     - transfers presented from the first cycle after reset on every port; the first address handshake comes in the first cycle a ready rises, and an exclusive write after reset fails with OKAY
+     - transfers presented from the first cycle after reset on every port, with the first address handshake in the first cycle a ready rises, and an exclusive write after reset failing with OKAY
    * - ``top_perf_hit_latency``
      - default
      - 19
@@ -608,7 +608,7 @@ An INVALIDATE under traffic is given to the scoreboard as a write of the memory 
    * - ``top_lock_suspend_walk_b2s4``
      - b2s4
      - 323
-     - ``top_lock_suspend_walk`` with one-way masks; each bank's share of 4 lines fits its engine queue, so the SUSPEND never cuts the walk and only the outcome of a completed walk is checked
+     - ``top_lock_suspend_walk`` with one-way masks. Each bank's share of 4 lines fits its engine queue, so the SUSPEND never cuts the walk and only the outcome of a completed walk is checked
 
 Errors, counters and interrupts at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1414,7 +1414,7 @@ A monitor or allocation test at the top level spends most of its cycles waiting 
 ``top_umon_counters`` runs 136,460 cycles at the default build, most of them waiting for its two epoch ends (the first at cycle 65,536 after INIT_DONE, the second 70,004 cycles later), and ``top_alloc_epochs`` runs six epochs, about 400,000 cycles.
 The six epochs of ``top_alloc_epochs`` are not repeats, because each one has reuse depths or a case of its own (minima above the pool, a recovery, ties), so the test keeps all six.
 
-Six of them stay in CI in another form.
+Eight of them stay in CI in another form.
 At the default and min builds, the coverage run of ``.ci/run`` (``make coverage-run`` with ``COV_BUILDS="default min"``) runs the same test with its own seed in the Verilator build of the harness, with the same bound checkers and a failed run failing the step (see `Simulators`_ and `Coverage`_).
 That run gives both the result and the coverage of the test, so only its second run, in the simulator, leaves CI.
 Verilator ran ``top_umon_counters`` in 90 s of CPU where the simulator took 262 s, both at sources b2db2b3 on the shared machine at a load average of 8 to 15.
@@ -1422,7 +1422,9 @@ In the simulator ``top_isolation_umon`` took 358 s of CPU and ``top_perf_realloc
 
 The other builds leave CI where their state is the same as that of a build or a unit test that stays, and a build stays where it adds a shape that no other test in CI checks.
 ``top_umon_counters_b2s4`` stays in ``make test``, because it is the only monitor counter test at two banks and the only one in which every set is sampled.
-``make test-long`` was run for ``top_umon_counters_p8`` alone (``TESTS_LONG=top_umon_counters_p8``, passed in 190 s at sources f1e5c03), and the other long forms have not been run through it yet. Each of them passed in the last full ``make test`` before it moved.
+``make test-long`` was run for ``top_umon_counters_p8`` alone (``TESTS_LONG=top_umon_counters_p8``, passed in 190 s at sources f1e5c03), and the other long forms have not been run through it yet.
+Each monitor and allocation long form passed in the last full ``make test`` before it moved.
+The release stress long forms were written as long forms and were never part of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1455,9 +1457,12 @@ The other builds leave CI where their state is the same as that of a build or a 
    * - ``top_alloc_epochs_b2s4``
      - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
      - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
-   * - ``top_release_mix_long``, ``top_release_mix_long_b2s4``, ``top_release_mix_kept_long``, ``top_release_mix_kept_long_b2s4``
-     - ``top_release_mix``, ``top_release_mix_b2s4`` and the four kept forms, at the same mix of features
-     - The long forms run the same mix of features long enough to pass epoch ends of the allocation engine, where the test checks that the pool is shared out one way to each participant. The short forms in CI end before the first epoch end, so the engine's reallocation under this traffic is checked only in the long forms, and the engine's epochs are checked in CI by ``top_alloc_epochs`` in the coverage run.
+   * - ``top_release_mix_long``, ``top_release_mix_kept_long``
+     - the same tests in the coverage run of the default build
+     - As above. The long forms run the same mix of features long enough to pass epoch ends of the allocation engine, where the test checks that the pool is shared out one way to each participant.
+   * - ``top_release_mix_long_b2s4``, ``top_release_mix_kept_long_b2s4``
+     - ``top_release_mix_b2s4`` and its two kept forms at the same mix of features, and the long forms of the default build in the coverage run
+     - The short forms end before the first epoch end, so at the proof build the engine's reallocation under this traffic runs only in ``make test-long``. The engine's epochs at the proof build are checked against the model by ``top_alloc_epochs_b2s4``, also a long form, and its search at 4 ways by ``alloc_engine_w4``.
 
 Cover points
 ------------
@@ -2520,7 +2525,7 @@ Coverage
 ``make coverage`` builds the harness with Verilator line, branch and user coverage (``TB_VERILATE=verilator TB_COVERAGE=1``) for every build in ``COV_BUILDS``, runs the harness tests of those builds with their own seeds, and merges the coverage files with ``verilator_coverage``.
 ``make coverage`` is ``make coverage-build``, which copies the sources and makes the builds side by side, followed by ``make coverage-run``, which runs the tests and writes the summary.
 CI makes the builds while ``make test`` runs, since they share nothing.
-Its runs of the default and min builds are also the only CI runs of the top-level tests of those builds that ``make test`` leaves out in CI (see `Simulators`_), and of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon`` and ``top_perf_realloc_stall``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
+Its runs of the default and min builds are also the only CI runs of the top-level tests of those builds that ``make test`` leaves out in CI (see `Simulators`_), and of ``top_umon_counters``, ``top_umon_counters_min``, ``top_alloc_epochs``, ``top_alloc_epochs_min``, ``top_isolation_umon``, ``top_perf_realloc_stall``, ``top_release_mix_long`` and ``top_release_mix_kept_long``, which ``make test`` leaves to ``make test-long`` (see `Long forms`_), so a failed run fails the coverage step.
 The closing line of ``.ci/run`` adds the passed and failed runs of the coverage run to those of ``make test``.
 ``COV_BUILD_JOBS`` (2 unless set) sets the compile jobs of each build and ``COV_JOBS`` (3 unless set) the tests run at once.
 ``COV_BUILDS`` holds every harness build (default, m4, p8, min, max, b2s4, umon_b1 and umon_s16) unless set.
@@ -2960,7 +2965,7 @@ Not run yet
    * - top-level write during a data correction pass
      - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_regs``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random``, ``top_fill_same_set`` and the release stress tests run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 
@@ -2979,3 +2984,4 @@ Known weaknesses
 * The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
 * ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
+* ``top_release_mix`` and its forms keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes, so that the scoreboard stays exact. Write-back errors of dirty victims under traffic are therefore not exercised, and the error counts are checked only as nonzero. The short forms end before the first epoch end of the allocation engine (see `Long forms`_).
