@@ -260,7 +260,7 @@ Bursts and line requests
 
 Every port accepts INCR, WRAP and FIXED bursts of 1 to 256 beats and sizes of 1 to 16 bytes, narrow and unaligned, as AXI4 defines them.
 WRAP bursts have 2, 4, 8 or 16 beats.
-An INCR burst must not cross a 4 KiB boundary; if it does, its addresses simply keep incrementing, and this is not checked.
+An INCR burst must not cross a 4 KiB boundary. If it does, its addresses simply keep incrementing, and this is not checked.
 Bursts that break other AXI4 rules (AxSIZE above 4, a WRAP of another length or an unaligned WRAP, AxBURST 3) are not allowed, and their outcome is not specified.
 
 A burst is split into line requests, and each line request is performed as one indivisible step (see `Ordering and outcome`_).
@@ -894,7 +894,7 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
    * - OP
      - Effect on a valid line
    * - CLEAN
-     - a dirty line is written back and becomes clean; it stays valid, locked as it was
+     - a dirty line is written back and becomes clean, and it stays valid and locked as it was
    * - INVALIDATE
      - the line becomes invalid and unlocked, and dirty data is dropped without a write-back
    * - CLEAN_INVALIDATE
@@ -908,9 +908,9 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
    * - RANGE
      - every line from MAINT_START/64 to MAINT_END/64 inclusive that is present (none when the end is below the start)
    * - SET_WAY
-     - the line in way WAY of set SET of bank BANK; nothing when BANK, SET or WAY is outside the build
+     - the line in way WAY of set SET of bank BANK, or nothing when BANK, SET or WAY is outside the build
    * - PARTITION
-     - every valid line owned by PARTITION; nothing for a partition at or above ``NUM_PARTITIONS``
+     - every valid line owned by PARTITION, or nothing for a partition at or above ``NUM_PARTITIONS``
 
 Range and partition operations run in all banks at once.
 A partition operation visits every way of every set, so it takes ``SETS_PER_BANK`` x ``NUM_WAYS`` engine requests in each bank.
@@ -1084,7 +1084,7 @@ Field behaviour
    * - COMMIT.COMMIT
      - writing 1 copies every MASK_SHADOW to MASK_ACTIVE in one cycle
    * - WEIGHT.PORTn, ENGINE
-     - weighted round-robin weight of each port and of the engine input at every bank; a requester with weight w gets up to w grants per round, and 0 acts as 1
+     - weighted round-robin weight of each port and of the engine input at every bank. A requester with weight w gets up to w grants per round, and 0 acts as 1
    * - EPOCH_LEN.LENGTH
      - see `Counters and epochs`_
    * - ALLOC_POOL, ALLOC_PIN
@@ -1092,19 +1092,19 @@ Field behaviour
    * - MASK_SHADOW[p], MASK_ACTIVE[p]
      - see `Way masks`_; both reset to the low ``NUM_WAYS`` bits set
    * - PART_CFG[p].MSHR_QUOTA
-     - the most miss entries partition p may hold in each bank; 0 acts as 1 and values above ``MSHRS_PER_BANK`` act as ``MSHRS_PER_BANK``; resets to ``MSHRS_PER_BANK``; a request over quota waits and is never dropped
+     - the most miss entries partition p may hold in each bank. A value of 0 acts as 1, values above ``MSHRS_PER_BANK`` act as ``MSHRS_PER_BANK``, and the field resets to ``MSHRS_PER_BANK``. A request over quota waits and is never dropped
    * - PART_CFG[p].MIN_WAYS, AUTO
      - see `Allocation engine`_
    * - UMON_BIND[s]
      - see `Utility monitors`_
    * - LOCK_*, MAINT_*
-     - see `Lock and preload`_ and `Maintenance`_; addresses are 40-bit byte addresses split into LO (bits 31:0) and HI (bits 39:32)
+     - see `Lock and preload`_ and `Maintenance`_. Addresses are 40-bit byte addresses split into LO (bits 31:0) and HI (bits 39:32)
    * - ERR_*
      - see `Error log`_
    * - OCC, HIT, MISS, WB, CNT_CLEAR
      - see `Ownership and counters`_
    * - UMON_CNT[s][k]
-     - see `Counters and epochs`_; k = 16 is the miss counter
+     - see `Counters and epochs`_. Index k = 16 is the miss counter
 
 Interrupts
 ----------
