@@ -636,6 +636,9 @@ kind. These faults are deliberate test bugs. Each is a one-line change listed in
 (old text, new text, file and test), applied only to a copy of ``rtl/`` in the build folder, never to the
 design. ``make model-cex-faults`` applies each row and runs its test, with the bound checkers of the copy,
 and a row is caught when its test fails on a copy that built. The run below is one run of that target.
+On the current sources three rows no longer find their old text on one line: the text of row 3 is on
+two lines of ``sbk_bank_ctl.sv``, and the texts of rows 18 and 20 are gone from ``sbk_bank_pipe.sv``.
+The target reports those rows as not caught until the table follows the RTL.
 
 .. list-table::
    :header-rows: 1
