@@ -924,7 +924,7 @@ These tests reach cover points that no other harness test reached.
 Bank
 ~~~~
 
-The bank tests run at the default build unless the name ends in ``_small``.
+The bank tests run at the default build unless the name ends in ``_small``, and ``bank_dr6`` runs at the small build as well, because it needs 4 MSHRs.
 Every test ends by reading back every line it touched and by comparing the bank's counter events with the model.
 The bench's exclusive monitor registers its answer one cycle ahead from the request at C, or from the request at D while the bank holds D, and each cycle the answer is compared with a lookup of the request at D in the bench's reservations.
 
