@@ -1,4 +1,5 @@
-# units laid out apart, each from its flat wrapper, with the parameters of its build
+# units laid out apart, each from its flat wrapper but the directory slice, which has flat ports of
+# its own, with the parameters of its build
 LAYOUT_UNITS := regs alloc umon_ctr engines umon_atd frontend port evict bank
 
 LAYOUT_TOP_regs := sbk_regs_layout
