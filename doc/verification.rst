@@ -2978,7 +2978,7 @@ Known weaknesses
 * The bank bench's model of the wait order takes the first of a quota order as surely a member of the MSHR order only after its quota has been surely free for three cycles, and as surely not a member only after MSHRs still waiting for their data have filled the quota for four. In between, which includes every wait on MSHRs that already hold their data, the MSHR checks are bounds (see Bank).
 * The bank leaves ``behind`` low for the first of a quota order whose quota is free while another source is first of the MSHR order. ``bank_rand_quota_small`` met this at cycles 57,677 and 57,678 while the bench still required ``behind`` there (port 3, first of partition 3's quota order, after port 0, first of partition 0's, both quotas surely free in the bench's model). A port queue then does not hold that source, which can return to D and be refused for MSHRs it cannot take. This follows from the architecture manual (section Wait order) and was not observed, because the bench's arbiter ignores ``behind``. The specification does not fix ``behind`` in this case, so the bench now accepts either.
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
-* ``secded_tag`` checks the tag code at 31, 32, 33 and 57 bits, and ``secded_formal`` at 31 and 33 bits. The entry widths of builds with fewer than 256 sets per bank (34 to 39 bits, 38 at the proof build) are exercised only by the error tests of the b2s4 build.
+* ``secded_tag`` checks the tag code at 31, 32, 33 and 57 bits, and ``secded_formal`` at 31 and 33 bits. Entry widths of 34 to 39 bits occur only in builds with fewer than 256 sets per bank, and of those only the 38 bits of the proof build run, in the error tests of the b2s4 build.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
