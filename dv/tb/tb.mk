@@ -4,7 +4,8 @@ TB_MODEL_DIR := dv/model
 # branch coverage, and every run then writes coverage-NAME.dat beside it
 TB_VERILATE ?= $(SIM_VERILATE)
 TB_COVERAGE ?= 0
-TB_BUILD := $(BUILD)/tb/$(notdir $(firstword $(TB_VERILATE)))$(if $(filter 1,$(TB_COVERAGE)),-coverage)
+# the simulator's builds go to build/tb/sim, the others to a folder named after their command
+TB_BUILD := $(BUILD)/tb/$(if $(filter $(SIM_VERILATE),$(TB_VERILATE)),sim,$(notdir $(firstword $(TB_VERILATE))))$(if $(filter 1,$(TB_COVERAGE)),-coverage)
 
 TB_SRCS := $(wildcard $(TB_DIR)/*.cpp) $(TB_MODEL_DIR)/sbk_model.cpp
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h $(TB_MODEL_DIR)/*.h) sw/sbk_llc_regs.h \
