@@ -103,6 +103,8 @@ module fair_formal
 
     always_comb begin
       assume (32'(d_src_in) < SOURCES);
+      // fill passes hold their MSHR already (fair.fill), so they take none and wait for none
+      if (TASK == 0 && d_src == SRC_FILL) assume (!d_need);
       // a preload's first cycle takes an entry only in the buffer model, and only with no outcome
       if (TASK == 0 || d_valid || !eb_ready || !u_rsv.d_eb_grant_ready || d_src_in != SRC_ENGINE) begin
         assume (!eb_alloc_hold);
@@ -195,7 +197,9 @@ module fair_formal
       end
     end
 
-    // the tracked source's wait, as the rule states it
+    // the tracked source's wait, as the rule states it, against the other sources of its order
+    localparam int unsigned RIVALS = (TASK == 0) ? SOURCES - 2 : SOURCES - 1;
+
     logic       tracked_out;
     logic       waits_q;
     logic       susp_q;
@@ -281,8 +285,8 @@ module fair_formal
       if (started) begin
         if (waits_q) assert (u_rsv.rec_valid_q[tracked]);
         if (waits_q) assert (u_rsv.rec_susp_q[tracked] == susp_q);
-        if (waits_q && !susp_q) assert (32'(lost_q) + 32'(ahead) <= SOURCES - 1);
-        assert (32'(lost_q) <= SOURCES - 1);
+        if (waits_q && !susp_q) assert (32'(lost_q) + 32'(ahead) <= RIVALS);
+        assert (32'(lost_q) <= RIVALS);
         if (decided && !line_wait && d_need) begin
           if (d_mfirst && mshr_free_any && !part_full[d_part]
               && (u_rsv.rec_class_q[d_src] == 2'd1 || !(|(u_rsv.first_quota[d_part] & ~(7'd1 << d_src))))) begin

@@ -19,10 +19,10 @@ FORMAL_FULL += order.ci
 # one port answered within a bound by a bank model that answers in time
 FORMAL_CI += port.progress
 FORMAL_FULL += port.progress
-# the bank's wait order and its arbiter, with a model of the frees, and the arbiter's search
-# order, which fair.arb assumes
-FORMAL_CI += fair.alloc fair.eb fair.arb fair.arb_order
-FORMAL_FULL += fair.alloc fair.eb fair.arb fair.arb_order
+# the bank's wait order and its arbiter, with a model of the frees, the arbiter's search order,
+# which fair.arb assumes, and the fill source that takes no MSHR, which fair.alloc assumes
+FORMAL_CI += fair.alloc fair.eb fair.arb fair.arb_order fair.fill
+FORMAL_FULL += fair.alloc fair.eb fair.arb fair.arb_order fair.fill
 
 .PHONY: formal formal-full formal-bugs
 
