@@ -127,8 +127,8 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
      - A port waits for its partition's quota while a port of another partition, never refused, streams misses into the same bank. When the quota frees, the other port's misses take every MSHR that frees during the waiter's trip to D, and the waiter is refused for MSHRs. The order bound does not hold for it.
      - unbounded wait
      - The first of a quota order whose quota wake level is high joins the MSHR order by its age, so MSHRs are hidden from every younger source until it is decided.
-     - ``fair.alloc`` (``make formal``) counts the MSHRs taken by other sources while the tracked source waits for its quota with the quota free, and proves the count and the older sources together never exceed 6, the seven sources less the tracked one (test plan, section Harnesses). ``rsv_mshr_to_first`` of ``sbk_bank_rsv_sva`` checks in every bank of every simulation that only the first of the MSHR order allocates.
-     - passes in make formal (``fair.alloc``, 147 s) and in the bank and top-level tests
+     - ``fair.alloc`` (``make formal``) counts the MSHRs taken by other sources while the tracked source waits for its quota with the quota free, and proves the count and the older sources together never exceed 5, the five ports and the engine input less the tracked one, as the order bound of the specification states. It assumes that the fill passes, the seventh source of the wait order, take no MSHR and wait for none, which ``fair.fill`` proves on the bank's stages and decision (test plan, section Harnesses). ``rsv_mshr_to_first`` of ``sbk_bank_rsv_sva`` checks in every bank of every simulation that only the first of the MSHR order allocates.
+     - passes in make formal (``fair.alloc``, 36 s, and ``fair.fill``, 14 s, of processor time) and in the bank and top-level tests
    * - DR-19
      - A relocating preload is first in its bank's buffer order and takes an entry in its first cycle at D. A commit of its partition's mask makes it choose again, it has no promise left, and it is rejected on ``RSN_EB_FULL`` with its age kept, after its bank's ownership had already ended at the allocation. The other waiters of the bank wait through every other bank's ownership again, once per such commit.
      - unbounded wait

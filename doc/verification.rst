@@ -1805,8 +1805,12 @@ Harnesses
      - BMC (abc bmc3), depth 8 from reset
    * - ``fair.alloc``, ``fair.eb``
      - ``sbk_bank_rsv`` with a model of stage D and of the frees
-     - While the tracked source (any one of the seven) waits and is not suspended, the units taken by other sources that it competes for, added to the sources whose records are older than its own, never exceed 6 (5 for ``fair.alloc`` in practice, since the fill passes take no MSHR). It competes for MSHRs while it waits for one or for its quota with the quota free, for its partition's quota units, and for buffer entries. The first of an order is never refused a unit of its order that is free.
-     - abc pdr, unbounded
+     - While the tracked source (any one of the seven) waits and is not suspended, the units taken by other sources that it competes for, added to the sources whose records are older than its own, never exceed 5 in ``fair.alloc`` and 6 in ``fair.eb``. These are the other sources that can wait for the resource: the five ports and the engine input for MSHRs and quota units, and the fill passes as well for buffer entries. It competes for MSHRs while it waits for one or for its quota with the quota free, for its partition's quota units, and for buffer entries. The first of an order is never refused a unit of its order that is free.
+     - abc pdr, unbounded, ``fair.alloc`` with the fill source of ``fair.fill`` assumed
+   * - ``fair.fill``
+     - as ``pipe``, with the checks of ``pipe`` left out
+     - A decision at D for the fill source either accepts it or refuses it for a buffer entry, and no MSHR is allocated at D to the fill source.
+     - abc pdr, unbounded, in the environment of ``pipe``
    * - ``fair.arb``
      - ``sbk_bank_arb``
      - While the tracked round-robin source stays valid, the other round-robin sources get at most the sum of their weights in grants before it is granted, with fill and correction passes at most every other cycle.
@@ -1851,6 +1855,7 @@ The ordering properties of ``port`` are not asserted in this task, because ``por
 The ``fair`` harness decides one request of any source at D in any cycle, against an abstract bank of 3 MSHRs, two partitions with a quota of 2 each, or 2 buffer entries, with the reject order of the bank's decision.
 A refused source offers the same request again, as its queue rewinds to it, and any source may be refused for a line wait instead.
 The quota wake levels are free inputs, and in ``fair.eb`` the engine may take an entry in a cycle with no outcome, once per visit at D, after which it is accepted (a preload that no commit makes choose again).
+In ``fair.alloc`` a request of the fill source never needs an MSHR, so it is accepted or refused for a line wait and never joins the MSHR or quota orders. ``fair.fill`` proves this of the bank's own stages and decision.
 The two parts give the order bound of the specification (section Fairness and progress): once first, a source takes the next unit freed, and it reaches D within one arbiter round while it stays valid.
 The buffer's ownership across banks is not in the harness, and is checked in simulation by the eviction buffer checker.
 
@@ -1944,6 +1949,9 @@ Assumptions
    * - ``fair.arb``
      - The arbiter's registered search order follows its turn and the grants of the turn, as ``fair.arb_order`` states it.
      - the ``fair.arb_order`` proof, which runs in the same harness with the same assumptions and asserts what ``fair.arb`` assumes. A fault that breaks the order can pass ``fair.arb``, because the assumption then removes the traces that show it (``order_past_turn`` below does), so the two tasks hold only together, and ``make formal`` runs both
+   * - ``fair.alloc``
+     - A request of the fill source at D needs no MSHR, because a fill pass already holds the MSHR that it installs from. The bound of 5 rests on it, since a seventh source of the MSHR orders would add one.
+     - the ``fair.fill`` proof, which asserts on ``sbk_bank_pipe`` and ``sbk_bank_ctl`` that every decision at D for the fill source is an acceptance or a refusal for a buffer entry, and that no MSHR is allocated to it, under the assumptions of ``pipe`` above. As with ``fair.arb``, a fault that gives the fill source an MSHR can pass ``fair.alloc``, so ``make formal`` runs both
    * - ``data``
      - The read at D that an operation uses is issued in the same cycle, with no write booked in it, and reads the operation's own set and way. A relocation issues its read the same way from its source way.
      - ``sbk_bank_data_sva`` (``read_issued``, ``read_of_own_row``), bound into the data unit of every bank in every simulation, the bank checker (``data_ram_now_free``) and ``sbk_bank_req_sva`` (``move_reads_hit_way``, the relocation's source way is the way its line hits)
@@ -2024,6 +2032,11 @@ It was proved for each task in about 4 s, but with it assumed ``fair.eb`` took 9
 The and-inverter graph of ``fair.alloc`` was given to abc pdr directly, with the options that ``sby`` uses and with sequential folding of the constraints (``fold -s``), structural flop priorities (``-y``) or flops ordered by cost (``-f``).
 The three variants took 86 s, 89 s and 96 s of processor time, one at a time.
 The default and ``fold -s``, run side by side, took 80 s and 75 s, and the default had taken 125 s inside its ``make`` run, so the differences lie within the spread of the load and the engine was left as it was.
+
+With the fill source left out of the MSHR orders and the bound lowered from 6 to 5, ``fair.alloc`` took 36 s of processor time (83 s of wall clock), against 152 s (246 s) for the harness before at commit acf5f97, the two run side by side under ``nice -n 5`` at a load average of about 35.
+``fair.fill`` took 14 s (36 s), so the two together take a third of the processor time of ``fair.alloc`` before.
+The same harness with a bound of 4 fails in step 13, so 5 is the least bound that holds against the model of the frees.
+
 A ``data`` harness that tracks the seven words of the short tasks in one run was tried. Before the cuts it was stopped in its last step after 160 s of processor time, against 245 s for the seven tasks, and with the cuts after 101 s, against 115 s, so it is not used.
 Cutting the tracked word's encoder as well, with its output assumed equal to the code table, gave a counterexample in step 5 in which the stored check bits did not follow the assumed ones. The cause was not found, so that cut is not used.
 
@@ -2326,6 +2339,7 @@ Their counterexample is the cycle of the first failing assertion.
 ``b_completion_dropped`` was run on its own with ``plant.py --only`` at commit 088a855 and was caught in step 11, the first step in which a write burst accepted in step 1 is past its bound.
 After the ``pipe``, ``port`` and ``order`` proofs moved to abc bmc3, the six bugs of those proofs (``mask_change_ignored``, ``stale_row_at_d``, ``b_order_ignored``, ``relocation_mask_change_ignored``, ``reject_spares_request_at_t`` and ``b_completion_dropped``) were run again with ``plant.py --only``, one or two at a time, at commit 8aace6d, and each was caught in the step that the table gives. ``b_order_ignored`` and ``b_completion_dropped`` were caught in the same steps again at commit faa59f7, after the ``port`` cut was fixed.
 After the ``port`` and ``data`` cuts of commits c99b288 to e4be742, the bugs of the changed proofs (``b_order_ignored``, ``b_completion_dropped``, ``merge_drops_old_bytes``, ``fill_skips_word_5`` and ``move_clears_poison``) were run again with ``plant.py --only``, one at a time, and each was caught in the step that the table gives. ``zero_weight_counts_twice`` and ``order_past_turn`` were added with the split of ``fair.arb`` (commit 0672bdd) and run the same way, and so was ``join_as_oldest``, which the table lacked before.
+``failed_fill_takes_mshr`` was added with ``fair.fill``, and the four bugs of the ``fair`` proofs were run with ``plant.py --only``, two at a time, after the bound of ``fair.alloc`` was lowered to 5. Each was caught in the step that the table gives. The table gave steps 6 and 8 for ``join_as_oldest`` and ``zero_weight_counts_twice`` before. They were now caught in steps 8 and 9, and the harness before the change (commit acf5f97) caught them in steps 7 and 9 on the same sources.
 A step is a clock cycle of the proof, and step 0 is the reset cycle.
 
 .. list-table::
@@ -2383,15 +2397,19 @@ A step is a clock cycle of the proof, and step 0 is the reset cycle.
    * - ``join_as_oldest``
      - ``fair.alloc``
      - a source that starts to wait joins the wait order as its oldest record instead of its youngest
-     - step 6
+     - step 8
    * - ``zero_weight_counts_twice``
      - ``fair.arb``
      - the arbiter counts a weight of zero as two grants instead of one
-     - step 8
+     - step 9
    * - ``order_past_turn``
      - ``fair.arb_order``
      - the search order stays at the source holding the turn for one grant more than its weight (``fair.arb`` alone passes with it, see `Assumptions`_)
      - step 2
+   * - ``failed_fill_takes_mshr``
+     - ``fair.fill``
+     - a fill pass whose downstream read failed allocates a new MSHR at D instead of completing the pass of the MSHR that it holds
+     - step 4
    * - ``reject_spares_request_at_a``
      - ``top_dr4_target_overflow``
      - a reject no longer kills the request of its source entering stage A
