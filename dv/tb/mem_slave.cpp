@@ -106,7 +106,7 @@ void MemSlave::drive(Vsbk_llc* d) {
 void MemSlave::complete_write(Write& w) {
   w.complete = true;
   w.due = env_.cycle + uint64_t(latency(knobs.write_latency_min, knobs.write_latency_max));
-  w.resp = errors_.write_resp(w.line);
+  w.resp = errors_.take_write_resp(w.line);
   if (logging) log.push_back(DownEvent{DownEvent::kWrite, w.line, w.data, w.strobe, env_.cycle, w.id});
   if (!knobs.overtake && w.resp == kOkay) image.write_line(w.line, w.data, w.strobe);
 }
@@ -135,6 +135,7 @@ void MemSlave::sample(Vsbk_llc* d) {
     last_activity_ = now;
     Write& w = writes_[size_t(b_cur_)];
     if (knobs.overtake && w.resp == kOkay) image.write_line(w.line, w.data, w.strobe);
+    if (w.resp != kOkay) failed_writes.push_back(FailedWrite{w.line, w.resp, now});
     writes_.erase(writes_.begin() + b_cur_);
     b_cur_ = -1;
   }

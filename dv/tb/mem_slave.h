@@ -17,7 +17,9 @@ namespace sbk {
 class ErrorInjector {
  public:
   void set_read_error(uint64_t line, int resp) { read_[line] = resp; }
-  void set_write_error(uint64_t line, int resp) { write_[line] = resp; }
+  // with a count, only the next count writes of the line fail, each one taken when the memory
+  // completes it
+  void set_write_error(uint64_t line, int resp, int count = 0) { write_[line] = WriteError{resp, count}; }
   void clear() {
     read_.clear();
     write_.clear();
@@ -32,12 +34,29 @@ class ErrorInjector {
   }
   int write_resp(uint64_t line) const {
     auto it = write_.find(line);
-    return it == write_.end() ? kOkay : it->second;
+    return it == write_.end() ? kOkay : it->second.resp;
+  }
+  // failed writes of the line still to come, 0 for none and -1 for every one
+  int writes_to_fail(uint64_t line) const {
+    auto it = write_.find(line);
+    return it == write_.end() ? 0 : (it->second.left > 0 ? it->second.left : -1);
+  }
+  int take_write_resp(uint64_t line) {
+    auto it = write_.find(line);
+    if (it == write_.end()) return kOkay;
+    const int resp = it->second.resp;
+    if (it->second.left > 0 && --it->second.left == 0) write_.erase(it);
+    return resp;
   }
   bool any_error(uint64_t line) const { return read_.count(line) || write_.count(line) || ecc_.count(line); }
 
  private:
-  std::map<uint64_t, int> read_, write_, ecc_;
+  struct WriteError {
+    int resp;
+    int left;  // 0 for every write
+  };
+  std::map<uint64_t, int> read_, ecc_;
+  std::map<uint64_t, WriteError> write_;
 };
 
 struct DownEvent {
@@ -76,6 +95,13 @@ class MemSlave {
   bool logging = true;
   std::vector<DownEvent> log;
   bool ready_checks = false;  // response readies must be high once the sweep is over
+  // every B with an error response, in the order of their handshakes
+  struct FailedWrite {
+    uint64_t line;
+    int resp;
+    uint64_t cycle;
+  };
+  std::vector<FailedWrite> failed_writes;
 
   void drive(Vsbk_llc* dut);
   void sample(Vsbk_llc* dut);
