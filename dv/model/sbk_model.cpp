@@ -460,6 +460,11 @@ void CacheModel::mark_memory_poison(uint64_t line, uint8_t words) {
   if (words) poison_table_[line] |= words;
 }
 
+void CacheModel::poison_cached_word(uint64_t line, int word) {
+  const int w = find_way(line);
+  if (w >= 0) sets_[index(bank_of(line), set_of(line))].ways[w].poison |= uint8_t(1u << word);
+}
+
 uint8_t CacheModel::memory_poison(uint64_t line) const {
   const auto it = poison_table_.find(line);
   return it == poison_table_.end() ? 0 : it->second;

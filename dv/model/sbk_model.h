@@ -276,6 +276,8 @@ class CacheModel {
   // words of each cached line. Reads and partial writes of a poisoned word answer SLVERR. A
   // detection in the cache is logged, and a merge into a miss or a fill's own answer is not.
   void mark_memory_poison(uint64_t line, uint8_t words);
+  // an uncorrectable error put into a word of a cached line, which then acts as a poisoned word
+  void poison_cached_word(uint64_t line, int word);
   uint8_t memory_poison(uint64_t line) const;
 
   // registers
