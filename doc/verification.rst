@@ -34,10 +34,10 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Register reads and writes with byte strobes.
    * - Memory model
      - ``mem_slave.cpp``
-     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR, and EXOKAY answers. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
+     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR (on every write of a line, or on its next writes only), and EXOKAY answers. It keeps every write answered with an error, in the order of the B responses. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
@@ -48,7 +48,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - ``harness.cpp``
      - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_wberr.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
@@ -708,6 +708,14 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - min
      - 73
      - ``top_irq_sources``
+   * - ``top_wb_error_traffic``, ``top_wb_error_traffic_2``
+     - default
+     - 531, 532
+     - Failed write-backs of dirty victims under traffic. Partition 1 fills two set indices of every bank (both sets of each bank at the proof build) with target lines that five ports write and read at once. Each line has one writer port, so its content follows that port's AW order, and a quarter of the lines are only read. The first line of each set is written alone beforehand, so that it lies in way 0. The write-backs of about 40% of the lines, clean ones included, are armed to fail once, in turn with SLVERR and DECERR, and two dirty lines in way 0 get a double error in one data word, one of them armed to fail. A read through a partition whose mask is way 0 evicts the first target line alone, so that its failed write-back is the event that the log captures. Two other partitions then send random traffic over ``NUM_WAYS`` + 4 fresh lines of each target set and over lines of other sets, with one read of every fresh line mixed in, so that every target line is evicted exactly once whatever the order. The model evicts the same lines and predicts, compared exactly: the write-back of every dirty target line (strobes and data, with the poisoned word's strobes clear), no write for a clean one, ERR_INFO, ERR_ADDR, ERR_CORR_CNT and ERR_UNCORR_CNT (one DN_WB_ERR per failed write-back, one ECC_UNCORR_DATA per poisoned word read out), IRQ_STATUS, ``irq_err``, and OCC and WB of partition 1. The interrupt bits are then cleared one at a time, with ``irq_err`` checked against IRQ_ENABLE, and the log with ERR_CLEAR. Every target line is read once, beside traffic on other sets, and the data and response of each beat must match the model: the old memory content where the write-back failed, the written data where it succeeded, and SLVERR on the beat of a word that the poison table marks, a failed write-back included. Each line must be filled once, and nothing may be logged. A second round writes most lines again, arms a new set of failures and evicts and reads them in the same way, and there the log must hold the line of the first failed B that the memory sent. HIT and MISS are not checked, because merges into a miss under traffic make them depend on timing
+   * - ``top_wb_error_traffic_b2s4``, ``top_wb_error_traffic_b2s4_2``
+     - b2s4
+     - 533, 534
+     - ``top_wb_error_traffic`` at the proof build, with every burst inside one line
 
 Counterexamples of the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
