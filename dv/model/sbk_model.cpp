@@ -321,6 +321,7 @@ void CacheModel::reset() {
   pending_.clear();
   installed_.clear();
   poison_table_.clear();
+  forwards_.clear();
   defer_installs_ = false;
   hold_ = false;
   fill_before_ = SIZE_MAX;
@@ -691,7 +692,12 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   }
 
   LineData line_data{};
-  if (!full_line) {
+  // a full entry of the eviction buffer is forwarded into the miss, and no fill is sent
+  const auto forward = forwards_.find(req.line);
+  const bool forwarded = forward != forwards_.end() && !full_line;
+  if (forwarded) line_data = forward->second;
+  if (forward != forwards_.end()) forwards_.erase(forward);
+  if (!full_line && !forwarded) {
     down_ops_.push_back(DownOp{DownOp::kFill, req.line, {}, 0});
     if (downstream(req.line, false) != kOkay) {
       log_error(kErrDnFill, req.line, true);
@@ -705,7 +711,7 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   }
   // the fill installs the words that the poison table marks as poisoned, and its own answer
   // returns them without a detection
-  uint8_t poison = full_line ? 0 : memory_poison(req.line);
+  uint8_t poison = full_line || forwarded ? 0 : memory_poison(req.line);
   if (req.write) {
     for (int i = 0; i < 64; i++)
       if ((req.strobe >> i) & 1) line_data[i] = req.data[i];

@@ -278,6 +278,9 @@ class CacheModel {
   void mark_memory_poison(uint64_t line, uint8_t words);
   // an uncorrectable error put into a word of a cached line, which then acts as a poisoned word
   void poison_cached_word(uint64_t line, int word);
+  // The next miss of the line finds a full eviction buffer entry with this data, which a test has
+  // timed, so the data is forwarded and no fill is sent. The model keeps no buffer of its own.
+  void forward_next_miss(uint64_t line, const LineData& data) { forwards_[line] = data; }
   uint8_t memory_poison(uint64_t line) const;
 
   // registers
@@ -416,6 +419,7 @@ class CacheModel {
     bool has_read;
   };
   std::map<uint64_t, uint8_t> poison_table_;
+  std::map<uint64_t, LineData> forwards_;
   bool defer_installs_ = false;
   bool hold_ = false;
   size_t fill_before_ = SIZE_MAX;
