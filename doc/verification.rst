@@ -37,7 +37,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR (on every write of a line, or on its next writes only), and EXOKAY answers. It keeps every write answered with an error, in the order of the B responses. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block, and it can tell the model that the next miss of a line finds a full eviction buffer entry, whose data is then forwarded without a fill.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
@@ -716,6 +716,14 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - b2s4
      - 533, 534
      - ``top_wb_error_traffic`` at the proof build, with every burst inside one line
+   * - ``top_wb_error_forward``
+     - default
+     - 535
+     - A full eviction buffer entry whose write fails is forwarded into the next miss of its line, in model order. A dirty line in way 0 is evicted through a partition whose mask is way 0, memory answers its write-back after 400 cycles with SLVERR (three cases) or DECERR (three cases), and a read, a partial write or a full-line write of the line is issued as soon as the evicting read has its answer. The test requires that access to be answered before the failed B. The model is told that the miss finds the full entry, so it predicts no fill and the written data in the line (interface specification, Order of fills and write-backs), installed clean after the read and dirty after a write. The access's data or BRESP, the downstream traffic, the error log (DN_WB_ERR of the line) and ``irq_err`` are compared. The line is then evicted once more, written back only where a write made it dirty, and read from memory: the old content after the read, since the forwarded data was lost, and the written data after a write
+   * - ``top_wb_error_forward_b2s4``
+     - b2s4
+     - 536
+     - ``top_wb_error_forward``
 
 Counterexamples of the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

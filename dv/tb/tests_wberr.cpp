@@ -549,7 +549,126 @@ class WriteBackErrors {
   uint64_t exact_reads_ = 0;
 };
 
+// A dirty line in way 0 is evicted through a one-way partition while memory holds its write for
+// 400 cycles and then fails it. The next access to the line comes before that B, so it finds the
+// full entry, which is forwarded into its miss (interface specification, Order of fills and
+// write-backs). The line is then evicted once more and read from memory.
+class ForwardAfterFailure {
+ public:
+  explicit ForwardAfterFailure(Harness& h) : h_(h) {}
+
+  void run() {
+    const uint32_t all = (1u << h_.build.num_ways) - 1;
+    set_masks(h_, {{kTargetPart, all}, {kOneWayPart, 0x1}});
+    h_.reg_write(SBK_IRQ_ENABLE_OFFSET, SBK_IRQ_ENABLE_DN_ERR_MASK);
+    MemKnobs& k = h_.mem->knobs;
+    k.write_latency_min = 400;
+    k.write_latency_max = 400;
+    // a read, a partial write and a full-line write meet the failed entry, with SLVERR and DECERR
+    for (int c = 0; c < 6 && !h_.hung() && !h_.failed(); c++) one_case(c);
+  }
+
+ private:
+  void one_case(int c) {
+    const int access = c % 3;
+    const int resp = c < 3 ? kSlvErr : kDecErr;
+    const int bank = c % h_.build.num_banks;
+    const int set = h_.build.sets_per_bank < 64 ? c / h_.build.num_banks : 50 + c;
+    const uint64_t x = h_.line_in(bank, set, 0x240);
+    const uint64_t e0 = h_.line_in(bank, set, 0x241);
+    const uint64_t e1 = h_.line_in(bank, set, 0x242);
+    static const char* names[3] = {"read", "partial write", "full-line write"};
+    char what[96];
+    snprintf(what, sizeof what, "line %llx, %s after a failed write-back (%s)", (unsigned long long)x,
+             names[access], resp == kSlvErr ? "SLVERR" : "DECERR");
+
+    printf("%s at cycle %" PRIu64 "\n", what, h_.env.cycle);
+    set_masks(h_, {{kOneWayPart, 0x1}});
+    if (!h_.exact_line_write(0, 1, kTargetPart, x, ~0ull)) return;
+    const int way = h_.model->find_way(x);
+    if (way != 0) h_.env.fail("%s: the model puts the line in way %d", what, way);
+    const LineData written = h_.model->way(bank, h_.model->set_of(x), way).data;
+    h_.reg_write(SBK_ERR_CLEAR_OFFSET, 1);
+    h_.reg_write(SBK_IRQ_STATUS_OFFSET, 0xFF);
+    h_.model->clear_errors();
+    h_.model->error_log().irq_status = 0;
+    h_.errors.set_write_error(x, resp, 1);
+    model_fail_ = resp;
+    h_.model->set_downstream([this, x](uint64_t line, bool write) -> int {
+      return write && line == x ? model_fail_ : kOkay;
+    });
+
+    // the evicting read, then the access as soon as its answer is in
+    if (!h_.quiesce()) return;
+    h_.model->take_down_ops();
+    const size_t mark = h_.mem->log.size();
+    const ReadResult evict_want = h_.model->read(2, 1, kOneWayPart, line_burst(e0), false);
+    model_fail_ = kOkay;
+    TxnPtr evict = h_.make_read(2, 1, kOneWayPart, line_burst(e0));
+    const size_t failed_mark = h_.mem->failed_writes.size();
+    h_.issue(evict);
+    if (!h_.run_until([&] { return evict->done; }, 10000, what)) return;
+    TxnPtr t;
+    if (access == 0)
+      t = h_.make_read(1, 3, kTargetPart, line_burst(x));
+    else
+      t = line_write(h_, 1, 3, kTargetPart, x, access == 1 ? 0x0000'FFFF'0000'0FF0ull : ~0ull);
+    h_.issue(t);
+    if (!h_.run_until([&] { return t->done; }, 10000, what)) return;
+    if (h_.mem->failed_writes.size() != failed_mark)
+      h_.env.fail("%s: the write-back failed before the access was answered, so the test did not time it", what);
+    h_.model->forward_next_miss(x, written);
+    ReadResult read_want;
+    WriteResult write_want;
+    if (access == 0)
+      read_want = h_.model->read(1, 3, kTargetPart, line_burst(x), false);
+    else
+      write_want = h_.model->write(1, 3, kTargetPart, line_burst(x), false, t->wdata, t->wstrb);
+    if (!h_.quiesce(64, 20000)) return;
+    if (h_.mem->failed_writes.size() != failed_mark + 1 || h_.mem->failed_writes.back().line != x)
+      h_.env.fail("%s: the memory failed %zu writes, expected the write-back of the line", what,
+                  h_.mem->failed_writes.size() - failed_mark);
+    for (size_t n = 0; n < 4; n++) {
+      if (evict->rresp[n] != evict_want.beat_resp[n] || evict->rdata[n] != evict_want.beat_data[n])
+        h_.env.fail("%s: the evicting read's beat %zu differs from the model", what, n);
+      if (access == 0 && (t->rresp[n] != read_want.beat_resp[n] || t->rdata[n] != read_want.beat_data[n]))
+        h_.env.fail("%s: beat %zu (RRESP %d) differs from the model, which forwards the written line", what, n,
+                    t->rresp[n]);
+    }
+    if (access != 0 && t->bresp != write_want.bresp)
+      h_.env.fail("%s: BRESP %d, the model %d", what, t->bresp, write_want.bresp);
+    h_.compare_ops(mark, h_.model->take_down_ops(), what);
+    h_.check_error_log(what);
+    h_.run(2);
+    if (!h_.dut()->irq_err) h_.env.fail("%s: irq_err low with DN_ERR enabled", what);
+
+    // the line leaves again through a one-way mask on its new way, and is read back from memory
+    const int again = h_.model->find_way(x);
+    if (again < 0) {
+      h_.env.fail("%s: the model does not hold the line after the access", what);
+      return;
+    }
+    set_masks(h_, {{kOneWayPart, 1u << again}});
+    if (!h_.exact_line_read(2, 1, kOneWayPart, e1)) return;
+    if (h_.model->find_way(x) >= 0) h_.env.fail("%s: the model keeps the line after the second eviction", what);
+    h_.sb->resync_line(x, h_.model->memory());
+    h_.exact_line_read(3, 2, kTargetPart, x);
+    h_.check_error_log(what);
+  }
+
+  Harness& h_;
+  int model_fail_ = kOkay;
+};
+
 }  // namespace
+
+static void test_wb_error_forward(Harness& h) {
+  ForwardAfterFailure t(h);
+  t.run();
+  h.model->set_downstream(
+      [&h](uint64_t line, bool write) { return write ? h.errors.write_resp(line) : h.errors.read_resp(line); });
+}
+SBK_TEST("top_wb_error_forward", test_wb_error_forward);
 
 static void test_wb_error_traffic(Harness& h) {
   if (!h.arrays_found()) {
