@@ -330,7 +330,7 @@ class WriteBackErrors {
     int n = 0;
     for (uint64_t line : targets_) {
       const bool fail = line == first_ || line == poison_fail_ || (line != poison_ok_ && h_.env.chance(0.4));
-      // a clean line armed to fail must see no write at all
+      // clean lines are armed as well, and must see no write
       if (fail) arm(line, n++ % 2 ? kDecErr : kSlvErr);
     }
     if (!poison(poison_fail_) || !poison(poison_ok_)) return;
