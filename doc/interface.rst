@@ -650,6 +650,7 @@ It is full when all 64 strobes are set, otherwise partial.
   If it is partial, the fill is sent after that entry's B has returned, and so after the B of every older entry of the line.
   With no entry for the line, the fill is sent at once.
 * An entry leaves the buffer when its B has returned and no miss still waits to read it.
+* A write whose B returns SLVERR or DECERR is not sent again. Its entry leaves as after OKAY, DN_WB_ERR is logged, and memory holds whatever its error left, so the data of a failed write-back or clean is lost. A miss forwarded from the entry, before or after that B, still takes the entry's data.
 * A line forwarded from the buffer is installed clean unless a write merged into the miss.
 
 Two examples follow from these rules.
