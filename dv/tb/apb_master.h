@@ -29,6 +29,7 @@ class ApbMaster {
     phase_ = kIdle;
   }
   bool idle() const { return queue_.empty() && phase_ == kIdle; }
+  bool in_setup() const { return phase_ == kSetup; }
   uint64_t wait_cycles = 0;
 
  private:

@@ -170,9 +170,12 @@ void Harness::reset_checks() {
 void Harness::tick() {
   Vsbk_llc* d = dut_;
   d->rst_n = !env.in_reset;
+  const bool held = env.in_reset && !was_in_reset_ && hold_first_reset_cycle;
+  if (held) env.in_reset = false;
   for (auto& p : ports) p->drive(d);
   mem->drive(d);
   apb->drive(d);
+  if (held) env.in_reset = true;
   d->clk = 0;
   d->eval();
   ctx_->timeInc(1);
@@ -273,11 +276,19 @@ static constexpr uint64_t kInitLimit = 600;
 
 bool Harness::reset(int cycles) {
   env.in_reset = true;
-  for (auto& p : ports) p->drop_all();
-  apb->drop_all();
-  mem->reset();
+  const bool held = hold_first_reset_cycle;
+  auto drop = [this] {
+    for (auto& p : ports) p->drop_all();
+    apb->drop_all();
+    mem->reset();
+  };
+  if (!held) drop();
   mem->ready_checks = false;
-  for (int i = 0; i < cycles; i++) tick();
+  for (int i = 0; i < cycles; i++) {
+    tick();
+    if (held && i == 0) drop();
+  }
+  hold_first_reset_cycle = false;
   env.in_reset = false;
   reset_release_cycle_ = env.cycle;
   sweep_ = true;

@@ -86,6 +86,10 @@ class Harness {
   // outputs in the first cycle of a reset are checked by the reset tests alone,
   // so that one finding does not fail every test
   bool check_first_reset_cycle = false;
+  // The masters and the memory model drive the first cycle of the next reset as if rst_n were
+  // still high, as logic with registered outputs on the same synchronous reset does, so the block
+  // sees valids and an APB access phase in the cycle rst_n falls. Cleared by reset().
+  bool hold_first_reset_cycle = false;
   std::string coverage_file;
 
   // registers

@@ -81,6 +81,13 @@ class MemSlave {
   void sample(Vsbk_llc* dut);
   void reset();
   bool idle() const { return reads_.empty() && writes_.empty(); }
+  // fills without their last beat, and writes with an address and no B yet
+  int reads_open() const { return int(reads_.size()); }
+  int writes_open() const {
+    int n = 0;
+    for (const Write& w : writes_) n += w.have_addr;
+    return n;
+  }
   uint64_t last_activity() const { return last_activity_; }
   std::string describe() const;
 
