@@ -57,6 +57,7 @@ Under concurrent traffic the scoreboard checks data, and responses are checked b
 
 Every run starts from random state, with the seed of the test.
 The harness resets the block, checks that no ready or valid output is high during reset and the sweep, and waits for STATUS.INIT_DONE.
+A test can have the masters and the memory model drive the first cycle of a reset as registered logic on the same synchronous reset would, so that the block sees their valids and an APB access phase in the cycle in which ``rst_n`` falls.
 A cycle watchdog fails the run after 20,000 cycles without a response while transactions are outstanding, and a run that ends with transactions outstanding fails.
 ``top_model`` checks the reference model alone against cases worked out by hand from the specification.
 
@@ -307,6 +308,38 @@ Top level
      - default
      - 18
      - transfers presented from the first cycle after reset on every port; the first address handshake comes in the first cycle a ready rises, and an exclusive write after reset fails with OKAY
+   * - ``top_reset_engine_states``
+     - default
+     - 601
+     - Six resets under random traffic on the five ports, one in each of these states: a preload running (fills answered in 150 to 300 cycles), a release running, a maintenance walk by range, maintenance by set and way, a walk by partition, and the scrubber running at SCRUB_INTERVAL 1. The command is either written so that rst_n falls in the cycle in which it takes effect, or left to run for up to 400 cycles and read BUSY just before the reset, and the test fails when the state was not reached. Registers are moved off their reset values before each reset, rst_n stays low for 2 to 12 cycles, and in half of the resets the masters and the memory drive the first reset cycle as registered logic on the same reset would, with their valids and an APB access phase held. From the first cycle after each reset every port presents one access to its own line (whole-line read and write on ports 0 and 1, random bursts within a line on the others, random IDs and partitions). The first address handshake must come in the first cycle that an address ready is high and no later than the cycle after STATUS.INIT_DONE reads 1, the responses must match the reference model on an empty cache and the memory as it stood at the reset, and the downstream traffic up to then must be exactly the model's, so no fill or write-back from before the reset appears. Every register of the map must then read its reset value for the build (interface specification, sections Register map and Reset), with OCC and WB as in the model and HIT plus MISS equal to the model's request count with at least its misses, because a request merged into a pending fill counts as a miss. The interrupt outputs must be low, the lines are read back against the model, and 24 random bursts per port follow under the scoreboard. The harness checks at every reset that the readies, valids, ``pready`` and interrupts are 0 from the first reset cycle and that no R or B arrives for an ID with nothing outstanding
+   * - ``top_reset_port_states``
+     - default
+     - 602
+     - the checks of ``top_reset_engine_states`` after resets with every eviction buffer entry holding a write-back that waits for its B (answered in 1,500 to 2,500 cycles), with at least 12 fills outstanding (answered in 1,000 to 1,500 cycles), with an exclusive reservation held on every port, and with write bursts half accepted (AW taken and no W beat on ports 0, 2 and 4, one to three of four W beats taken on ports 1 and 3, and W free to lead AW by 20 cycles on the other bursts). After the reservations the same port and ID write the same bytes exclusively from the first cycle after the reset, which must fail with OKAY and change nothing. After the half bursts ports 1 to 4 write other lines with the same ID, whose data are read back
+   * - ``top_reset_register_states``
+     - default
+     - 603
+     - the checks of ``top_reset_engine_states`` after resets with a COMMIT pending (new shadow masks, COMMIT written so that rst_n falls in the cycle in which it takes effect or in its access phase), with the error log captured and interrupts pending (fill errors injected, IRQ_ENABLE all set, ``irq_err`` high and ERR_INFO.VALID read 1), with an APB write taking effect in the first reset cycle, and with an APB write in its access phase in the first reset cycle, which must not complete. The write is chosen at random among IRQ_ENABLE, CTRL, WEIGHT, SCRUB_INTERVAL, MASK_SHADOW, PART_CFG, UMON_BIND, MAINT_START_HI, COMMIT, LOCK_CMD, MAINT_CMD, CNT_CLEAR and ERR_CLEAR
+   * - ``top_reset_engine_states_b2s4``, ``top_reset_port_states_b2s4``, ``top_reset_register_states_b2s4``
+     - b2s4
+     - 604, 605, 606
+     - ``top_reset_engine_states``, ``top_reset_port_states`` and ``top_reset_register_states``
+   * - ``top_reset_one_cycle_engines_b2s4``
+     - b2s4
+     - 607
+     - the states of ``top_reset_engine_states`` with rst_n low for a single cycle, which the specification allows, with the same checks. Known to fail (see `Known failures`_)
+   * - ``top_reset_one_cycle_ports_b2s4``
+     - b2s4
+     - 608
+     - the states of ``top_reset_port_states`` and ``top_reset_register_states`` with rst_n low for a single cycle
+   * - ``top_reset_epoch``
+     - default
+     - 609
+     - Three resets, each at the first epoch end after the previous reset, with EPOCH_LEN 0, CTRL.AUTO_ALLOC_EN set and slots 0 and 1 bound to participating partitions 0 and 1: within two cycles of the epoch end, in the allocation engine's work, after the first, second or third STATUS read from the epoch end that gives ALLOC_BUSY 1, and in the cycle in which ``irq_epoch`` rises after the engine's commit. IRQ_STATUS.EPOCH and ALLOC_BUSY must read 0 24 cycles before each epoch end, counted from the last INIT_DONE, and the checks of ``top_reset_engine_states`` follow each reset. A long form (see `Long forms`_)
+   * - ``top_reset_epoch_b2s4``
+     - b2s4
+     - 610
+     - ``top_reset_epoch``, a long form
    * - ``top_perf_hit_latency``
      - default
      - 19
@@ -1455,6 +1488,9 @@ The other builds leave CI where their state is the same as that of a build or a 
    * - ``top_alloc_epochs_b2s4``
      - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
      - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
+   * - ``top_reset_epoch``, ``top_reset_epoch_b2s4``
+     - ``top_reset_epoch`` in the coverage run of the default build, and the other reset tests in ``make test``
+     - Each run waits for three epoch ends of 65,536 cycles. The resets in the allocation engine's work and at its commit are made only by these tests, so at the b2s4 build they run only in ``make test-long``
    * - ``top_release_mix_long``, ``top_release_mix_long_b2s4``, ``top_release_mix_kept_long``, ``top_release_mix_kept_long_b2s4``
      - ``top_release_mix``, ``top_release_mix_b2s4`` and the four kept forms, at the same mix of features
      - The long forms run the same mix of features long enough to pass epoch ends of the allocation engine, where the test checks that the pool is shared out one way to each participant. The short forms in CI end before the first epoch end, so the engine's reallocation under this traffic is checked only in the long forms, and the engine's epochs are checked in CI by ``top_alloc_epochs`` in the coverage run.
@@ -2939,7 +2975,11 @@ The same testbench passes on the RTL of that build, which checks the testbench i
 Known failures
 --------------
 
-No test is known to fail.
+``top_reset_one_cycle_engines_b2s4`` fails at its first reset, which holds ``rst_n`` low for a single cycle while a preload runs (seed 607, cycle 628).
+In the next cycle the lock engine's bound checker reports that BUSY fell without a completion (``busy_falls_on_completion``), and the run ends there.
+The interface specification (section Reset) sets no shortest reset, and the same states pass with ``rst_n`` low for 2 to 12 cycles in ``top_reset_engine_states`` and its b2s4 form, so either the checker must accept a reset of one cycle or the specification must state a longer one.
+The test is listed in ``dv/known_issues.txt``.
+
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
