@@ -2978,6 +2978,8 @@ Known failures
 ``top_reset_one_cycle_engines_b2s4`` fails at its first reset, which holds ``rst_n`` low for a single cycle while a preload runs (seed 607, cycle 628).
 In the next cycle the lock engine's bound checker reports that BUSY fell without a completion (``busy_falls_on_completion``), and the run ends there.
 The interface specification (section Reset) sets no shortest reset, and the same states pass with ``rst_n`` low for 2 to 12 cycles in ``top_reset_engine_states`` and its b2s4 form, so either the checker must accept a reset of one cycle or the specification must state a longer one.
+The maintenance engine's instance of the same checker failed in the same way at the default build, at a reset of one cycle during a walk by partition (an earlier form of ``top_reset_engine_states`` that drew reset lengths from 1 to 12 cycles, seed 601).
+A copy of the harness built without the bound checkers ran all six resets of one cycle of the b2s4 test with every check of the test passing, so the engines themselves return to their reset state.
 The test is listed in ``dv/known_issues.txt``.
 
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).

@@ -199,7 +199,7 @@ One test of `make test` is known to fail, `top_reset_one_cycle_engines_b2s4` (ro
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) are kept on lines that no port writes, so write-back errors of dirty victims under traffic are not exercised, error counts are checked only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs only in `make test-long` |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
-| Reset of one cycle | `top_reset_one_cycle_engines_b2s4` fails: with `rst_n` low for a single cycle while a preload runs, the lock engine's bound checker `busy_falls_on_completion` fails in the next cycle. The interface specification (section Reset) sets no shortest reset, and resets of 2 to 12 cycles in the same states pass, so the checker or the specification must change (test plan, section Known failures) |
+| Reset of one cycle | `top_reset_one_cycle_engines_b2s4` fails: with `rst_n` low for a single cycle while a preload runs, the lock engine's bound checker `busy_falls_on_completion` fails in the next cycle. The interface specification (section Reset) sets no shortest reset, and resets of 2 to 12 cycles in the same states pass. A harness built without the bound checkers passes all six resets of one cycle, so the checker or the specification must change (test plan, section Known failures) |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
 
 ## Layout
