@@ -1490,7 +1490,7 @@ The other builds leave CI where their state is the same as that of a build or a 
      - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
    * - ``top_reset_epoch``, ``top_reset_epoch_b2s4``
      - ``top_reset_epoch`` in the coverage run of the default build, and the other reset tests in ``make test``
-     - Each run waits for three epoch ends of 65,536 cycles. The resets in the allocation engine's work and at its commit are made only by these tests, so at the b2s4 build they run only in ``make test-long``
+     - Each run waits for three epoch ends of 65,536 cycles. The resets in the allocation engine's work and at its commit are made only by these tests, so at the b2s4 build they run only in ``make test-long``. In the simulator ``top_reset_epoch`` took 556 s of CPU and ``top_reset_epoch_b2s4`` 344 s (``python3 dv/run_tests.py --jobs 2`` on the two, load average 25 to 28). Their time in the coverage run was not measured
    * - ``top_release_mix_long``, ``top_release_mix_long_b2s4``, ``top_release_mix_kept_long``, ``top_release_mix_kept_long_b2s4``
      - ``top_release_mix``, ``top_release_mix_b2s4`` and the four kept forms, at the same mix of features
      - The long forms run the same mix of features long enough to pass epoch ends of the allocation engine, where the test checks that the pool is shared out one way to each participant. The short forms in CI end before the first epoch end, so the engine's reallocation under this traffic is checked only in the long forms, and the engine's epochs are checked in CI by ``top_alloc_epochs`` in the coverage run.
