@@ -3020,4 +3020,9 @@ Known weaknesses
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
 * The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
+* A stale B from before a reset that arrived after the last W beat of a first write with the same ID would be taken as that write's answer. The read-back of the line in the reset state tests finds a write that was not performed, but not an early B.
+* The half-burst reset lets W lead AW by up to 20 cycles on the background writes, but the test does not confirm that a W beat without its AW was accepted when ``rst_n`` fell.
+* After the first accesses of a reset the tests compare HIT plus MISS with the model's request count and require at least the model's misses, because the model does not know which requests merged into a fill still in flight. Which requests counted as hits is not checked there.
+* In half of the resets the masters hold their valids and an APB access phase into the first reset cycle, as registered logic on the same synchronous reset does. AXI asks a master to drive its valids low during reset, so this goes beyond the protocol, and it relies on the gating of the readies that the interface specification (section Reset) states.
+* The cover points ``cp_reset_traffic`` and ``cp_reset_first_access`` do not list the reset state tests, whose hits were not counted.
 * ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.

@@ -166,7 +166,7 @@ void ResetRun::dirty_registers() {
   h_.reg_write(SBK_WEIGHT_OFFSET, uint32_t(e.rng()) & 0x00FFFFFFu);
   h_.reg_write(SBK_EPOCH_LEN_OFFSET, 0x00200000u | (uint32_t(e.rng()) & 0xFFFFu));
   h_.reg_write(SBK_ALLOC_POOL_OFFSET, uint32_t(e.rng()) & 0xFFFFu);
-  h_.reg_write(SBK_ALLOC_PIN_OFFSET, uint32_t(e.rng()) & 0xFFFFu | 1u);
+  h_.reg_write(SBK_ALLOC_PIN_OFFSET, (uint32_t(e.rng()) & 0xFFFFu) | 1u);
   h_.reg_write(SBK_MASK_SHADOW_OFFSET(p), (uint32_t(e.rng()) & ways()) | 1u);
   h_.reg_write(SBK_PART_CFG_OFFSET(p), uint32_t(h_.build.mshrs_per_bank) | (2u << SBK_PART_CFG_MIN_WAYS_SHIFT) |
                                             SBK_PART_CFG_AUTO_MASK);
