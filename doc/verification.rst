@@ -57,6 +57,7 @@ Under concurrent traffic the scoreboard checks data, and responses are checked b
 
 Every run starts from random state, with the seed of the test.
 The harness resets the block, checks that no ready or valid output is high during reset and the sweep, and waits for STATUS.INIT_DONE.
+A test can have the masters and the memory model drive the first cycle of a reset as registered logic on the same synchronous reset would, so that the block sees their valids and an APB access phase in the cycle in which ``rst_n`` falls.
 A cycle watchdog fails the run after 20,000 cycles without a response while transactions are outstanding, and a run that ends with transactions outstanding fails.
 ``top_model`` checks the reference model alone against cases worked out by hand from the specification.
 
@@ -307,6 +308,38 @@ Top level
      - default
      - 18
      - transfers presented from the first cycle after reset on every port, with the first address handshake in the first cycle a ready rises, and an exclusive write after reset failing with OKAY
+   * - ``top_reset_engine_states``
+     - default
+     - 601
+     - Six resets under random traffic on the five ports, one in each of these states: a preload running (fills answered in 150 to 300 cycles), a release running, a maintenance walk by range, maintenance by set and way, a walk by partition, and the scrubber running at SCRUB_INTERVAL 1. The command is either written so that rst_n falls in the cycle in which it takes effect, or left to run for up to 400 cycles and read BUSY just before the reset, and the test fails when the state was not reached. Registers are moved off their reset values before each reset, rst_n stays low for 2 to 12 cycles, and in half of the resets the masters and the memory drive the first reset cycle as registered logic on the same reset would, with their valids and an APB access phase held. From the first cycle after each reset every port presents one access to its own line (whole-line read and write on ports 0 and 1, random bursts within a line on the others, random IDs and partitions). The first address handshake must come in the first cycle that an address ready is high and no later than the cycle after STATUS.INIT_DONE reads 1, the responses must match the reference model on an empty cache and the memory as it stood at the reset, and the downstream traffic up to then must be exactly the model's, so no fill or write-back from before the reset appears. Every register of the map must then read its reset value for the build (interface specification, sections Register map and Reset), with OCC and WB as in the model and HIT plus MISS equal to the model's request count with at least its misses, because a request merged into a pending fill counts as a miss. The interrupt outputs must be low, the lines are read back against the model, and 24 random bursts per port follow under the scoreboard. The harness checks at every reset that the readies, valids, ``pready`` and interrupts are 0 from the first reset cycle and that no R or B arrives for an ID with nothing outstanding
+   * - ``top_reset_port_states``
+     - default
+     - 602
+     - the checks of ``top_reset_engine_states`` after resets with every eviction buffer entry holding a write-back that waits for its B (answered in 1,500 to 2,500 cycles), with at least 12 fills outstanding (answered in 1,000 to 1,500 cycles), with an exclusive reservation held on every port, and with write bursts half accepted (AW taken and no W beat on ports 0, 2 and 4, one to three of four W beats taken on ports 1 and 3, and W free to lead AW by 20 cycles on the other bursts). After the reservations the same port and ID write the same bytes exclusively from the first cycle after the reset, which must fail with OKAY and change nothing. After the half bursts ports 1 to 4 write other lines with the same ID, whose data are read back
+   * - ``top_reset_register_states``
+     - default
+     - 603
+     - the checks of ``top_reset_engine_states`` after resets with a COMMIT pending (new shadow masks, COMMIT written so that rst_n falls in the cycle in which it takes effect or in its access phase), with the error log captured and interrupts pending (fill errors injected, IRQ_ENABLE all set, ``irq_err`` high and ERR_INFO.VALID read 1), with an APB write taking effect in the first reset cycle, and with an APB write in its access phase in the first reset cycle, which must not complete. The write is chosen at random among IRQ_ENABLE, CTRL, WEIGHT, SCRUB_INTERVAL, MASK_SHADOW, PART_CFG, UMON_BIND, MAINT_START_HI, COMMIT, LOCK_CMD, MAINT_CMD, CNT_CLEAR and ERR_CLEAR
+   * - ``top_reset_engine_states_b2s4``, ``top_reset_port_states_b2s4``, ``top_reset_register_states_b2s4``
+     - b2s4
+     - 604, 605, 606
+     - ``top_reset_engine_states``, ``top_reset_port_states`` and ``top_reset_register_states``
+   * - ``top_reset_one_cycle_engines_b2s4``
+     - b2s4
+     - 607
+     - the states of ``top_reset_engine_states`` with rst_n low for a single cycle, which the specification allows, with the same checks. Known to fail (see `Known failures`_)
+   * - ``top_reset_one_cycle_ports_b2s4``
+     - b2s4
+     - 608
+     - the states of ``top_reset_port_states`` and ``top_reset_register_states`` with rst_n low for a single cycle
+   * - ``top_reset_epoch``
+     - default
+     - 609
+     - Three resets, each at the first epoch end after the previous reset, with EPOCH_LEN 0, CTRL.AUTO_ALLOC_EN set and slots 0 and 1 bound to participating partitions 0 and 1: within two cycles of the epoch end, in the allocation engine's work, after the first, second or third STATUS read from the epoch end that gives ALLOC_BUSY 1, and in the cycle in which ``irq_epoch`` rises after the engine's commit. IRQ_STATUS.EPOCH and ALLOC_BUSY must read 0 24 cycles before each epoch end, counted from the last INIT_DONE, and the checks of ``top_reset_engine_states`` follow each reset. A long form (see `Long forms`_)
+   * - ``top_reset_epoch_b2s4``
+     - b2s4
+     - 610
+     - ``top_reset_epoch``, a long form
    * - ``top_perf_hit_latency``
      - default
      - 19
@@ -1473,6 +1506,9 @@ The release stress long forms were written as long forms and were never part of 
    * - ``top_alloc_epochs_b2s4``
      - ``top_alloc_epochs`` at the default and min builds in the coverage run, ``alloc_engine_w4`` (4 ways, 8 partitions)
      - At 4 ways the pin and the minima leave one pool way to the search in epochs 0 to 4, so those five epochs give the same masks (see `Known weaknesses`_). The last epoch hands out a pool of 4 ways, and the search at 4 ways is checked against the reference model's allocation by ``alloc_engine_w4`` over 3,000 random snapshots.
+   * - ``top_reset_epoch``, ``top_reset_epoch_b2s4``
+     - ``top_reset_epoch`` in the coverage run of the default build, and the other reset tests in ``make test``
+     - Each run waits for three epoch ends of 65,536 cycles. The resets in the allocation engine's work and at its commit are made only by these tests, so at the b2s4 build they run only in ``make test-long``. In the simulator ``top_reset_epoch`` took 556 s of CPU and ``top_reset_epoch_b2s4`` 344 s (``python3 dv/run_tests.py --jobs 2`` on the two, load average 25 to 28). Their time in the coverage run was not measured
    * - ``top_release_mix_long``, ``top_release_mix_kept_long``
      - the same tests in the coverage run of the default build
      - As above. The long forms run the same mix of features long enough to pass epoch ends of the allocation engine, where the test checks that the pool is shared out one way to each participant.
@@ -2978,7 +3014,13 @@ The same testbench passes on the RTL of that build, which checks the testbench i
 Known failures
 --------------
 
-No test is known to fail.
+``top_reset_one_cycle_engines_b2s4`` fails at its first reset, which holds ``rst_n`` low for a single cycle while a preload runs (seed 607, cycle 628).
+In the next cycle the lock engine's bound checker reports that BUSY fell without a completion (``busy_falls_on_completion``), and the run ends there.
+The interface specification (section Reset) sets no shortest reset, and the same states pass with ``rst_n`` low for 2 to 12 cycles in ``top_reset_engine_states`` and its b2s4 form, so either the checker must accept a reset of one cycle or the specification must state a longer one.
+The maintenance engine's instance of the same checker failed in the same way at the default build, at a reset of one cycle during a walk by partition (an earlier form of ``top_reset_engine_states`` that drew reset lengths from 1 to 12 cycles, seed 601).
+A copy of the harness built without the bound checkers ran all six resets of one cycle of the b2s4 test with every check of the test passing, so the engines themselves return to their reset state.
+The test is listed in ``dv/known_issues.txt``.
+
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
@@ -3018,5 +3060,10 @@ Known weaknesses
 * In ``top_alloc_epochs_b2s4`` the pin and the minima leave one pool way to the search in epochs 0 to 4, so those epochs give the same masks and only the last epoch hands out more than one way. The search at 4 ways is exercised by ``alloc_engine_w4``.
 * The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
+* A stale B from before a reset that arrived after the last W beat of a first write with the same ID would be taken as that write's answer. The read-back of the line in the reset state tests finds a write that was not performed, but not an early B.
+* The half-burst reset lets W lead AW by up to 20 cycles on the background writes, but the test does not confirm that a W beat without its AW was accepted when ``rst_n`` fell.
+* After the first accesses of a reset the tests compare HIT plus MISS with the model's request count and require at least the model's misses, because the model does not know which requests merged into a fill still in flight. Which requests counted as hits is not checked there.
+* In half of the resets the masters hold their valids and an APB access phase into the first reset cycle, as registered logic on the same synchronous reset does. AXI asks a master to drive its valids low during reset, so this goes beyond the protocol, and it relies on the gating of the readies that the interface specification (section Reset) states.
+* The cover points ``cp_reset_traffic`` and ``cp_reset_first_access`` do not list the reset state tests, whose hits were not counted.
 * ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
 * ``top_release_mix`` and its forms keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes, so that the scoreboard stays exact. Write-back errors of dirty victims under traffic are therefore not exercised, and the error counts are checked only as nonzero. The short forms end before the first epoch end of the allocation engine (see `Long forms`_).
