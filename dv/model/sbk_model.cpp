@@ -577,8 +577,8 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   const auto merged =
       std::find_if(pending_.begin(), pending_.end(), [&](const PendingInstall& p) { return p.line == req.line; });
   // while installs are held, a request to a pending line merges into its miss entry, except a
-  // write behind a read, which waits for the install
-  if (merged != pending_.end() && hold_ && !req.exclusive && !(req.write && merged->has_read)) {
+  // write behind a read, which waits for the install, and an exclusive write
+  if (merged != pending_.end() && hold_ && !(req.write && (req.exclusive || merged->has_read))) {
     count_request(req.partition, req.line, false);
     LookupEvent ev{req.port, req.partition, bank_of(req.line), set_of(req.line), req.line, req.write, -1};
     for (ModelListener* l : listeners_) l->on_lookup(ev);
@@ -595,6 +595,10 @@ LineResult CacheModel::access_line(const LineRequest& req) {
     } else {
       merged->has_read = true;
       res.poison = merged->poison;
+      if (req.exclusive) {
+        monitor_.set(req.port, req.id, req.line);
+        res.resp = kExOkay;
+      }
     }
     res.data = merged->data;
     return res;
