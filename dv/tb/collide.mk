@@ -13,3 +13,6 @@ TB_TESTS += \
   top_collide_correction_write_b2s4:b2s4:608:top_collide_correction_write \
   top_collide_fill_error_merge:default:609 \
   top_collide_fill_error_merge_b2s4:b2s4:610:top_collide_fill_error_merge
+TB_TESTS += \
+  top_collide_invalidate_write:default:611 \
+  top_collide_invalidate_write_b2s4:b2s4:612:top_collide_invalidate_write

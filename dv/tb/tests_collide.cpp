@@ -392,7 +392,8 @@ void correction_write(Harness& h) {
               "scrubber stopping");
   replay(h, writes);
   for (const TxnPtr& w : writes)
-    if (w->bresp != kOkay) h.env.fail("scrub: write to line %llx BRESP %d", (unsigned long long)line_of(w->burst.addr), w->bresp);
+    if (w->bresp != kOkay)
+      h.env.fail("scrub: write to line %llx BRESP %d", (unsigned long long)line_of(w->burst.addr), w->bresp);
   for (const Target& g : targets) h.model->log_event(CacheModel::kErrCorrData, g.line, g.bank, g.set, g.way);
   settle_and_compare(h, mark, "writes during the patrol");
   h.check_error_log("writes during the patrol");
@@ -554,6 +555,113 @@ void fill_error_merge(Harness& h) {
   printf("preloads behind a failing fill: %d fetched the line, %d failed\n", preload_fetched, preload_failed);
 }
 
+// whether the downstream traffic since mark is exactly the given operations, without a failure; a
+// fill of forwarded may be missing, because a miss behind a full write-back of its line can take
+// the line from the eviction buffer
+bool traffic_is(const Harness& h, size_t mark, const std::vector<DownOp>& ops, uint64_t forwarded = ~0ull) {
+  std::vector<uint64_t> fills_want, fills_seen;
+  std::vector<std::pair<uint64_t, uint64_t>> writes_want, writes_seen;
+  std::vector<LineData> data_want, data_seen;
+  for (const DownOp& d : ops) {
+    if (d.kind == DownOp::kFill) {
+      fills_want.push_back(d.line);
+    } else {
+      writes_want.push_back({d.line, d.strobe});
+      data_want.push_back(d.data);
+    }
+  }
+  for (size_t i = mark; i < h.mem->log.size(); i++) {
+    const DownEvent& e = h.mem->log[i];
+    if (e.kind == DownEvent::kRead) {
+      fills_seen.push_back(e.line);
+    } else {
+      writes_seen.push_back({e.line, e.strobe});
+      data_seen.push_back(e.data);
+    }
+  }
+  const bool seen_forward = std::find(fills_seen.begin(), fills_seen.end(), forwarded) == fills_seen.end();
+  const auto wanted = std::find(fills_want.begin(), fills_want.end(), forwarded);
+  if (seen_forward && wanted != fills_want.end()) fills_want.erase(wanted);
+  std::sort(fills_want.begin(), fills_want.end());
+  std::sort(fills_seen.begin(), fills_seen.end());
+  if (fills_want != fills_seen || writes_want != writes_seen) return false;
+  for (size_t i = 0; i < data_want.size(); i++)
+    for (int b = 0; b < 64; b++)
+      if (((writes_want[i].second >> b) & 1) && data_want[i][size_t(b)] != data_seen[i][size_t(b)]) return false;
+  return true;
+}
+
+// INVALIDATE and CLEAN_INVALIDATE of a dirty line, by range or by set and way, while a port writes
+// part of the line 0 to 15 cycles after the command starts to be written. The write is performed
+// before the invalidation (its bytes dropped, or written back with the line) or after it (a miss of
+// its own), and the downstream traffic must be exactly that of one of the two orders in the model.
+// The line read back afterwards and a clean's data in memory at DONE must then follow that order.
+void invalidate_write(Harness& h) {
+  h.mem->knobs.overtake = true;
+  // dropped bytes are checked against the model in model order
+  h.check_data = false;
+  const int banks = h.build.num_banks;
+  int write_first = 0, write_after = 0;
+  for (int round = 0; round < 16 && !h.hung(); round++) {
+    const int bank = round % banks;
+    const uint64_t x = h.line_in(bank, 230 + round, 0x900 + uint64_t(round));
+    h.exact_line_write(0, 1, 0, x, ~0ull);
+    const int op = round & 1 ? kInvalidate : kCleanInvalidate;
+    const bool by_set_way = round % 4 >= 2;
+    const int set = h.model->set_of(x), way = h.model->find_way(x);
+    if (!h.quiesce()) return;
+    h.model->take_down_ops();
+    const size_t mark = h.mem->log.size();
+    TxnPtr wr = line_write(h, 2, 3, 0, x, 0x0000FFFF00FF0000ull << (round % 8));
+    wr->not_before = h.env.cycle + 2 + uint64_t(round);
+    h.issue(wr);
+    if (by_set_way)
+      h.start_maint(op, kSetWay, Harness::maint_target(0, bank, set, way));
+    else
+      h.start_maint(op, kRange, 0, byte_addr(x), line_end(x));
+    if (!h.wait_done(SBK_MAINT_STATUS_OFFSET, 20000, "invalidation under a write")) return;
+    const LineData at_done = h.mem->image.line(x);
+    if (!wait_for(h, wr, "write around the invalidation")) return;
+    if (!h.quiesce()) return;
+    char what[128];
+    snprintf(what, sizeof what, "round %d: op %d by %s with a write %d cycles behind the command", round, op,
+             by_set_way ? "set and way" : "range", round);
+    if (wr->bresp != kOkay) h.env.fail("%s: BRESP %d, expected OKAY", what, wr->bresp);
+    const auto maint = [&](CacheModel& m) {
+      if (by_set_way)
+        m.maint_set_way(CacheModel::MaintOp(op), bank, set, way);
+      else
+        m.maint_range(CacheModel::MaintOp(op), byte_addr(x), line_end(x));
+    };
+    CacheModel first = *h.model, after = *h.model;
+    perform(first, wr);
+    maint(first);
+    maint(after);
+    perform(after, wr);
+    const std::vector<DownOp> ops_first = first.take_down_ops(), ops_after = after.take_down_ops();
+    const bool is_first = traffic_is(h, mark, ops_first);
+    const bool is_after = traffic_is(h, mark, ops_after, op == kCleanInvalidate ? x : ~0ull);
+    if (!is_first && !is_after) {
+      h.env.fail("%s: downstream traffic of neither order (%d fills, %d writes)", what, fills_of(h, mark, x),
+                 writes_of(h, mark, x));
+      h.compare_ops(mark, ops_first, what);
+      return;
+    }
+    *h.model = is_first ? first : after;
+    (is_first ? write_first : write_after)++;
+    for (const DownOp& d : is_first ? ops_first : ops_after)
+      if (d.kind == DownOp::kWriteBack && d.line == x)
+        for (int b = 0; b < 64; b++)
+          if (((d.strobe >> b) & 1) && at_done[size_t(b)] != d.data[size_t(b)]) {
+            h.env.fail("%s: cleaned line not in memory when DONE was read", what);
+            break;
+          }
+    h.exact_line_read(3, 4, 0, x);
+  }
+  printf("writes around the invalidation: %d performed before it, %d after it\n", write_first, write_after);
+  h.check_counters("invalidations under writes");
+}
+
 }  // namespace
 
 SBK_TEST("top_collide_exclusive", exclusive_race);
@@ -561,5 +669,6 @@ SBK_TEST("top_collide_maint_miss", maint_miss);
 SBK_TEST("top_collide_relocate_write", relocate_write);
 SBK_TEST("top_collide_correction_write", correction_write);
 SBK_TEST("top_collide_fill_error_merge", fill_error_merge);
+SBK_TEST("top_collide_invalidate_write", invalidate_write);
 
 }  // namespace sbk
