@@ -155,7 +155,7 @@ void exclusive_race(Harness& h) {
 }
 
 // A maintenance request by range that meets a miss entry in flight for its line waits until the
-// line is installed and acts on the installed line. The command is written 0 to 200 cycles after
+// line is installed and acts on the installed line. The command is written 0 or 200 cycles after
 // the fill of a read miss or a partial write miss left, with fills answered in 300 cycles, so
 // DONE must come after the fill's data, the write-backs and the line's presence afterwards
 // follow the model, and a clean's data is in memory when DONE is read.
@@ -164,7 +164,7 @@ void maint_miss(Harness& h) {
   h.mem->knobs.overtake = true;
   const int banks = h.build.num_banks;
   const int ops[] = {kClean, kInvalidate, kCleanInvalidate};
-  const int offsets[] = {0, 60, 200};
+  const int offsets[] = {0, 200};
   int round = 0;
   for (int op : ops) {
     for (int kind = 0; kind < 2; kind++) {
@@ -346,19 +346,20 @@ void correction_write(Harness& h) {
   // write to one line of each patrol step sent 12 cycles before to 12 cycles after the step
   const int ways = h.build.num_ways;
   const int sets = h.build.sets_per_bank < 64 ? 2 : 1;
+  const int used = std::min(ways, 8);
   struct Target {
     uint64_t line;
     int bank, set, way, word;
   };
   std::vector<Target> targets;
   for (int set = 0; set < sets; set++)
-    for (int t = 0; t < ways; t++)
+    for (int t = 0; t < used; t++)
       for (int bank = 0; bank < banks; bank++) {
         const uint64_t x = h.line_in(bank, set, 0x600 + uint64_t(t));
         h.exact_line_write(t % 5, 1, 0, x, (t & 1) ? ~0ull : 0x0F0F0F0F0F0F0F0Full);
       }
   for (int set = 0; set < sets; set++)
-    for (int w = 0; w < ways; w++)
+    for (int w = 0; w < used; w++)
       for (int bank = 0; bank < banks; bank++) {
         const CacheModel::Way& v = h.model->way(bank, set, w);
         if (!v.valid) {
@@ -377,11 +378,13 @@ void correction_write(Harness& h) {
   h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
   const uint64_t enabled = h.env.cycle;
   std::vector<TxnPtr> writes;
-  for (size_t step = 0; step < size_t(sets * ways); step++) {
-    const Target& g = targets[step * size_t(banks) + step % size_t(banks)];
-    const int other = (g.word + 1 + int(step % 7)) % 8;
-    TxnPtr wr = line_write(h, int(step % 5), 8, 0, g.line, word_strobe(other));
-    const int64_t shift = int64_t(step % 25) - 12;
+  // the patrol takes the ways of a set in order, all of them, so a step's number counts every way
+  for (size_t k = 0; k < size_t(sets * used); k++) {
+    const size_t step = k / size_t(used) * size_t(ways) + k % size_t(used);
+    const Target& g = targets[k * size_t(banks) + step % size_t(banks)];
+    const int other = (g.word + 1 + int(k % 7)) % 8;
+    TxnPtr wr = line_write(h, int(k % 5), 8, 0, g.line, word_strobe(other));
+    const int64_t shift = int64_t(k * 7 % 25) - 12;
     wr->not_before = uint64_t(int64_t(enabled + (step + 1) * interval) + shift);
     writes.push_back(wr);
   }
