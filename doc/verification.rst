@@ -48,7 +48,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - ``harness.cpp``
      - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_collide.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
@@ -920,6 +920,192 @@ These tests reach cover points that no other harness test reached.
      - default
      - 80
      - WEIGHT read back after writing every field as 0 and then as 15, and under each setting random traffic on five ports with long bursts and cleans over 1,024-line ranges, checked by the scoreboard, with every line read back at the end
+
+Meetings on one line at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the order of two requests is free, these tests tell the order from what the ports or the memory show and take the expected values of that order from the reference model.
+Each sweeps the distance between the requests, and none confirms which cycle of the bank the second request reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_collide_exclusive``
+     - default
+     - 601
+     - An exclusive read of port 1 and a normal write of port 2 to the same 16 bytes, sent 0 to 3 cycles apart in either order, on a resident line and on an absent one. The read's data must be the line before or after the write, and the model, given that order, predicts the exclusive write that follows: EXOKAY when the write came first, OKAY and no change when it came between the pair. Then the exclusive write races a normal write of half its bytes and the next 8, and its BRESP gives the order in which the line read back must hold them. On an absent line the later request merges into the earlier one's miss, and the counters are compared with the model at the end
+   * - ``top_collide_exclusive_b2s4``
+     - b2s4
+     - 602
+     - ``top_collide_exclusive``
+   * - ``top_collide_maint_miss``
+     - default
+     - 603
+     - CLEAN, INVALIDATE and CLEAN_INVALIDATE by range written 0 and 200 cycles after the fill of a read miss or of a partial write miss of the same line left, with fills answered in 300 cycles. DONE must not be read before the fill's data can have arrived, the write-backs must be those of the installed line (the merged write's bytes included), a clean's data must be in memory when DONE is read, and a read afterwards must hit after CLEAN and miss after the others
+   * - ``top_collide_maint_miss_b2s4``
+     - b2s4
+     - 604
+     - ``top_collide_maint_miss``
+   * - ``top_collide_relocate_write``
+     - default
+     - 605
+     - a partial port write of a line held dirty or clean in partition 1's ways, sent from 6 cycles before to 18 cycles after the LOCK_CMD write of a PRELOAD by partition 0 that relocates it, with a clean or dirty victim. Both orders end in the same state, which the model gives: BRESP OKAY, the line locked, owned by partition 0, dirty and in its ways, LOCK_FAIL_CNT 0, no fill, the victim's write-back, the line read back, and the write-back of a clean afterwards
+   * - ``top_collide_relocate_write_b2s4``
+     - b2s4
+     - 606
+     - ``top_collide_relocate_write``, with a RELEASE after each line so that the few sets keep an unlocked way
+   * - ``top_collide_correction_write``
+     - default
+     - 607
+     - A single error in one data word of a resident line, found by a read, and a write of another whole word of the line sent 0 to 8 cycles after the read. The stored row must then be the codeword of the model's line, the read must return one state of the line, a read and a clean afterwards follow the model, and ERR_INFO and ERR_CORR_CNT must give exactly one correctable data error at the line's way. Then the first 8 ways of set 0 of every bank (all ways of the first two sets at the b2s4 build) hold a line with a single error each, the scrubber is enabled at an interval of 64 cycles, and at each of those patrol steps the line of one bank is written from 12 cycles before to 12 cycles after the step's expected cycle. Every row must be a codeword of the model's line afterwards, the error log must count one event per planted error with the first in patrol order captured, and the written lines are read back
+   * - ``top_collide_correction_write_b2s4``
+     - b2s4
+     - 608
+     - ``top_collide_correction_write``
+   * - ``top_collide_fill_error_merge``
+     - default
+     - 609
+     - A partial write miss whose fill is answered SLVERR or DECERR, with a write and then a read of other ports merged into its miss. All three must answer SLVERR, with one fill, no downstream write, one DN_FILL_ERR in the log, nothing installed and memory unchanged. A write that waits behind a failing read miss must be performed afterwards as a miss of its own (OKAY, a second fill, the line installed with its bytes). A CLEAN_INVALIDATE by range or a PRELOAD that meets a failing read miss must complete, the maintenance leaving the line absent, and the preload either fetching the line itself (LOCK_FAIL_CNT 0, two fills) or failing (LOCK_FAIL_CNT 1, one fill), which the test reports
+   * - ``top_collide_fill_error_merge_b2s4``
+     - b2s4
+     - 610
+     - ``top_collide_fill_error_merge``
+   * - ``top_collide_invalidate_write``
+     - default
+     - 611
+     - INVALIDATE and CLEAN_INVALIDATE of a dirty line, by range and by set and way, while a partial port write of the line is sent 0 to 15 cycles after the command starts. The downstream traffic must be exactly that of one order in the model (the write's bytes dropped or written back with the line, or the write a miss of its own after the invalidation), and the line read back, the counters and a clean's data in memory at DONE must follow that order
+   * - ``top_collide_invalidate_write_b2s4``
+     - b2s4
+     - 612
+     - ``top_collide_invalidate_write``
+
+The table below lists the places where the interface specification lets requests meet on one line or resource, and the tests that create each meeting.
+A test is named where its code was read and found to send the requests within the window where they meet and to check the outcome that the specification gives, against the reference model or the specification itself.
+Unit tests are named only where no top-level test creates the meeting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Meeting
+     - Interface specification
+     - Tests
+   * - two ports on one line, reads never a mix of two states
+     - Ordering and outcome
+     - ``top_line_atomic``, ``top_line_atomic_b2s4`` (at least 500 reads with writes in play), ``top_partial_write_pairs`` (stores 0 to 6 cycles apart), ``top_dr3_store_then_fill_one_way``
+   * - one port, two requests to one bank, around a reject
+     - Ordering and outcome
+     - ``top_model_cex_14``, ``top_model_cex_14_m4``, ``top_model_cex_21``
+   * - another port's write between two line requests of one burst
+     - Ordering and outcome
+     - allowed, not required: the scoreboard checks each line request of a burst on its own in the random tests, and no test asserts that such a write fell between them
+   * - a write behind a read of its line in flight
+     - Ordering and outcome, Lookup and allocation
+     - ``top_model_cex_11``, ``top_poison_merge``, ``top_collide_exclusive`` (absent line)
+   * - a request and a fill in flight for its line
+     - Ordering and outcome
+     - ``top_dr1_two_reads_same_line``, ``top_model_cex_15``, ``top_dr4_target_overflow``, ``top_model_cex_6``, ``top_model_cex_18``, ``top_model_cex_19``, ``top_fill_same_set``
+   * - a request and an eviction of its line
+     - Ordering and outcome, Order of fills and write-backs
+     - ``top_dr2_read_behind_eviction``, ``top_model_cex_5``, ``top_model_cex_2``, ``top_model_cex_9``, ``top_model_cex_16``
+   * - a fill behind a write-back or bypass write of its line
+     - Order of fills and write-backs
+     - ``top_dr12_bypass_write_after_victim``, ``top_model_cex_4``, ``top_model_cex_8``, ``top_model_cex_12``, ``top_model_cex_13``
+   * - maintenance of a present line under port reads
+     - Ordering and outcome, Maintenance
+     - ``top_maint_traffic``, ``top_maint_set_way_traffic`` and its builds
+   * - maintenance by range and a miss in flight for its line
+     - Ordering and outcome, Maintenance
+     - ``top_collide_maint_miss``, ``top_collide_maint_miss_b2s4``
+   * - INVALIDATE or CLEAN_INVALIDATE and a port write of the line
+     - Ordering and outcome, Maintenance
+     - ``top_collide_invalidate_write``, ``top_collide_invalidate_write_b2s4``
+   * - two exclusive pairs on one line
+     - Ordering and outcome, Exclusive accesses
+     - ``top_exclusive`` (exclusive writes 2 to 4 cycles apart, exactly one EXOKAY)
+   * - an exclusive pair and a normal write of another port
+     - Exclusive accesses
+     - ``top_exclusive`` (in model order), ``top_collide_exclusive``, ``top_collide_exclusive_b2s4``
+   * - exclusive accesses performed in several banks in one cycle
+     - Exclusive accesses
+     - ``frontend_xmon``, ``frontend_xmon_two_banks`` (unit); no top-level test places them in one cycle
+   * - an exclusive write after eviction or maintenance of its line, and one that becomes a bypass write
+     - Exclusive accesses
+     - ``top_exclusive``, ``top_maint_exclusive``, ``top_release_exclusive_bypass``
+   * - a preload and a miss in flight for its line, in both orders
+     - Ordering and outcome, Lock and preload
+     - ``top_lock_preload_vs_miss``, ``top_model_cex_10``
+   * - a relocating preload and a port read or write of the line
+     - Lock and preload
+     - ``top_lock_relocate`` (reads), ``top_collide_relocate_write``, ``top_collide_relocate_write_b2s4`` (writes)
+   * - a miss and a locked line
+     - Ordering and outcome
+     - ``top_lock_all_ways``
+   * - a release sweep and misses to the same sets
+     - Ordering and outcome
+     - ``top_lock_release_race`` (the meeting is not confirmed, see `Known weaknesses`_)
+   * - SUSPEND and a running preload or release, and a PRELOAD written while busy
+     - Lock and preload
+     - ``top_lock_suspend``, ``top_lock_suspend_walk`` and its builds
+   * - MAINT_CMD written while a command runs
+     - Maintenance
+     - ``engine_maint_ignore`` (unit); no top-level test
+   * - a mask commit and a fill in flight
+     - Ordering and outcome, Way masks
+     - ``top_mask_commit``, ``top_alloc_commit_fill``, ``top_alloc_commit_fill_min``
+   * - a software commit and an allocation engine commit in one cycle
+     - Way masks
+     - ``regs_commit_race`` (unit); at the top level ``top_alloc_commit_fill`` makes both commits, not in one cycle
+   * - a mask commit during a partition maintenance or a preload
+     - Maintenance, Lock and preload
+     - ``top_maint_partition_mask``; ``top_mask_storm`` (preloads, checked only by the scoreboard and DONE)
+   * - a failing fill and the requests merged into its miss
+     - Responses and their causes
+     - ``top_collide_fill_error_merge``, ``top_collide_fill_error_merge_b2s4``; ``top_random`` allows SLVERR there but checks no merge
+   * - a poison table mark and the writes merged into the fill
+     - Poison table
+     - ``top_poison_merge``, ``top_poison_merge_min``, ``top_poison_direct_bypass``
+   * - an uncorrectable tag entry met by a read, a write or a fill pass
+     - Tag errors
+     - ``top_ecc_tag``, ``top_dr6_tag_flip_fills_pending``, ``top_release_occ_after_tag_error_b2s4``
+   * - a correction pass and a port write of the line
+     - Data errors and poison, Ordering and outcome
+     - ``top_collide_correction_write``, ``top_collide_correction_write_b2s4``
+   * - a scrub request and a port write of its line
+     - Scrubbing
+     - ``top_collide_correction_write``, ``top_collide_correction_write_b2s4``; ``top_scrub_traffic`` keeps its errors in untouched lines
+   * - error events and ERR_CLEAR, or RW1C clears, in one cycle
+     - Error log, Access rules
+     - ``regs_error_log``, ``regs_status`` (unit)
+   * - CNT_CLEAR and counter events
+     - Ownership and counters
+     - ``regs_counters`` (unit)
+   * - an epoch end, a UMON_BIND write or an EPOCH_LEN write and monitor events
+     - Counters and epochs
+     - ``top_umon_counters`` (a rebind and a length below the running count), ``umon_ctr_random``, ``umon_ctr_epoch`` (events in the cycle of an epoch end and of a bind write)
+   * - reset and traffic or engines in flight
+     - Reset
+     - ``top_reset_traffic``, ``top_reset_access``, ``top_reset_engines``
+   * - a write that waits behind a read whose fill fails
+     - not stated: the write waits for an install that never comes
+     - ``top_collide_fill_error_merge``, which requires the write to be performed afterwards as a miss of its own
+   * - maintenance or a preload waiting for a miss whose fill fails
+     - not stated, for the same reason
+     - ``top_collide_fill_error_merge``, which requires completion and accepts a preload that fetches the line or fails
+   * - LOCK_START, LOCK_END, MAINT_START or MAINT_END written while a command runs
+     - not stated: whether the engine takes them at the start of the command
+     - none
+   * - SCRUB_INTERVAL written while the scrubber runs
+     - not stated
+     - none
+   * - a preload and maintenance of one line at once
+     - follows from the serialization point, with the lock, maintenance and scrub engines sharing the engine input of a bank
+     - ``top_engine_random`` mixes them under the scoreboard, which does not see lock state; no test checks the outcome
 
 Bank
 ~~~~
@@ -2957,10 +3143,10 @@ Not run yet
      - The ``data`` proof tracks word 0 of one row, stops at a relocation into the row and ends at depth 9 (see Formal proofs).
    * - a proof of the whole progress bound, and of a bank answering each accepted request exactly once
      - The progress bound is proved only in parts (``port.progress``, ``fair.alloc``, ``fair.eb``, ``fair.arb``), and that a bank answers every accepted request is not proved (see Formal proofs, section Not proved).
-   * - top-level write during a data correction pass
-     - No top-level test places a write in the cycles of a data correction pass. ``bank_ecc_data`` places one but does not check the overlap.
+   * - top-level write confirmed inside a data correction pass
+     - ``top_collide_correction_write`` sends writes 0 to 8 cycles behind the read that finds the error, and around the scrubber's steps, but does not confirm that one of them fell in the cycles of the pass. ``bank_ecc_data`` places one but does not check the overlap.
    * - top level at two banks
-     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random`` and ``top_fill_same_set`` run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
+     - Only ``top_smoke``, ``top_random``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random``, ``top_fill_same_set`` and the six ``top_collide_*`` tests run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
 
@@ -2979,3 +3165,6 @@ Known weaknesses
 * The reference model installs the misses of a burst that need a fill after the burst's last line request, as the fill passes do when every lookup of the burst comes before the first fill returns, and installs a full-line write miss at once. A burst that waits for a fill before its later lookups (more lines than the RRB holds, more misses in a bank than it has MSHRs, or a fill faster than the burst) can install earlier in the block, so in model order ``top_banks_interleave`` cuts its bursts to the number of sets in the block, and ``top_bursts`` runs such a burst at a long fill latency and cuts it to those limits. ``top_fill_same_set`` checks bursts that wait for a fill of their own set, where the test fixes the order of lookups and fill passes and tells the model (a write burst held before its later line, and bursts looked up while another burst's fill is out). Random bursts that wait for a fill of their own set are not checked in model order.
 * ``top_lock_suspend_walk`` takes each bank's share of the walk from the architecture manual, so the specification alone does not fix the prefixes it accepts. Its bound on fills after the SUSPEND allows 16 cycles from lookup to AR, which it does not measure.
 * ``top_maint_set_way_traffic`` gives INVALIDATE by set and way only the ways of lines that the ports do not write, because the dropped data of a line written under traffic is not known.
+* In ``top_collide_correction_write`` every read that found the error was performed ahead of its write (9 of 9 in ``make test-top_collide_correction_write`` and in its b2s4 form), so a write performed between the detection and a read of the line is not reached.
+* In ``top_collide_fill_error_merge`` every preload that met a failing fill fetched the line itself (3 of 3 in ``make test-top_collide_fill_error_merge`` and in its b2s4 form), so the other outcome it accepts, a failed preload, is not reached. Its merged read is sent 40 cycles behind the merged write so that it merges after it, and the test fails rather than adapts if the two merge in the other order.
+* The interface specification does not say whether LOCK_START, LOCK_END, MAINT_START and MAINT_END are taken when a command starts or read while it runs, nor what a new SCRUB_INTERVAL does to a running patrol, and no test writes them while their engine runs.
