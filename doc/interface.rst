@@ -531,6 +531,13 @@ The order of these steps in a bank is the order of the cache for every line, for
        A fill before the release pass sees the lines locked, and a fill after it may evict them.
    * - write-back and a later fill of the same line
      - Memory is read only after every older partial write of the line has its B, so the fill returns the written data (see `Downstream master`_).
+   * - request waiting for a miss whose fill fails
+     - A request that waits for a miss entry instead of merging into it (a write behind a read miss, a maintenance request, a preload) is performed after the entry is freed, and finds the line absent.
+       A write then misses and sends a fill of its own, maintenance of the line has nothing to do, and a preload fetches the line as its own miss.
+       Only the requests merged into the entry are answered SLVERR (see `Responses and their causes`_).
+   * - data correction or scrub pass and a port request
+     - The pass is performed at the serialization point like a line request.
+       It rewrites the line as it stands there, so a write performed before the pass is kept and one performed after it changes the corrected line.
 
 Fairness and progress
 ---------------------
@@ -850,6 +857,7 @@ BUSY falls in the cycle in which DONE rises, 2 cycles after the last line or set
 A command written before INIT_DONE is held with BUSY set and starts when INIT_DONE rises, and every later command until then is ignored.
 
 PRELOAD(q) works on every line from LOCK_START/64 to LOCK_END/64 inclusive (none when the end is below the start), one request per line.
+LOCK_START and LOCK_END are read when a command starts, so a write to them while BUSY is 1 applies to the next command.
 LOCK_FAIL_CNT is cleared when a PRELOAD starts and counts each line that could not be locked (saturating at 0xFFFFFFFF).
 It holds the command's final count from the cycle in which DONE rises.
 For each line:
@@ -915,7 +923,8 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
 
 Range and partition operations run in all banks at once.
 A partition operation visits every way of every set, so it takes ``SETS_PER_BANK`` x ``NUM_WAYS`` engine requests in each bank.
-A range request whose line has a miss entry in flight waits until the line is installed and then acts on it.
+A range request whose line has a miss entry in flight waits until the line is installed and then acts on it, or finds the line absent when the fill fails.
+MAINT_START and MAINT_END are read when a command starts, so a write to them while BUSY is 1 applies to the next command.
 MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE are set when every line has been acted on and every write-back that the command made has its B, so cleaned data is in memory when DONE is seen.
 DONE is cleared when the next command starts.
 
@@ -960,6 +969,7 @@ It corrects what it can, logs what it finds, and invalidates uncorrectable tag e
 STATUS.SCRUB_BUSY rises one cycle after SCRUB_EN and INIT_DONE are both 1 and stays 1 while they are, and it falls after SCRUB_EN is cleared and the last request in flight completes.
 The first request comes one interval after scrubbing is enabled, and the patrol keeps its position while scrubbing is off.
 A bank whose engine input is full delays its scrub requests, and ticks that pass meanwhile are merged, so the patrol slows but skips no way.
+A new SCRUB_INTERVAL takes effect at once: the next request comes when the cycles since the last one reach the new value, or in the next cycle if they already have.
 
 Error log
 ~~~~~~~~~

@@ -3255,4 +3255,4 @@ Known weaknesses
 * ``top_release_mix`` and its forms keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes, so that the scoreboard stays exact. Write-back errors of dirty victims under traffic are therefore not exercised, and the error counts are checked only as nonzero. The short forms end before the first epoch end of the allocation engine (see `Long forms`_).
 * In ``top_collide_correction_write`` every read that found the error was performed ahead of its write (9 of 9 in ``make test-top_collide_correction_write`` and in its b2s4 form), so a write performed between the detection and a read of the line is not reached.
 * In ``top_collide_fill_error_merge`` every preload that met a failing fill fetched the line itself (3 of 3 in ``make test-top_collide_fill_error_merge`` and in its b2s4 form), so the other outcome it accepts, a failed preload, is not reached. Its merged read is sent 40 cycles behind the merged write so that it merges after it, and the test fails rather than adapts if the two merge in the other order.
-* The interface specification does not say whether LOCK_START, LOCK_END, MAINT_START and MAINT_END are taken when a command starts or read while it runs, nor what a new SCRUB_INTERVAL does to a running patrol, and no test writes them while their engine runs.
+* No test writes LOCK_START, LOCK_END, MAINT_START, MAINT_END or SCRUB_INTERVAL while their engine runs, so the rules of the interface specification for such writes (sections Lock and preload, Maintenance and Scrubbing) are not tested.
