@@ -635,10 +635,18 @@ Each counterexample test was run once against a copy of the design that carries 
 kind. These faults are deliberate test bugs. Each is a one-line change listed in ``dv/murphi/cex_faults.csv``
 (old text, new text, file and test), applied only to a copy of ``rtl/`` in the build folder, never to the
 design. ``make model-cex-faults`` applies each row and runs its test, with the bound checkers of the copy,
-and a row is caught when its test fails on a copy that built. The run below is one run of that target.
-On the current sources three rows no longer find their old text on one line: the text of row 3 is on
-two lines of ``sbk_bank_ctl.sv``, and the texts of rows 18 and 20 are gone from ``sbk_bank_pipe.sv``.
-The target reports those rows as not caught until the table follows the RTL.
+and a row is caught when its test fails on a copy that built. A row whose old text is missing, or stands on
+several lines none of which is its given line, is not caught. ``IDS`` selects rows by number, separated by
+spaces (``make model-cex-faults IDS="3 18 20"``).
+
+The table below gives one run of that target over rows 1 to 26 on sources 4232301, two rows at a time, in
+which every row found its old text at its given line. Rows 3, 18 and 20 were moved to the current RTL
+before that run, each to the line that now carries the function of its trace. Row 3 takes the MSHR match
+of the write path in ``sbk_bank_ctl.sv``, whose text also opens the match of the read path, so its line
+number decides. Row 18 drops the tag-write term from the ready of ``sbk_bank_pipe.sv``, which now lists
+the hold terms of C apart. Row 20 turns off the forwarding of the LRU write register into T, which now
+compares with the set register that the tag and LRU writes share. These three rows were also run alone
+before the whole table (``make model-cex-faults IDS="3 18 20"``), with the same results.
 
 .. list-table::
    :header-rows: 1
@@ -657,7 +665,7 @@ The target reports those rows as not caught until the table follows the RTL.
      - assertion ``release_clean`` (entry freed with a claim pending)
    * - ``top_model_cex_3``
      - ``msg_bypass_ignores_mshr``
-     - ``sbk_bank_ctl.sv``: a write with an empty mask merges only when the mask is not empty, and otherwise goes downstream
+     - ``sbk_bank_ctl.sv``: a write that finds its line in an MSHR merges only when its partition's mask is not empty, and otherwise goes downstream
      - assertion ``aw_after_read`` (write of a line while its fill is outstanding)
    * - ``top_model_cex_4``
      - ``msg_reserved_entry_hidden``
@@ -702,7 +710,7 @@ The target reports those rows as not caught until the table follows the RTL.
    * - ``top_model_cex_14``
      - ``msg_younger_not_killed``
      - ``sbk_bank_pipe.sv``: the request in C is not killed by a reject
-     - assertion ``result_needs_flight`` of the port queue
+     - not caught
    * - ``top_model_cex_15``
      - ``pipe_allocation_not_corrected``
      - ``sbk_bank_pipe.sv``: the MSHR lookup of C is not corrected for the allocation at D
@@ -714,7 +722,7 @@ The target reports those rows as not caught until the table follows the RTL.
    * - ``top_model_cex_17``
      - ``pipe_wake_on_release_event``
      - ``sbk_mshr.sv``: the quota wake level is the pulse of a freed entry
-     - the test's cycle watchdog
+     - not caught
    * - ``top_model_cex_18``
      - ``pipe_no_tag_write_bubble``
      - ``sbk_bank_pipe.sv``: a request enters A in the cycle of a tag write
@@ -734,7 +742,7 @@ The target reports those rows as not caught until the table follows the RTL.
    * - ``top_model_cex_22``
      - ``pipe_booked_ram_used``
      - ``sbk_bank_ctl.sv``: D ignores the data RAM bookings
-     - assertion ``data_ram_now_free``
+     - assertions ``data_ram_now_free`` of the bank and ``read_issued`` of the data unit, in the same cycle
    * - ``top_victim_register_rush``
      - ``pipe_victim_register_reservation_ignored``
      - as for ``top_model_cex_1`` (row 25)
@@ -744,10 +752,10 @@ The target reports those rows as not caught until the table follows the RTL.
      - as for ``top_model_cex_16`` (row 26)
      - assertion ``held_set_untouched`` (an operation on a set that a rewrite holds)
 
-Twenty of the 22 tests failed. In 17 of them a bound checker failed first, so those runs do not show
+Eighteen of the 22 tests failed. In 16 of them a bound checker failed first, so those runs do not show
 whether the test's own checks would have failed without the checkers.
 
-Two tests passed with the fault of their trace, and no other fault of that kind was tried on them.
+Four tests passed with the fault of their trace. No other fault of that kind was tried on them.
 
 * ``top_model_cex_1`` works in one bank. A victim register checked for data only is overwritten when a
   second dirty victim is loaded at E before the first is written to the buffer. In one bank two fill passes
@@ -758,12 +766,24 @@ Two tests passed with the fault of their trace, and no other fault of that kind 
   at M in the cycle of the merge's write, so the booking check holds it and the read behind it until the
   merge is written, with or without the set hold. By this reasoning the set hold matters only for a read
   hit or a partial-word write of the set one cycle behind the byte store.
+* ``top_model_cex_14`` failed on assertion ``result_needs_flight`` in the previous run of this target, on
+  earlier sources, and passes now. The cause was not investigated. The same fault was then run once against
+  ``top_model_cex_14_m4`` (row 27), which passed, and ``top_model_cex_21`` (row 28), which failed on
+  assertion ``result_needs_flight`` of the port queue (``make model-cex-faults IDS="27 28"``, on the RTL of
+  sources 4232301). The fault is therefore caught by a test of the harness, but not by the test of its
+  trace.
+* ``top_model_cex_17`` failed by its cycle watchdog in the previous run and passes now. The quota wake now
+  reaches the port queues through a register, and D decides a quota reject on a count in which an entry
+  freed in that cycle is already free. A lone waiter is therefore blocked before the pulse of the next free
+  reaches it, and that pulse wakes it. This reasoning comes from reading the RTL and was not checked by a
+  run. The fault may need a second waiter on the same quota, and no test of the top-level harness is shown
+  to catch it.
 
-Two further rows ran the tests whose stimulus seemed closest against the same faults: ``top_model_cex_7``
-(every bank at once) with the fault of ``top_model_cex_1`` (row 23), and ``top_model_cex_22`` (reads 0 to 6
-cycles after a byte store) with the fault of ``top_model_cex_16`` (row 24). Both passed, so no test of the
-top-level harness is shown to catch either fault, and why ``top_model_cex_22`` misses the second was not
-investigated.
+Two further rows ran the tests whose stimulus seemed closest against the faults of ``top_model_cex_1`` and
+``top_model_cex_16``: ``top_model_cex_7`` (every bank at once) with the first (row 23), which passed, and
+``top_model_cex_22`` (reads 0 to 6 cycles after a byte store) with the second (row 24), which failed on
+assertion ``held_set_untouched`` of the data unit. Row 24 passed in the previous run, and why it fails now
+was not investigated.
 
 Two tests were then written for these faults and run against them (rows 25 and 26).
 ``top_victim_register_rush`` lands full-line write misses with dirty victims in every bank at once, so
