@@ -99,8 +99,10 @@ module sbk_engine_sva
     assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> done_event)
     else $error("done rose without its event");
 
+    // a reset of one cycle clears busy without a completion, and rst_n is high again by the
+    // next sample, so the cycle after a reset is left out
     busy_falls_on_completion :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done_event)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(busy) |-> done_event)
     else $error("busy fell without a completion");
 
     if (!DONE_WHILE_BUSY) begin : g_exclusive
