@@ -243,15 +243,17 @@ module sbk_alloc_sva
   a_irq_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_irq |=> !epoch_irq);
 
+  // A reset of one cycle ends a run with rst_n high again at the next sample, so the edges below
+  // are taken only when the cycle before was out of reset.
   a_run_end_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
       alloc_busy
   ) |-> epoch_irq || $past(
       epoch_irq
   ));
 
   a_run_ends_with_commit_or_error :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
       alloc_busy
   ) |-> committed_q != minima_exceed);
 
@@ -264,12 +266,13 @@ module sbk_alloc_sva
   ) && minima_exceed);
 
   a_give_up_sets_err :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
       alloc_busy
   ) && minima_exceed |-> alloc_err);
 
   a_err_falls_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(alloc_err) |-> $past(alloc_commit));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $fell(alloc_err) |-> $past(alloc_commit));
 
   a_commit_clears_err :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_commit |=> !alloc_err);
