@@ -201,6 +201,8 @@ Every top-level test of the m4, p8, max and b2s4 builds runs in the simulator in
      - the properties of the proof harnesses (see `Formal proofs`_)
 
 The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
+Apart from the checks of reset itself, they are disabled while ``rst_n`` is low.
+The specification allows a reset of a single cycle, after which ``rst_n`` is already high when the reset values are first sampled, so an assertion whose ``$fell`` or ``$past`` would compare those values with the cycle before the reset also requires ``$past(rst_n)``.
 The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
 The tests that CI runs only in the coverage run therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
 
@@ -3014,11 +3016,11 @@ The same testbench passes on the RTL of that build, which checks the testbench i
 Known failures
 --------------
 
-``top_reset_one_cycle_engines_b2s4`` fails at its first reset, which holds ``rst_n`` low for a single cycle while a preload runs (seed 607, cycle 628).
-In the next cycle the lock engine's bound checker reports that BUSY fell without a completion (``busy_falls_on_completion``), and the run ends there.
-The interface specification (section Reset) sets no shortest reset, and the same states pass with ``rst_n`` low for 2 to 12 cycles in ``top_reset_engine_states`` and its b2s4 form, so either the checker must accept a reset of one cycle or the specification must state a longer one.
-The maintenance engine's instance of the same checker failed in the same way at the default build, at a reset of one cycle during a walk by partition (an earlier form of ``top_reset_engine_states`` that drew reset lengths from 1 to 12 cycles, seed 601).
-A copy of the harness built without the bound checkers ran all six resets of one cycle of the b2s4 test with every check of the test passing, so the engines themselves return to their reset state.
+``top_reset_one_cycle_engines_b2s4`` fails in reset round 4 (seed 607, cycle 13548), before its reset.
+The maintenance walk by partition started for that round has already completed when MAINT_STATUS is read just before the reset (0x2, DONE without BUSY).
+The test reads it after a random wait of up to 300 cycles from the command, and at the b2s4 build the walk ended within that wait, so the round's state is not reached.
+The other five rounds hold ``rst_n`` low for a single cycle with the engine busy or its command taken in the reset cycle, and every check of the test passes in them, the bound checkers included.
+A harness built without the bound checkers fails in the same round with the same message.
 The test is listed in ``dv/known_issues.txt``.
 
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
