@@ -329,7 +329,7 @@ Top level
    * - ``top_reset_one_cycle_engines_b2s4``
      - b2s4
      - 607
-     - the states of ``top_reset_engine_states`` with rst_n low for a single cycle, which the specification allows, with the same checks. Known to fail (see `Known failures`_)
+     - the states of ``top_reset_engine_states`` with rst_n low for a single cycle, which the specification allows, with the same checks
    * - ``top_reset_one_cycle_ports_b2s4``
      - b2s4
      - 608
@@ -3202,12 +3202,10 @@ The same testbench passes on the RTL of that build, which checks the testbench i
 Known failures
 --------------
 
-``top_reset_one_cycle_engines_b2s4`` fails in reset round 4 (seed 607, cycle 13548), before its reset.
-The maintenance walk by partition started for that round has already completed when MAINT_STATUS is read just before the reset (0x2, DONE without BUSY).
-The test reads it after a random wait of up to 300 cycles from the command, and at the b2s4 build the walk ended within that wait, so the round's state is not reached.
-The other five rounds hold ``rst_n`` low for a single cycle with the engine busy or its command taken in the reset cycle, and every check of the test passes in them, the bound checkers included.
-A harness built without the bound checkers fails in the same round with the same message.
-The test is listed in ``dv/known_issues.txt``.
+No test of ``make test`` is known to fail.
+``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
+First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
+Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
 
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 

@@ -250,10 +250,13 @@ ResetPoint ResetRun::bring(State s) {
         return engine_command(SBK_MAINT_CMD_OFFSET, op | uint32_t(kSetWay) << SBK_MAINT_CMD_SCOPE_SHIFT | target,
                               SBK_MAINT_STATUS_OFFSET, SBK_MAINT_STATUS_BUSY_MASK, 0);
       }
+      // The walk by partition makes one request per set and way in each bank, so the wait before
+      // the busy read stays within half of that at small builds.
+      const uint64_t walk = uint64_t(h.build.sets_per_bank) * uint64_t(h.build.num_ways);
       return engine_command(SBK_MAINT_CMD_OFFSET,
                             op | uint32_t(kPartition) << SBK_MAINT_CMD_SCOPE_SHIFT |
                                 Harness::maint_target(part, 0, 0, 0),
-                            SBK_MAINT_STATUS_OFFSET, SBK_MAINT_STATUS_BUSY_MASK, 300);
+                            SBK_MAINT_STATUS_OFFSET, SBK_MAINT_STATUS_BUSY_MASK, std::min<uint64_t>(300, walk / 2));
     }
     case State::kScrub: {
       start_background(0.5);
