@@ -226,44 +226,59 @@ The committed sizes must also reach these scenarios, written as cover properties
 Results
 -------
 
-Each row is one run of the checker with two threads, as ``make model`` runs it (``dv/murphi/check.sh``). The
-pipeline rows are from the model as it stands, run with the time limit raised (``MODEL_TIMEOUT=1200``). The
-message rows are from an earlier run of ``make model`` on an idle machine, and the message model has not
-changed since. The pipeline runs shared the machine with other jobs (load average about 12 on 8 cores for the
-committed size), so the CPU time of both threads is given as well. Earlier, at a load average of about 35,
-``make model`` stopped the message model at its 300 s limit, after 2.45 million states.
+``make model`` on the release sources (cbc3a4e) failed. It stopped the committed message model at its 300 s
+limit after about 2.86 million states (the checker's last progress line), with no error, deadlock or
+unreached scenario reported before the stop. The machine was shared with unit layouts and simulations at a
+load average of 17 to 29 on 8 cores. Make ended at that failure, so the wide message model and both pipeline
+models were not run on these sources.
+
+The table gives the last complete runs, each one run of the checker with two threads (``dv/murphi/check.sh``).
+The message rows come from a run of ``make model`` on an idle machine at sources 89dcdae, and the pipeline rows
+from a run at sources 886fec5 with the time limit raised (``MODEL_TIMEOUT=1200``) and a load average of about
+12 on 8 cores, so the CPU time of both threads is given as well. Both model files are unchanged from those
+sources to cbc3a4e.
 
 .. list-table::
    :header-rows: 1
 
    * - Model
      - Size
+     - Sources
      - States
      - Rules fired
      - Time (s)
    * - message
      - committed
+     - cbc3a4e
+     - stopped after about 2,860,000
+     - not reported
+     - 300 (limit)
+   * - message
+     - committed
+     - 89dcdae
      - 3,126,446
      - 11,616,707
      - 92
    * - message
      - wide
+     - 89dcdae
      - 2,141,599
      - 7,408,347
      - 62
    * - pipeline
      - committed
+     - 886fec5
      - 4,108,754
      - 10,524,246
      - 152 wall, 313 CPU
    * - pipeline
      - wide
+     - 886fec5
      - 3,581,502
      - 8,401,235
      - 148 wall, 319 CPU
 
-No error, deadlock or unreached scenario was found in the committed models. Generating and compiling the
-four checkers adds about a minute and a half on an idle machine.
+The complete runs found no error, deadlock or unreached scenario in the committed models.
 
 Rules for the bank
 ------------------
