@@ -601,10 +601,9 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 Area by unit
 ------------
 
-The default build synthesizes at the slow corner to 1,259,877 cells, of which 179,543 are register bits and 335 are macros, in 69.0 mm2 of cell area (``make synth``, sources 145c8d3).
+The default build synthesizes at the slow corner to 1,289,199 cells, of which 179,963 are register bits and 335 are macros, in 69.18 mm2 of cell area, 50.03 mm2 of it in macros and 19.15 mm2 in standard cells (``make synth``, sources cbc3a4e).
 The netlist is flat, so combinational cells carry no unit name and are counted only in total.
-Register bits and macros are counted by unit from the instance names (``make census``).
-The table below was counted on the netlist of sources b7a32e4 (1,230,059 cells, 176,415 register bits, 68.44 mm2), before the wait order and the registered answer of the exclusive monitor were added, and ``make census`` has not been run on a later netlist.
+Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources cbc3a4e), and the rows below add up to the whole of both.
 
 .. list-table::
    :header-rows: 1
@@ -615,23 +614,23 @@ The table below was counted on the netlist of sources b7a32e4 (1,230,059 cells, 
      - Macros
    * - Bank (pipeline, MSHRs, data path, responses)
      - 4
-     - 91,780
-     - 192
-   * - Port front end (write collector, queues, RRB, B and R paths, skids), arbiters and exclusive monitor
-     - 5 ports
-     - 53,288
-     - 80
+     - 94,528
+     - 192 (144 x ``RM_IHPSG13_1P_1024x64``, 40 x ``RM_IHPSG13_1P_256x64``, 8 x ``RM_IHPSG13_2P_256x32``)
+   * - Port front end (write collector, queues, RRB, B and R paths, skids)
+     - 5
+     - 52,305
+     - 80 (``RM_IHPSG13_2P_64x32``, in the RRBs)
    * - Allocation engine
      - 1
      - 8,285
      - 0
    * - Monitor directory slices
      - 4
-     - 7,352
-     - 44
+     - 7,344
+     - 44 (``RM_IHPSG13_2P_64x32``)
    * - Register block, performance counters and mask table
      - 1
-     - 4,004
+     - 3,980
      - 0
    * - Monitor counters
      - 1
@@ -639,18 +638,24 @@ The table below was counted on the netlist of sources b7a32e4 (1,230,059 cells, 
      - 0
    * - Engines and engine queues
      - 1
-     - 3,263
-     - 0
-   * - Downstream master
-     - 1
-     - 2,356
+     - 3,274
      - 0
    * - Eviction buffer
      - 1
-     - 2,376
-     - 19
+     - 3,120
+     - 19 (``RM_IHPSG13_2P_64x32``)
+   * - Downstream master
+     - 1
+     - 2,373
+     - 0
+   * - Bank arbiters, response router and exclusive monitor
+     - 1
+     - 1,043
+     - 0
 
-The largest register arrays are listed below with the reason each stays in flops.
+Of the port front end's bits, the write collectors hold 23,425, the queues 8,980, the RRBs 8,080, the B paths 4,545, the R paths 2,870 and the skids and burst splitter the rest.
+
+The largest register arrays are listed below with the reason each stays in flops, with their sizes from the same census.
 No array above 4,096 bits is read and written as a memory, so none moved to the RAM wrappers.
 
 .. list-table::
