@@ -769,9 +769,9 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The synthesis figures come from sources b2f8d70, the register block's from d6435c9, the front end's from b76bb5c, the port's from a3fb13e, the counter block's from 4cd5b1c and the engines' from 92815fe.
-The eviction buffer's come from its layout on sources f1f287e and the bank's from its layout at 16 ways and 8 sets on sources e694844, both with the forwarded line registered in the buffer and given the split of 0.4 and 0.6.
-The layout reports no crossing for ``req_ready``, whose figure was timed by hand on the finished layout and parasitics of the bank's run on sources e4e75a3 and was not taken again.
+Every figure comes from sources cbc3a4e, the synthesis from the default build and the layout from each unit's run, the bank's at 16 ways and 8 sets.
+The layout reports no crossing for ``req_ready``.
+It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from the release, and was not taken again.
 
 .. list-table::
    :header-rows: 1
@@ -782,64 +782,64 @@ The layout reports no crossing for ``req_ready``, whose figure was timed by hand
      - Layout, driving unit (ns)
      - Layout, receiving unit (ns)
    * - Arbitration
-     - -0.147 (port queue to tag array address)
-     - port 0.394 (``queue_valid``), engines 0.720 (``engine_q_valid``)
-     - front end 0.111 (``queue_valid`` in), 0.728 (``bank_req_valid`` out), bank 0.043 (``req_valid``)
+     - 0.255 (port queue to tag array address)
+     - port 0.306 (``queue_valid``), engines 0.720 (``engine_q_valid``)
+     - front end 0.120 (``queue_valid`` in), 0.763 (``bank_req_valid`` out), bank 0.043 (``req_valid``)
    * - Bank ready
      - no row
-     - bank 0.141 (``req_ready``)
+     - bank not reported (see above)
      - front end not reported
    * - Responses
-     - -2.643 (bank), -2.434 (eviction buffer), both into the port's read return buffer
+     - -2.117 (bank response register into a port's read return buffer), -1.544 (eviction buffer's write-done register into a port's read return buffer)
      - bank 1.078 (``rsp_valid``), eviction buffer 0.514 (``wdone_*``)
-     - front end 0.203 (``bank_rsp_valid`` in), 0.181 (``port_rsp`` out), port 0.457 (``port_rsp``)
+     - front end 0.194 (``bank_rsp_valid`` in), 0.109 (``port_rsp`` out), port 0.275 (``port_rsp``)
    * - Write buffer read
      - no row
-     - port 2.542 (``wbuf_*``)
+     - port 3.847 (``wbuf_*``)
      - bank 3.918 (``wbuf_rd_*``)
    * - Counter read
-     - -0.187 (``paddr`` to ``read_q``, the whole crossing)
-     - registers 0.547 (``umon_read_slot``), 0.860 (``umon_read_data`` back in)
-     - counter block 0.165 (``umon_read_*``)
+     - -0.858 (``paddr`` to ``read_q``, the whole crossing)
+     - registers 0.474 (``umon_read_slot``), 0.778 (``umon_read_data`` back in)
+     - counter block 0.165 (``umon_read_slot`` and ``umon_read_data``), 0.382 (``umon_read_index``)
    * - Wake levels and grant
      - no row
      - bank 0.232 (``stat_wake``), eviction buffer 0.520 (``eb_grant_ready``)
-     - port 0.394 (``wake``), engines 5.141 (``stat_wake``), bank 0.232 (``eb_grant_ready``)
+     - port 0.306 (``wake``), engines 5.141 (``stat_wake``), bank 0.232 (``eb_grant_ready``)
    * - Masks and quotas
      - no row
-     - registers 1.410 (``cfg_mask``), 1.230 (``cfg_quota``)
+     - registers 1.448 (``cfg_mask``), 1.263 (``cfg_quota``)
      - bank 0.067 (``cfg_mask``), 0.148 (``cfg_quota``)
    * - Monitor update
      - no row
      - bank 0.079 (``xmon_commit``), 1.039 (``xmon_hold``)
-     - front end 0.289 (``xmon_commit``, ``xmon_c_*``)
+     - front end 0.192 (``xmon_commit``, ``xmon_c_*``), 3.410 (``xmon_hold``)
    * - Decision result
-     - -0.238 (bank C stage row to a port's queue)
+     - -0.906 (bank reservation record to a port's queue)
      - bank 0.088 (``stat_dres``)
-     - port 1.987 (``dres``), engines 2.318 (``stat_dres``)
+     - port 1.799 (``dres``), engines 2.318 (``stat_dres``)
    * - Victim allocation
-     - -1.362 (bank reservation record to the eviction buffer, any crossing)
+     - -1.860 (bank D stage to the eviction buffer, any crossing)
      - bank 0.067 (``eb_alloc``)
      - eviction buffer 0.338 (``eb_alloc``)
    * - Lookup and claim
-     - -1.362 and 1.436 (each direction between bank and eviction buffer, any crossing)
+     - -1.860 and 1.524 (each direction between bank and eviction buffer, any crossing)
      - bank 0.742 (``eb_lookup`` out), 0.313 (``eb_claim``)
      - eviction buffer 0.473 (``eb_lookup``), 0.470 (``eb_claim``), bank 0.313 (``eb_lookup`` in)
    * - Fill read grant
-     - -1.873 (bank MSHR to the master), 2.469 (master to bank)
+     - -2.036 (bank miss entry to the master), 2.634 (master to bank)
      - bank 0.126 (``fill_ar`` out)
      - eviction buffer 0.853 (``fill_ar`` in), 1.512 (``fill_ar_ready`` out), bank 0.859 (``fill_ar`` in)
    * - Forwarded line
-     - 1.436 (eviction buffer to bank, any crossing)
+     - 1.524 (eviction buffer to bank, any crossing)
      - eviction buffer 2.237 (``eb_fwd``, from its register, at the split of 0.4)
      - bank 1.097 (``eb_fwd``)
    * - Victim data
-     - -1.362 (bank to eviction buffer, any crossing)
+     - -1.860 (bank to eviction buffer, any crossing)
      - bank 1.276 (``eb_data`` out)
      - eviction buffer 0.667 (``eb_data`` in, ``eb_data_ready`` out), bank 2.716 (``eb_data_ready``)
    * - Engine commands and slot clears
-     - 0.242 (APB inputs to the engines and the counter block)
-     - registers 0.673 (``ctl_lock_*``), 0.738 (``ctl_maint_*``), 0.598 (``umon_bind_write``)
+     - 0.788 (APB inputs to the engines and the counter block)
+     - registers 0.676 (``ctl_lock_*``), 0.686 (``ctl_maint_*``), 0.571 (``umon_bind_write``)
      - engines 2.053 (``ctl_lock_*``), 1.375 (``ctl_maint_*``), counter block 1.299 (``umon_bind_write``)
 
 Budgets
