@@ -2660,7 +2660,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table (``make pnr-synth-<unit>``, sources 333fe3a and, for alloc, 48a93bc, and for the bank 1357c60 at its layout build of 16 ways and 8 sets).
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources cbc3a4e (the bank at its layout build of 16 ways and 8 sets).
 
 .. list-table::
    :header-rows: 1
@@ -2723,15 +2723,15 @@ Register bits that synthesis still removes or merges stay in the RTL for the rea
      - ``u_evt.lost``
      - The flag of an error event lost to a full event queue is read by the bound checker only, which asserts that it is never set.
 
-The synthesis of the whole default build (``make synth``, sources 5140937) removes more, because the units' ports are tied or unread there.
-Of those bits, the partition error flags in the read records of the four ports (125 bits) stay for the reason in the table.
+The synthesis of the whole default build (``make synth``, sources cbc3a4e) removes 1,547 register bits and merges 693, more than the units do, because the units' ports are tied or unread there.
+Of those bits, the partition error flags in the read records of the five ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
-The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build. ``make synth`` was not run on these sources.
+The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
-The table gives the figures of the last run of each unit.
+The table gives the figures of one run of ``make pnr PNR_JOBS=3 PNR_CORES=3`` on a clean clone of sources cbc3a4e, the release, in which every unit met every criterion and ``syn/layout/summary.py`` passed.
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
@@ -2762,7 +2762,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - 9f98c73
+     - cbc3a4e
    * - umon_atd
      - default
      - 9,594
@@ -2774,7 +2774,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - 333fe3a
+     - cbc3a4e
    * - regs
      - default
      - 34,762
@@ -2786,7 +2786,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - 333fe3a
+     - cbc3a4e
    * - umon_ctr
      - default
      - 50,297
@@ -2798,7 +2798,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - 333fe3a
+     - cbc3a4e
    * - engines
      - default
      - 20,901
@@ -2810,7 +2810,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - 92815fe
+     - cbc3a4e
    * - frontend
      - default
      - 51,670
@@ -2822,7 +2822,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - 24fdd7e
+     - cbc3a4e
    * - port
      - default
      - 80,557
@@ -2834,7 +2834,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - fbbc7e4
+     - cbc3a4e
    * - evict
      - default
      - 81,132
@@ -2846,7 +2846,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - f1f287e
+     - cbc3a4e
    * - bank
      - 16 ways, 8 sets
      - 233,255
@@ -2858,7 +2858,7 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - e694844
+     - cbc3a4e
 
 The units hold these modules:
 
@@ -2893,14 +2893,68 @@ At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
-The last column gives the sources of each run.
-regs, umon_atd and umon_ctr ran after the registers that never change were taken out of their RTL (sources 333fe3a), and evict on sources f1f287e, after that change and with its forwarded line registered.
-frontend and port ran on the same RTL (sources 24fdd7e and fbbc7e4), and alloc on sources 9f98c73, after its products lost the low bits of their carry row. These three ran in the replace mode of the checker because of the bits in the table above.
-The RTL of engines and of the packages and wrappers it uses is the same in its sources as in the current ones.
-The bank ran on sources e694844, after the registers that never change were taken out of its RTL, with the RAM wrappers that build no read select for one row of macros, and with the forwarded line's split at 0.4 and 0.6 now that the eviction buffer drives it from a register. It ran in the replace mode of the checker because of the bits in the table above, and its RTL is that of the current sources.
-The run before it, on sources 1357c60 with the same bank RTL but the forwarded line still at the split of 0.76 and 0.24, missed setup at the slow corner by 0.093 ns from ``eb_fwd_data`` into a miss entry's data register, and met every other criterion. On sources e694844 that port has +1.097 ns and the worst setup slack is +0.043 ns (``req_valid``). The layout took about 20 minutes and the equivalence proof 4 minutes on the shared machine.
+Every unit ran on the sources of the release, and its synthesis and proof read the copy of them that ``make pnr`` took when the unit started (``sources.txt`` of each unit's build folder gives cbc3a4e and the same digest of the listed files).
+Each unit's figures equal those of its last run before the release.
+The bank's worst setup slack at the slow corner, +0.043 ns, is on its input ``req_valid``, and the forwarded line (``eb_fwd``) has +1.097 ns there.
 
-The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock about 2 ns after the port.
+The units ran three at a time with 3 cores each, on a machine of 8 cores shared with simulations and a synthesis, at load averages between about 10 and 36.
+The times below are wall clock, taken from that run's files in each unit's build folder: synthesis from its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis (s)
+     - Layout (s)
+     - Equivalence proof (s)
+     - Whole unit (s)
+   * - alloc
+     - 46
+     - 563
+     - 80
+     - 691
+   * - umon_atd
+     - 8
+     - 314
+     - 6
+     - 329
+   * - regs
+     - 25
+     - 137
+     - 33
+     - 196
+   * - umon_ctr
+     - 40
+     - 460
+     - 15
+     - 516
+   * - engines
+     - 29
+     - 636
+     - 34
+     - 703
+   * - frontend
+     - 18
+     - 1,077
+     - 207
+     - 1,307
+   * - port
+     - 20
+     - 3,235
+     - 379
+     - 3,640
+   * - evict
+     - 191
+     - 2,886
+     - 47
+     - 3,127
+   * - bank
+     - 65
+     - 4,601
+     - 509
+     - 5,180
+
+The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock up to about 2.5 ns after the port (2.46 ns in the clock skew report of the bank's finished layout on the release sources).
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
 The port delays of every unit, ``rst_n`` included, are therefore counted from the clock at one of the unit's own registers (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``), so that both ends of a boundary refer to the edge that reaches the registers.
 The register is the first by name that matches the unit's pattern ``UNIT_CLOCK_REFERENCE_<unit>`` in the configuration, and a pattern that matches no register stops the run.
@@ -2908,33 +2962,33 @@ Before the clock tree is built the reference is the ideal edge.
 
 Each unit's reports also hold the worst setup slack of every same-cycle crossing at its ports (``6_crossings.txt``), which the microarchitecture manual lists in its section Same-cycle crossings.
 
-Units that needed more than two runs:
-
-* frontend first stopped at pin placement, because its 8,109 ports did not fit the die perimeter at 40% utilization. At 25% utilization, with pins on two layers in each direction, it meets every criterion.
-* port, frontend and engines needed unit budgets for the paths that cross the front end without a register (responses, exclusive checks and arbitration), and engines an RTL register on the wake level of its queue, after a first run at -1.515 ns on ``stat_wake`` to ``engine_q_valid``.
-* umon_ctr missed by -0.069 ns on its first run on the current RTL (``umon_read_slot`` to ``umon_read_data``) and met once its ports were left without port buffers. Under the reference at its own register it missed by 0.031 ns on the same path at the split of 0.55 and 0.8. The register block now sends the slot and counter straight from its word table, without the compare of the block address, and the split moved to 0.53 and 0.81, which gave +0.165 ns.
-* bank met every criterion on its first run at 16 ways and 8 sets, on a die of 3,000 um whose macro column is 2,689 um tall.
-* bank, on the RTL of the wait order and the registered monitor answer (sources 138d1c4), was estimated by its synthesis (``make pnr-synth-bank``) at -0.280 ns from the row at C through the tag syndromes to ``req_ready``, and at -0.094 ns from ``cfg_mask`` to ``xmon_hold``. Its tag error flag now comes from a register loaded at T, and the mask change of a fill pass or preload reaches the hold of D through one compare and a one-hot select. On sources e4e75a3 the synthesis estimate no longer named either port, and the layout (``make pnr UNIT=bank``) gave +0.995 ns on ``xmon_hold`` at the slow corner and +0.141 ns on ``req_ready``, which its reports do not list and which was timed by hand on the finished layout, with +0.029 ns as its worst setup slack (``req_valid``). The layout took 23 minutes and the equivalence proof 11 minutes on the shared machine.
-* port met every criterion (+0.221 ns slow setup) on its first run after the exclusive monitor's answer was registered and the decision result split at 0.55.
-* frontend met every criterion (+0.111 ns slow setup) on its first run under the unit clock reference, with the monitor's registered answer.
-* engines met every criterion (+0.582 ns slow setup) on the final sources, with the wait order, and so did port (+0.394 ns).
-* evict met timing, routing and DRC under the unit clock reference on sources d6435c9 (+0.289 ns slow setup), with its write-done pick a cycle ahead, but the equivalence checker ended without an answer (exit 2) after 217 s of its 3,600 s limit. The wait order was merged into the working tree while that run was in layout, so the netlist came from the RTL of d6435c9 and the reference from the RTL of the wait order. The four registers of the reference without a partner were the buffer's ownership state (``owner_valid_q``, ``owner_q``, ``owner_done_q``), and its inputs ``want`` and ``done`` had no driver in the wrapper.
-* evict met every criterion on sources 5f19143 (+0.234 ns slow setup), the first run whose wrapper carries ``eb_want`` and ``eb_done``.
-* regs met after its error counters and its counter read table were restructured (the third run of the earlier round had -0.282 ns on ``prdata``).
-* regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs meets every criterion (+0.547 ns slow setup, sources d6435c9).
-* evict failed global routing with its macros in a block at the middle of the die, then routed with 8,088 DRC violations at pins placed one track apart on a die edge too short for its 7,163 ports, and then met every criterion on a 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
-* bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup by -1.361 ns (slow) from the eviction buffer's promise of a free entry, then by -1.027 ns from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and by -1.174 ns on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
-* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion (port +0.191 ns slow setup, engines +0.459 ns). The split of 0.68 and 0.32 leaves their queues the last 0.32 of the cycle, and static timing of their synthesized netlists gave +1.29 ns and +1.36 ns on it at ideal clocks, without wires. Laid out again under the final constraints, engines meets, and port misses setup at the slow corner by 0.050 ns from ``dres`` into the write collector's free mask (``u_wcol.free_mask``). A further run with the split at 0.67 and 0.33 gave the port -0.062 ns setup and -0.150 ns hold at the slow corner, the bank +0.016 ns and the engines +0.473 ns, so the constraints kept 0.68. The port then failed ``make pnr``.
-
-The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45.
-
-Note that the synthesis of most units reported negative slack on its own estimate of the wires, which layout closed.
+In the release run the synthesis timing report, with wires estimated by fan-out and before repair, gave negative slack in seven units (all but umon_atd and umon_ctr), and layout closed every one.
 
 The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets and 8 partitions) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
 It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
 Expected data come from the testbench's memory model and the written pattern, and the register values from the specification and the build's parameters.
-On the final sources (7accd76, whose RTL equals that of f417880) the netlist of that build has 482,804 cells and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
-The same testbench passes on the RTL of that build, which checks the testbench itself.
+In the run of ``make pnr`` on sources cbc3a4e the netlist of that build has 489,109 cells, of which 80,847 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
+At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
+The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on the release sources.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The units below needed more than two runs before the release sources.
+Slacks and counts of those runs are given only where the run's sources were recorded, and the other runs are described without their figures.
+
+* frontend first stopped at pin placement, because its ports did not fit the die perimeter at 40% utilization. It is now laid out at 25% with pins on two layers in each direction.
+* port, frontend and engines needed unit budgets for the paths that cross the front end without a register (responses, exclusive checks and arbitration), and engines an RTL register on the wake level of its queue, after a first run that missed setup from ``stat_wake`` to ``engine_q_valid``.
+* umon_ctr missed setup from ``umon_read_slot`` to ``umon_read_data``, first with port buffers and then under the reference at its own register with the split of 0.55 and 0.8. Its ports are now left without port buffers, the register block sends the slot and counter straight from its word table without the compare of the block address, and the split is 0.53 and 0.81.
+* bank, on the RTL of the wait order and the registered monitor answer (sources 138d1c4), was estimated by its synthesis (``make pnr-synth-bank``) at -0.280 ns from the row at C through the tag syndromes to ``req_ready``, and at -0.094 ns from ``cfg_mask`` to ``xmon_hold``. Its tag error flag now comes from a register loaded at T, and the mask change of a fill pass or preload reaches the hold of D through one compare and a one-hot select. On sources e4e75a3 the synthesis estimate no longer named either port, and the layout (``make pnr UNIT=bank``) gave +0.995 ns on ``xmon_hold`` at the slow corner and +0.141 ns on ``req_ready``, which its reports do not list and which was timed by hand on the finished layout, with +0.029 ns as its worst setup slack (``req_valid``).
+* bank on sources 1357c60, with the bank RTL of the release but the forwarded line still at the split of 0.76 and 0.24, missed setup at the slow corner by 0.093 ns from ``eb_fwd_data`` into a miss entry's data register, and met every other criterion. The eviction buffer now drives that line from a register, and the constraints give the bank 0.6 of the cycle for it.
+* evict met timing, routing and DRC under the unit clock reference on sources d6435c9 (+0.289 ns slow setup), with its write-done pick a cycle ahead, but the equivalence checker ended without an answer (exit 2) after 217 s of its 3,600 s limit. The wait order was merged into the working tree while that run was in layout, so the netlist came from the RTL of d6435c9 and the reference from the RTL of the wait order. The four registers of the reference without a partner were the buffer's ownership state (``owner_valid_q``, ``owner_q``, ``owner_done_q``), and its inputs ``want`` and ``done`` had no driver in the wrapper. ``make pnr`` now copies each unit's sources when the unit starts, and synthesis and the proof read that copy.
+* evict met every criterion on sources 5f19143 (+0.234 ns slow setup), the first run whose wrapper carries ``eb_want`` and ``eb_done``.
+* regs missed setup on ``prdata`` until its error counters and its counter read table were restructured.
+* regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs met every criterion (+0.547 ns slow setup, sources d6435c9).
+* evict failed global routing with its macros in a block at the middle of the die, then routed with DRC violations at pins placed one track apart on a die edge too short for its ports, and then met every criterion on the 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
+* bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup at the slow corner, first from the eviction buffer's promise of a free entry, then from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and again on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
+* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion. Under splits of 0.68 and 0.32 and of 0.67 and 0.33 the port missed setup at the slow corner from ``dres`` into the write collector's free mask (``u_wcol.free_mask``), and at 0.67 hold as well. The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45.
 
 Known failures
 --------------
