@@ -226,59 +226,45 @@ The committed sizes must also reach these scenarios, written as cover properties
 Results
 -------
 
-``make model`` on the release sources (cbc3a4e) failed. It stopped the committed message model at its 300 s
-limit after about 2.86 million states (the checker's last progress line), with no error, deadlock or
-unreached scenario reported before the stop. The machine was shared with unit layouts and simulations at a
-load average of 17 to 29 on 8 cores. Make ended at that failure, so the wide message model and both pipeline
-models were not run on these sources.
-
-The table gives the last complete runs, each one run of the checker with two threads (``dv/murphi/check.sh``).
-The message rows come from a run of ``make model`` on an idle machine at sources 89dcdae, and the pipeline rows
-from a run at sources 886fec5 with the time limit raised (``MODEL_TIMEOUT=1200``) and a load average of about
-12 on 8 cores, so the CPU time of both threads is given as well. Both model files are unchanged from those
-sources to cbc3a4e.
+On the release sources (cbc3a4e) ``make model`` was run twice on the shared machine, at a load average of 17 to
+35 on 8 cores. With its limit of 300 s it stopped the committed message model after about 2.86 million states,
+with no error reported before the stop. With the limit raised (``make model MODEL_TIMEOUT=1800``) every
+checker finished, and the table gives that run, each model checked with two threads (``dv/murphi/check.sh``).
+The whole run took 4,171 s of wall clock and 996 s of CPU, generation and compilation included, so the wall
+clock times below are set by the load and not by the models. On an idle machine the message models took 92 s
+and 62 s on earlier sources with the same model files, and the pipeline models have not been timed on an idle
+machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Model
      - Size
-     - Sources
      - States
      - Rules fired
-     - Time (s)
+     - Wall clock (s)
    * - message
      - committed
-     - cbc3a4e
-     - stopped after about 2,860,000
-     - not reported
-     - 300 (limit)
-   * - message
-     - committed
-     - 89dcdae
      - 3,126,446
      - 11,616,707
-     - 92
+     - 1,058
    * - message
      - wide
-     - 89dcdae
      - 2,141,599
      - 7,408,347
-     - 62
+     - 638
    * - pipeline
      - committed
-     - 886fec5
      - 4,108,754
      - 10,524,246
-     - 152 wall, 313 CPU
+     - 1,000
    * - pipeline
      - wide
-     - 886fec5
      - 3,581,502
      - 8,401,235
-     - 148 wall, 319 CPU
+     - 314
 
-The complete runs found no error, deadlock or unreached scenario in the committed models.
+No error, deadlock or unreached scenario was found in the committed models.
 
 Rules for the bank
 ------------------
