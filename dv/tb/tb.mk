@@ -78,12 +78,14 @@ test-top_model: $(TB_BUILD)/model_test
 	$(TB_BUILD)/model_test
 
 # name, build, seed and, where it differs from the name, the test it runs; every run starts
-# from a random initial state
+# from a random initial state. TB_SEED=N runs a test on seed N in place of its own.
+TB_SEED ?=
 define tb_test
 TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(TB_BUILD)/$(2)/sbk_tb
-	cd $(TB_BUILD)/$(2) && ./sbk_tb +test=$(or $(4),$(1)) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) \
+	cd $(TB_BUILD)/$(2) && ./sbk_tb +test=$(or $(4),$(1)) +seed=$(or $(TB_SEED),$(3)) +verilator+rand+reset+2 \
+	  +verilator+seed+$(or $(TB_SEED),$(3)) \
 	  $(call tb_coverage_arg,$(1))
 endef
 
