@@ -664,6 +664,10 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - min
      - 68
      - ``top_scrub_traffic``
+   * - ``top_scrub_every_way``
+     - default
+     - 1101
+     - a dirty line in every way of one set, each with a single error in word 0, then one patrol at SCRUB_INTERVAL 1 with the ports idle. Every way must then hold the model's data as codewords, and every line must read back (specification, section Scrubbing). It fails on the current design, which leaves the errors of ways 5, 8, 11 and 14 in the array (see Known failures)
    * - ``top_ecc_traffic``
      - default
      - 66
@@ -862,6 +866,10 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - default
      - 503, 504
      - ``top_release_mix`` with no traffic partition's mask ever emptied, two seeds
+   * - ``top_release_mix_kept_3``
+     - default
+     - 1001
+     - ``top_release_mix_kept`` on the seed of the seed sweep at which its final patrol left a single data error in the array (see Known failures)
    * - ``top_release_mix_kept_b2s4``, ``top_release_mix_kept_b2s4_2``
      - b2s4
      - 505, 506
@@ -2939,8 +2947,18 @@ The same testbench passes on the RTL of that build, which checks the testbench i
 Known failures
 --------------
 
-No test is known to fail.
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
+Two tests fail on the current design and are listed in ``dv/known_issues.txt``.
+
+``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
+Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still holds the single error (data bit 43) injected at cycle 8,021, so the check after the patrol fails at cycle 14,231.
+A probe not kept in the repository, a copy of the test that read and cleared the error log during the patrol, saw that word logged as a correctable data error at about cycle 10,175 and left in the array, and corrected at the next visit one patrol later.
+The specification (section Scrubbing) has each scrub request correct what it can, and one patrol visit every way.
+
+``top_scrub_every_way`` reduces the case to one set with a single error in word 0 of every way.
+After one patrol the errors of ways 5, 8, 11 and 14 are still in the array, while those of the other twelve ways are corrected and every line reads back with correct data.
+In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 of dirty lines and of clean lines, ways 8 and 13, ways 2 and 3, ways 4 and 6) were all corrected, so the loss seems to need a longer run of corrections in one set.
+
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), before these two tests were added, the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
 -----------

@@ -27,7 +27,8 @@ TB_TESTS += \
   top_scrub_idle:default:64 \
   top_scrub_traffic:default:65 \
   top_ecc_traffic:default:66 \
-  top_dr6_tag_flip_fills_pending:m4:67
+  top_dr6_tag_flip_fills_pending:m4:67 \
+  top_scrub_every_way:default:1101
 TB_TESTS += \
   top_counters:default:70 \
   top_irq_sources:default:71 \

@@ -7,6 +7,7 @@ TB_TESTS += \
   top_release_mix_b2s4:b2s4:502:top_release_mix \
   top_release_mix_kept:default:503 \
   top_release_mix_kept_2:default:504:top_release_mix_kept \
+  top_release_mix_kept_3:default:1001:top_release_mix_kept \
   top_release_mix_kept_b2s4:b2s4:505:top_release_mix_kept \
   top_release_mix_kept_b2s4_2:b2s4:506:top_release_mix_kept \
   top_release_mix_long:default:511 \

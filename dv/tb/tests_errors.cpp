@@ -475,6 +475,50 @@ void scrub_idle(Harness& h) {
   h.check_error_log("reads after the patrol");
 }
 
+// Single errors in word 0 of every way of one set, with the ports idle. One patrol at interval 1
+// must leave every way a codeword that holds the model's data, and every line must read back.
+void scrub_every_way(Harness& h) {
+  const int ways = h.build.num_ways;
+  const int set = 5 % h.build.sets_per_bank;
+  std::vector<uint64_t> lines;
+  for (int t = 0; t < ways; t++) lines.push_back(h.line_in(0, set, 0xA0 + uint64_t(t)));
+  for (uint64_t line : lines) h.exact_line_write(0, 1, 0, line, ~0ull);
+  if (!h.quiesce()) return;
+  std::vector<Place> places;
+  for (uint64_t line : lines) {
+    places.push_back(place_of(h, line));
+    if (places.back().way < 0) {
+      h.env.fail("line %llx is not in the model after its write", (unsigned long long)line);
+      return;
+    }
+    h.flip_data_bit(places.back().bank, places.back().set, places.back().way, 0, 11);
+  }
+
+  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways);
+  h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 1);
+  h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
+  h.run(patrol + patrol / 4 + 200);
+  h.reg_write(SBK_CTRL_OFFSET, 0);
+  const uint64_t stop = h.env.cycle;
+  while (!h.hung() && (h.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_SCRUB_BUSY_MASK)) {
+    if (h.env.cycle - stop > 2000) {
+      h.env.fail("STATUS.SCRUB_BUSY still 1 2000 cycles after SCRUB_EN was cleared");
+      return;
+    }
+  }
+
+  int left = 0;
+  for (const Place& p : places) {
+    const std::string row = h.check_data_row(p.bank, p.set, p.way, h.model->way(p.bank, p.set, p.way).data);
+    if (!row.empty()) {
+      h.env.fail("after one patrol: %s", row.c_str());
+      left++;
+    }
+  }
+  printf("scrub every way: %d of %d ways of bank 0 set %d still hold their error after one patrol\n", left, ways, set);
+  for (uint64_t line : lines) h.exact_line_read(1, 2, 0, line);
+}
+
 // the scrubber under port traffic: single errors injected into lines the traffic does not touch
 // are corrected, and single errors in lines it does touch are corrected by whoever comes first
 void scrub_traffic(Harness& h) {
@@ -640,6 +684,7 @@ SBK_TEST("top_dr8_poison_round_trip", dr8_poison_round_trip);
 SBK_TEST("top_tag_stuck", tag_stuck);
 SBK_TEST("top_scrub_idle", scrub_idle);
 SBK_TEST("top_scrub_traffic", scrub_traffic);
+SBK_TEST("top_scrub_every_way", scrub_every_way);
 SBK_TEST("top_ecc_traffic", ecc_traffic);
 SBK_TEST("top_dr6_tag_flip_fills_pending", dr6_tag_flip_fills_pending);
 

@@ -177,7 +177,7 @@ In the last `.ci/run` on a clean clone of the main branch (sources e694844), eve
 ## Known issues
 
 Each line is a missed target, a failing check, a check not yet run or a known weakness.
-No test of `make test` is known to fail.
+Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_scrub_every_way` (see Scrub correction below).
 
 | Item | State and reason |
 | --- | --- |
@@ -197,6 +197,7 @@ No test of `make test` is known to fail.
 | Longest test | `top_alloc_epochs` took 911 s of wall clock against the runner's limit of 1,200 s per test in a CI run on the shared machine. It now runs in CI only in the coverage run, where Verilator took 620 s of wall clock and 485 s of CPU at two jobs on the shared machine (`make coverage-run`), and the runner's limit is the same there |
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) are kept on lines that no port writes, so write-back errors of dirty victims under traffic are not exercised, error counts are checked only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs only in `make test-long` |
+| Scrub correction | one patrol leaves some correctable data errors in the array although it logs them, when many ways of one set hold one: 4 of 16 in `top_scrub_every_way`, and one word in `top_release_mix_kept_3` (seed 1001 of the seed sweep). The specification has the scrubber correct them (test plan, section Known failures) |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
