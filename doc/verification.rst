@@ -144,6 +144,7 @@ Unknown values are checked by the unit testbenches and, outside CI, by the netli
 CI runs each top-level test of the default and min builds once where that gives both the result and the coverage.
 ``.ci/run`` passes ``TEST_COVERED_BUILDS="default min"`` to ``make test``, which then leaves every harness test of those two builds to the coverage run of the same builds, except the tests of ``TESTS_SIMULATOR`` (``dv/coverage.mk``).
 The coverage run uses the seed of ``make test``, binds the same checkers and fails the coverage step on a failed run, and both runs hold two states, so a test that moves keeps every check.
+A test of ``dv/known_issues.txt`` is reported there as known, as in ``make test``, and its coverage is not counted.
 It loses only its second run in another tool.
 The tests of ``TESTS_SIMULATOR`` keep that second run for each of the two builds, for the state where the two tools would most likely part (resets under traffic, transfers from the first cycle after reset, error responses from memory, random traffic, an allocation commit at an epoch end).
 Outside CI, ``make test`` without ``TEST_COVERED_BUILDS`` runs every test in the simulator as before.

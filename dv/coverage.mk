@@ -71,7 +71,7 @@ coverage-run:
 	done; \
 	\
 	(cd $(COV_TREE) && MAKEFLAGS="BUILD=$(abspath $(BUILD)) TB_VERILATE=verilator TB_COVERAGE=1 TB_NO_REBUILD=1" \
-	  python3 dv/run_tests.py --jobs $(COV_JOBS) --timeout $(COV_TIMEOUT) --known /dev/null \
+	  python3 dv/run_tests.py --jobs $(COV_JOBS) --timeout $(COV_TIMEOUT) --known dv/known_issues.txt \
 	  --logs $(COV_DIR)/logs --durations $(abspath $(BUILD))/coverage-durations.txt \
 	  $(if $(wildcard $(TEST_MEASURED)),--measured $(TEST_MEASURED)) $(COV_TESTS)) \
 	  > $(COV_DIR)/runs.txt 2>&1 || status=1; \
