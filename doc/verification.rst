@@ -2945,6 +2945,94 @@ Expected data come from the testbench's memory model and the written pattern, an
 On the final sources (7accd76, whose RTL equals that of f417880) the netlist of that build has 482,804 cells and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
 The same testbench passes on the RTL of that build, which checks the testbench itself.
 
+Seed sweep
+----------
+
+The random top-level tests were run on new seeds, outside ``make test``, with ``make seed-sweep``, whose options the verification README gives (section Seeds).
+Each run took its seed for both the stimulus and the random start state.
+Of 171 runs, 170 passed and one failed, ``top_release_mix_kept`` at the default build and seed 1001, which is now the test ``top_release_mix_kept_3`` (see Known failures).
+The sweep took 9,131 s of CPU at two runs at a time on a shared machine, so the longer tests got fewer seeds.
+``make seed-sweep SWEEP_SEEDS=1001-1009 SWEEP_RUNS="top_random:default top_random:min top_random:b2s4"`` reruns the first rows, and the other rows are rerun in the same way with their seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 16 10 26
+
+   * - Test
+     - Build
+     - Seeds
+     - Runs
+     - Result
+   * - ``top_random``
+     - default, min, b2s4
+     - 1001 to 1009
+     - 27
+     - all passed
+   * - ``top_banks_random``
+     - default
+     - 1001 to 1020
+     - 20
+     - all passed
+   * - ``top_banks_random``
+     - b2s4
+     - 1001 to 1008
+     - 8
+     - all passed
+   * - ``top_dr11_random_initial_state``
+     - b2s4
+     - 1001 to 1020
+     - 20
+     - all passed
+   * - ``top_dr11_random_initial_state``
+     - default
+     - 1001
+     - 1
+     - passed
+   * - ``top_dr7_sampling_all_banks``
+     - default, max
+     - 1001 to 1020
+     - 40
+     - all passed
+   * - ``top_release_mix``
+     - default, b2s4
+     - 1001 to 1012
+     - 24
+     - all passed
+   * - ``top_release_mix_kept``
+     - default
+     - 1001 to 1012
+     - 12
+     - 1001 failed, the others passed
+   * - ``top_release_mix_kept``
+     - b2s4
+     - 1001 to 1012
+     - 12
+     - all passed
+   * - ``top_engine_random``
+     - default
+     - 1001, 1002
+     - 2
+     - both passed
+   * - ``top_engine_random``
+     - min, b2s4
+     - 1001
+     - 2
+     - both passed
+   * - ``top_umon_counters``
+     - default, b2s4
+     - 1001
+     - 2
+     - both passed
+   * - ``top_alloc_commit_fill``
+     - min
+     - 1001
+     - 1
+     - passed
+
+``top_dr11_random_initial_state`` and ``top_dr7_sampling_all_banks`` ran the same number of cycles at every seed, because their order of requests is fixed and the seed changes only the data and the start state.
+Not swept were ``top_dr5_quota_one_random`` (m4), ``top_alloc_epochs``, ``top_alloc_commit_fill`` at the default build, and ``top_umon_counters`` at the min, max, p8, umon_b1 and umon_s16 builds.
+A run of ``top_alloc_epochs`` at seed 1001 was stopped after its third epoch to give the time to the shorter tests, and counts as not run.
+
 Known failures
 --------------
 

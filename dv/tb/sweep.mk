@@ -8,14 +8,12 @@ SWEEP_RUNS ?= \
   top_random:default top_random:min top_random:b2s4 \
   top_banks_random:default top_banks_random:b2s4 \
   top_dr11_random_initial_state:default top_dr11_random_initial_state:b2s4 \
-  top_engine_random:default top_engine_random:min top_engine_random:b2s4 \
+  top_dr7_sampling_all_banks:default top_dr7_sampling_all_banks:max \
   top_release_mix:default top_release_mix:b2s4 \
   top_release_mix_kept:default top_release_mix_kept:b2s4 \
-  top_dr7_sampling_all_banks:default top_dr7_sampling_all_banks:max \
-  top_umon_counters:default top_umon_counters:min top_umon_counters:b2s4 \
-  top_alloc_epochs:default top_alloc_epochs:min \
-  top_alloc_commit_fill:default top_alloc_commit_fill:min \
-  top_dr5_quota_one_random:m4
+  top_engine_random:default top_engine_random:min top_engine_random:b2s4 \
+  top_umon_counters:default top_umon_counters:b2s4 \
+  top_alloc_commit_fill:min
 sweep_builds = $(sort $(foreach r,$(SWEEP_RUNS),$(word 2,$(subst :, ,$(r)))))
 
 .PHONY: seed-sweep
