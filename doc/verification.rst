@@ -145,6 +145,7 @@ Unknown values are checked by the unit testbenches and, outside CI, by the netli
 CI runs each top-level test of the default and min builds once where that gives both the result and the coverage.
 ``.ci/run`` passes ``TEST_COVERED_BUILDS="default min"`` to ``make test``, which then leaves every harness test of those two builds to the coverage run of the same builds, except the tests of ``TESTS_SIMULATOR`` (``dv/coverage.mk``).
 The coverage run uses the seed of ``make test``, binds the same checkers and fails the coverage step on a failed run, and both runs hold two states, so a test that moves keeps every check.
+A test of ``dv/known_issues.txt`` is reported there as known, as in ``make test``, and its coverage is not counted.
 It loses only its second run in another tool.
 The tests of ``TESTS_SIMULATOR`` keep that second run for each of the two builds, for the state where the two tools would most likely part (resets under traffic, transfers from the first cycle after reset, error responses from memory, random traffic, an allocation commit at an epoch end).
 Outside CI, ``make test`` without ``TEST_COVERED_BUILDS`` runs every test in the simulator as before.
@@ -699,6 +700,10 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - min
      - 68
      - ``top_scrub_traffic``
+   * - ``top_scrub_every_way``
+     - default
+     - 1101
+     - a dirty line in every way of one set, each with a single error in word 0, then one patrol at SCRUB_INTERVAL 1 with the ports idle. Every way must then hold the model's data as codewords, and every line must read back (specification, section Scrubbing). It fails on the current design, which leaves the errors of ways 5, 8, 11 and 14 in the array (see Known failures)
    * - ``top_ecc_traffic``
      - default
      - 66
@@ -913,6 +918,10 @@ Each test sends the trace of one counterexample of the protocol models, as descr
      - default
      - 503, 504
      - ``top_release_mix`` with no traffic partition's mask ever emptied, two seeds
+   * - ``top_release_mix_kept_3``
+     - default
+     - 1001
+     - ``top_release_mix_kept`` on the seed of the seed sweep at which its final patrol left a single data error in the array (see Known failures)
    * - ``top_release_mix_kept_b2s4``, ``top_release_mix_kept_b2s4_2``
      - b2s4
      - 505, 506
@@ -3253,15 +3262,116 @@ Slacks and counts of those runs are given only where the run's sources were reco
 * bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup at the slow corner, first from the eviction buffer's promise of a free entry, then from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and again on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
 * port and engines were first laid out with the decision result at half of the cycle, where both met every criterion. Under splits of 0.68 and 0.32 and of 0.67 and 0.33 the port missed setup at the slow corner from ``dres`` into the write collector's free mask (``u_wcol.free_mask``), and at 0.67 hold as well. The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45.
 
+Seed sweep
+----------
+
+The random top-level tests were run on new seeds, outside ``make test``, with ``make seed-sweep``, whose options the verification README gives (section Seeds).
+Each run took its seed for both the stimulus and the random start state.
+Of 171 runs, 170 passed and one failed, ``top_release_mix_kept`` at the default build and seed 1001, which is now the test ``top_release_mix_kept_3`` (see Known failures).
+The sweep took 9,131 s of CPU at two runs at a time on a shared machine, so the longer tests got fewer seeds.
+``make seed-sweep SWEEP_SEEDS=1001-1009 SWEEP_RUNS="top_random:default top_random:min top_random:b2s4"`` reruns the first rows, and the other rows are rerun in the same way with their seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 16 10 26
+
+   * - Test
+     - Build
+     - Seeds
+     - Runs
+     - Result
+   * - ``top_random``
+     - default, min, b2s4
+     - 1001 to 1009
+     - 27
+     - all passed
+   * - ``top_banks_random``
+     - default
+     - 1001 to 1020
+     - 20
+     - all passed
+   * - ``top_banks_random``
+     - b2s4
+     - 1001 to 1008
+     - 8
+     - all passed
+   * - ``top_dr11_random_initial_state``
+     - b2s4
+     - 1001 to 1020
+     - 20
+     - all passed
+   * - ``top_dr11_random_initial_state``
+     - default
+     - 1001
+     - 1
+     - passed
+   * - ``top_dr7_sampling_all_banks``
+     - default, max
+     - 1001 to 1020
+     - 40
+     - all passed
+   * - ``top_release_mix``
+     - default, b2s4
+     - 1001 to 1012
+     - 24
+     - all passed
+   * - ``top_release_mix_kept``
+     - default
+     - 1001 to 1012
+     - 12
+     - 1001 failed, the others passed
+   * - ``top_release_mix_kept``
+     - b2s4
+     - 1001 to 1012
+     - 12
+     - all passed
+   * - ``top_engine_random``
+     - default
+     - 1001, 1002
+     - 2
+     - both passed
+   * - ``top_engine_random``
+     - min, b2s4
+     - 1001
+     - 2
+     - both passed
+   * - ``top_umon_counters``
+     - default, b2s4
+     - 1001
+     - 2
+     - both passed
+   * - ``top_alloc_commit_fill``
+     - min
+     - 1001
+     - 1
+     - passed
+
+``top_dr11_random_initial_state`` and ``top_dr7_sampling_all_banks`` ran the same number of cycles at every seed, because their order of requests is fixed and the seed changes only the data and the start state.
+Not swept were ``top_dr5_quota_one_random`` (m4), ``top_alloc_epochs``, ``top_alloc_commit_fill`` at the default build, and ``top_umon_counters`` at the min, max, p8, umon_b1 and umon_s16 builds.
+A run of ``top_alloc_epochs`` at seed 1001 was stopped after its third epoch to give the time to the shorter tests, and counts as not run.
+
 Known failures
 --------------
 
-No test of ``make test`` is known to fail.
+Two tests fail on the current design and are listed in ``dv/known_issues.txt``.
+
+``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
+Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still holds the single error (data bit 43) injected at cycle 8,021, so the check after the patrol fails at cycle 14,231.
+A probe not kept in the repository, a copy of the test that read and cleared the error log during the patrol, saw that word logged as a correctable data error at about cycle 10,175 and left in the array, and corrected at the next visit one patrol later.
+The specification (section Scrubbing) has each scrub request correct what it can, and one patrol visit every way.
+
+``top_scrub_every_way`` reduces the case to one set with a single error in word 0 of every way.
+After one patrol the errors of ways 5, 8, 11 and 14 are still in the array, while those of the other twelve ways are corrected and every line reads back with correct data.
+In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 of dirty lines and of clean lines, ways 8 and 13, ways 2 and 3, ways 4 and 6) were all corrected, so the loss seems to need a longer run of corrections in one set.
+
+Both come from the bank's queue of two correction slots (microarchitecture manual, section on error correction), which drops a correction request that finds both slots taken, because the next read of the word asks again.
+The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 1 finds an error in every cycle, so the requests of later ways are dropped and those words are rewritten only one patrol later.
+
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
 Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
 
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), before these two tests were added, the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
 -----------
