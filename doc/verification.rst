@@ -191,7 +191,7 @@ Every top-level test of the m4, p8, max and b2s4 builds runs in the simulator in
    * - ``make test-long``
      - the simulator, as ``make test``
      - as ``make test``
-   * - ``make coverage-run``, in CI at the default and min builds, the only CI run of their other top-level tests and of eight long forms
+   * - ``make coverage-run``, in CI at the default and min builds, the only CI run of their other top-level tests and of nine long forms
      - Verilator (``--assert``, ``--coverage-line``, ``--coverage-user``), in two states
      - every checker of ``rtl/sbk_sva.f``, and the cover properties are counted. The assertions that use ``$isunknown`` (in the allocation, bank, FIFO, handshake, counter, register and RAM wrapper checkers) always pass, as in ``make test``.
    * - ``bank_verilator`` in ``make test``
@@ -704,6 +704,14 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - default
      - 1101
      - a dirty line in every way of one set, each with a single error in word 0, then one patrol at SCRUB_INTERVAL 1 with the ports idle. Every way must then hold the model's data as codewords, and every line must read back (specification, section Scrubbing). It fails on the current design, which leaves the errors of ways 5, 8, 11 and 14 in the array (see Known failures)
+   * - ``top_scrub_every_way_interval8``
+     - default
+     - 1102
+     - ``top_scrub_every_way`` at SCRUB_INTERVAL 8, the setting that the README's known issues give users, at which the one patrol must correct every way as well
+   * - ``top_scrub_every_way_b2s4``
+     - b2s4
+     - 1103
+     - ``top_scrub_every_way`` at the proof build, where the set has 4 ways and one patrol at interval 1 corrects them all
    * - ``top_ecc_traffic``
      - default
      - 66
@@ -3364,7 +3372,7 @@ The specification (section Scrubbing) has each scrub request correct what it can
 After one patrol the errors of ways 5, 8, 11 and 14 are still in the array, while those of the other twelve ways are corrected and every line reads back with correct data.
 In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 of dirty lines and of clean lines, ways 8 and 13, ways 2 and 3, ways 4 and 6) were all corrected, so the loss seems to need a longer run of corrections in one set.
 
-Both come from the bank's queue of two correction slots (microarchitecture manual, section on error correction), which drops a correction request that finds both slots taken, because the next read of the word asks again.
+Both come from the bank's queue of two correction slots (microarchitecture manual, section ECC), which drops a correction request that finds both slots taken, because the next read of the word asks again.
 The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 1 finds an error in every cycle, so the requests of later ways are dropped and those words are rewritten only one patrol later.
 
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.

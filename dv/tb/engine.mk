@@ -28,7 +28,9 @@ TB_TESTS += \
   top_scrub_traffic:default:65 \
   top_ecc_traffic:default:66 \
   top_dr6_tag_flip_fills_pending:m4:67 \
-  top_scrub_every_way:default:1101
+  top_scrub_every_way:default:1101 \
+  top_scrub_every_way_interval8:default:1102 \
+  top_scrub_every_way_b2s4:b2s4:1103:top_scrub_every_way
 TB_TESTS += \
   top_counters:default:70 \
   top_irq_sources:default:71 \

@@ -475,9 +475,9 @@ void scrub_idle(Harness& h) {
   h.check_error_log("reads after the patrol");
 }
 
-// Single errors in word 0 of every way of one set, with the ports idle. One patrol at interval 1
-// must leave every way a codeword that holds the model's data, and every line must read back.
-void scrub_every_way(Harness& h) {
+// Single errors in word 0 of every way of one set, with the ports idle. One patrol must leave
+// every way a codeword that holds the model's data, and every line must read back.
+void scrub_every_way_at(Harness& h, uint32_t interval) {
   const int ways = h.build.num_ways;
   const int set = 5 % h.build.sets_per_bank;
   std::vector<uint64_t> lines;
@@ -494,8 +494,8 @@ void scrub_every_way(Harness& h) {
     h.flip_data_bit(places.back().bank, places.back().set, places.back().way, 0, 11);
   }
 
-  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways);
-  h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 1);
+  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways) * interval;
+  h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, interval);
   h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
   h.run(patrol + patrol / 4 + 200);
   h.reg_write(SBK_CTRL_OFFSET, 0);
@@ -515,9 +515,15 @@ void scrub_every_way(Harness& h) {
       left++;
     }
   }
-  printf("scrub every way: %d of %d ways of bank 0 set %d still hold their error after one patrol\n", left, ways, set);
+  printf("scrub every way at interval %u: %d of %d ways of bank 0 set %d still hold their error after one patrol\n",
+         interval, left, ways, set);
   for (uint64_t line : lines) h.exact_line_read(1, 2, 0, line);
 }
+
+void scrub_every_way(Harness& h) { scrub_every_way_at(h, 1); }
+
+// the same at the interval that the README gives users for one patrol to correct every way
+void scrub_every_way_interval8(Harness& h) { scrub_every_way_at(h, 8); }
 
 // the scrubber under port traffic: single errors injected into lines the traffic does not touch
 // are corrected, and single errors in lines it does touch are corrected by whoever comes first
@@ -685,6 +691,7 @@ SBK_TEST("top_tag_stuck", tag_stuck);
 SBK_TEST("top_scrub_idle", scrub_idle);
 SBK_TEST("top_scrub_traffic", scrub_traffic);
 SBK_TEST("top_scrub_every_way", scrub_every_way);
+SBK_TEST("top_scrub_every_way_interval8", scrub_every_way_interval8);
 SBK_TEST("top_ecc_traffic", ecc_traffic);
 SBK_TEST("top_dr6_tag_flip_fills_pending", dr6_tag_flip_fills_pending);
 
