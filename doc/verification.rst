@@ -2923,6 +2923,11 @@ In that run ``make test`` took 3,974 s of CPU against the 8,048 s of the run at 
 With about 80 s off lint, that leaves about 10,250 s, 85 minutes on two cores, before the last steps to finish add to it and with CPU seconds measured at different loads.
 The largest parts left are the proofs, the coverage runs (3,062 s for the 112 runs of 8e7a351), the rest of ``make test`` and the coverage builds (1,665 s).
 
+On the release's test sources (7420047) ``.ci/run`` passed in 2,098 s on the idle 8-core machine, with 11,705 s of user and 255 s of system CPU for the whole run (``/usr/bin/time`` around it).
+Its steps took, in wall clock: ``make test`` 812 s (233 tests, 5,197 s of CPU), lint 494 s, synthesis lint 15 s, the proofs 867 s, the planted faults 296 s, the coverage builds 1,524 s and then the coverage runs 574 s (136 runs and two known failures).
+By its CPU seconds, about 11,960, a machine of two cores needs at least about 100 minutes, within the limit of 120 but close to it.
+A run pinned to two cores on the release RTL (sources cbc3a4e) was started at a load average of about 30 and stopped after 107 minutes in its coverage builds, after its lint, synthesis lint, proofs, planted faults and ``make test`` (218 passed, 0 failed, 3,917 s) had passed, so no two-core time was measured on these sources.
+
 Layout
 ------
 
@@ -3379,7 +3384,7 @@ The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
 Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
 
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources e694844), before these two tests were added, the 218 tests of ``make test`` that CI runs in the simulator and the 122 runs of the coverage step passed, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 7420047), the 233 tests of ``make test`` that CI runs in the simulator and the 136 runs of the coverage step passed with these two reported as known, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
 -----------

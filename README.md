@@ -6,6 +6,11 @@ clock. It is a memory-side cache with 64-byte lines and a 40-bit physical addres
 ports (four cores and one I/O port) feed four banks, one AXI4 master goes to the memory controller,
 and an APB4 port holds the configuration. Ways are divided among 16 partitions by way masks.
 
+This is release 1.0. Its RTL is that of commit cbc3a4e, on which `make synth`, `make pnr` and
+`make model` were run (section Measured results). Later commits change only the testbench, the
+bound checkers, the proofs' harnesses and the documents, and `.ci/run` passed at 7420047, after
+which only documents changed.
+
 ```
  s0..s3 (cores)   s4 (I/O)                 APB4
       | AXI4 128     | AXI4 128              |
@@ -74,12 +79,12 @@ and of the sets per bank (4 each, in `b2s4`).
 
 | Build | Parameters (the rest at their defaults) | Top-level tests of `make test` | Other runs |
 | --- | --- | --- | --- |
-| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions | 89 | 4 long forms, coverage in CI, lint, synthesis lint, `make synth` |
+| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions | 108 | 7 long forms, coverage in CI, lint, synthesis lint, `make synth` |
 | `m4` | 4 MSHRs per bank | 10 | |
 | `p8` | 8 partitions | 3 | 1 long form |
 | `min` | 1 bank, 8 ways, 4 MSHRs per bank, 16 sampled sets, 8 partitions | 21 | 2 long forms, coverage in CI, lint |
 | `max` | 64 sampled sets | 2 | 1 long form, lint with every other parameter at its maximum |
-| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 27 | 3 long forms, every proof of `make formal`, lint, synthesis lint |
+| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 42 | 4 long forms, every proof of `make formal`, lint, synthesis lint |
 | `umon_b1`, `umon_s16` | 1 bank and 64 sampled sets, or 8 ways and 16 sampled sets | none | 1 long form each, outside CI |
 
 `make test` also holds the reference model's own test, the check of the register table against the
@@ -93,7 +98,7 @@ are listed in the test plan (section Long forms).
 
 ## Place and route
 
-The block synthesizes to about 1.26 million cells (`make synth`), far past 40,000, so `make pnr`
+The block synthesizes to about 1.29 million cells (`make synth`), far past 40,000, so `make pnr`
 lays it out unit by unit rather than whole, from one configuration (`syn/layout/config.mk`) and the
 block's own constraints (`syn/sbk_llc.sdc`), and then proves each routed netlist equal to its RTL.
 Each unit but the directory slice is laid out from a flat wrapper in `syn/layout/`.
@@ -114,7 +119,8 @@ Identical copies (the five ports, the four banks and their directory slices) are
 bank is the only unit at a reduced size. Eight sets is the fewest at which its tag array, like its
 data array, is built from SRAM macros rather than flops, so that the layout holds the macros and
 their timing, and a bank at 256 sets was not tried, because the bank at 8 sets already takes about
-36 minutes of layout and 45 minutes of equivalence proof on the shared machine. The constraints give
+77 minutes of layout and 9 minutes of equivalence proof on the shared machine (`make pnr`, sources
+cbc3a4e). The constraints give
 a port between two units half of the cycle on each side, or another split where a path needs one,
 and each unit counts its port delays from the clock at one of its own registers, so that units laid
 out apart meet together. The paths between units are covered only by those budgets, and a few small
@@ -128,14 +134,14 @@ from unknown register contents.
 make lint test elab coverage formal mutants
 ```
 
-These are the checks that `.ci/run` runs after installing what it needs, with the job count taken from the machine's cores, coverage limited to the default and minimum builds, and the planted faults of every unit in one run. All checks start together: `make test`, the coverage runs and the planted faults share one job slot per core, lint and synthesis lint run beside them, and the proofs and the coverage builds run beside them at a lower priority. The coverage runs of the default and minimum builds are also the CI runs of six long monitor and allocation tests, whose runs in the simulator are left to `make test-long` (test plan, section Long forms).
+These are the checks that `.ci/run` runs after installing what it needs, with the job count taken from the machine's cores, coverage limited to the default and minimum builds, and the planted faults of every unit in one run. All checks start together: `make test`, the coverage runs and the planted faults share one job slot per core, lint and synthesis lint run beside them, and the proofs and the coverage builds run beside them at a lower priority. The coverage runs of the default and minimum builds are also the CI runs of nine long monitor, allocation, release stress and reset tests, whose runs in the simulator are left to `make test-long` (test plan, section Long forms).
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build, the parameter extremes, three mixed builds and the proof build, and on the shared leaves |
 | `make test` | every self-checking test but the long forms, ending with `N passed, N failed` |
 | `make durations` | copies the test durations of the last `make test` to `dv/test_durations.txt`, which orders the next runs longest first |
-| `make test-long` | the long forms of the monitor and allocation tests, outside CI (test plan, section Long forms) |
+| `make test-long` | the long forms of the monitor, allocation, release stress and reset tests, outside CI (test plan, section Long forms) |
 | `make elab` | synthesis lint of the default and proof builds: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Verilator line, branch and cover-point coverage of the top-level tests, against the 90% target and the test plan's list of unreached points |
 | `make formal` | SymbiYosys proofs of the invariants at the proof build (`make formal-full` for the longer runs, `make formal-bugs` for the deliberate test bugs of each proof) |
@@ -150,7 +156,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In the last `.ci/run` on a clean clone of the main branch (sources e694844), every check passed: lint, the 218 tests of `make test` that CI runs in the simulator, the 122 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint, every proof of `make formal` and the planted faults of every unit (41 rows, 40 killed and 1 waived). It took 1,856 s on 8 cores, while a synthesis and a bank layout ran beside it. The commits after e694844 change documents and the test plan's list of cover points not reached; the coverage summary was rerun on that run's data against the changed list and passed.
+In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that of the release, every check passed: lint, the 233 tests of `make test` that CI runs in the simulator, the 136 runs of the coverage step (which give the only CI result of most default and min top-level tests, and which reported the two known failures of section Known issues apart), the synthesis lint, every proof of `make formal` and the planted faults of every unit (41 rows, 40 killed and 1 waived). It took 2,098 s on the idle 8-core machine. The commits after 7420047 change only documents.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -162,46 +168,72 @@ In the last `.ci/run` on a clean clone of the main branch (sources e694844), eve
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
-| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.212 ns register to register (a bank's D stage request, `u_pipe.d_req_q`, to the exclusive monitor's registered answer), +0.625 ns in and +0.553 ns out; met with +0.017 ns at the smallest build | `make synth`, `make pnr-top-synth` (sources f34a769) |
-| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -2.663 ns at the default build (the exclusive monitor's lookup, `u_xmon.entry_q` to `hit_q`, then a port's read channel at -2.475 ns), -2.377 ns at the smallest build (see Known issues) | `make synth`, `make pnr-top-synth` (sources f34a769) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit (allocation engine, monitor directory slice, counter block, registers, front end, engines, port, eviction buffer, and the bank at 16 ways, 8 sets, 16 miss entries with its 20 macros), with port delays counted from each unit's own clock; the bank +0.043 ns slow setup on the final RTL | `make pnr` (sources in the test plan, section Layout; bank e694844) |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit on the sources of its last run, in strict mode for the register block, directory slice, counter block and eviction buffer (81,132 cells, sources f1f287e), in replace mode for the others, the bank's 233,255 cells (sources e694844) included | `make pnr` |
-| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`, sources f34a769) |
-| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (sources e694844) |
-| Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (sources e694844) |
-| Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`); every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal`, `make formal-full`, `make formal-bugs` |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.212 ns register to register (a bank's D stage request, `u_pipe.d_req_q`, to the exclusive monitor's registered answer), +0.625 ns in and +0.553 ns out; met with +0.017 ns at the smallest build | `make synth`, `make pnr` (`pnr-top-synth`), sources cbc3a4e |
+| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -2.663 ns at the default build (the exclusive monitor's lookup, `u_xmon.entry_q` to `hit_q`), -2.377 ns at the smallest build (see Known issues) | `make synth`, `make pnr` (`pnr-top-synth`), sources cbc3a4e |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources cbc3a4e |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources cbc3a4e |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources cbc3a4e |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (`.ci/run` at 7420047) |
+| Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (`.ci/run` at 7420047) |
+| Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
-| Protocol models, message and pipeline, two sizes each | no error or deadlock | none found, up to 4.1 million states per model (pipeline runs with `MODEL_TIMEOUT=1200`, see Known issues) | `make model` |
-| Size, default build | | 1.29 million cells (179,963 registers, 335 SRAM macros), 69.2 mm2 of which 50.0 mm2 macros | `make synth` (sources f34a769) |
+| Protocol models, message and pipeline, two sizes each | no error or deadlock | none found: message model 3,126,446 states (wide copy 2,141,599), pipeline model 4,108,754 states (wide copy 3,581,502), 996 s of CPU for all four with their generation and compilation | `make model MODEL_TIMEOUT=1800`, sources cbc3a4e (see Known issues) |
+| Size, default build | | 1.29 million cells (179,963 registers, 335 SRAM macros), 69.2 mm2 of which 50.0 mm2 macros | `make synth`, sources cbc3a4e |
+
+Layout of each unit by `make pnr` on sources cbc3a4e (slack in ns at 96 MHz):
+
+| Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `bank` | 16 ways, 8 sets, 16 MSHRs | +0.043 | +0.230 | +0.528 | +0.107 | 233,255 | replace |
+| `port` | default | +0.275 | +0.397 | +1.123 | +0.176 | 80,557 | replace |
+| `frontend` | default | +0.105 | +0.454 | +1.093 | +0.195 | 51,670 | replace |
+| `evict` | default | +0.338 | +0.349 | +1.266 | +0.154 | 81,132 | strict |
+| `engines` | default | +0.582 | +0.343 | +1.588 | +0.187 | 20,901 | replace |
+| `umon_atd` | default | +1.573 | +0.280 | +2.009 | +0.139 | 9,594 | strict |
+| `alloc` | default | +1.555 | +0.449 | +1.997 | +0.184 | 87,948 | replace |
+| `umon_ctr` | default | +0.165 | +0.392 | +1.585 | +0.184 | 50,297 | strict |
+| `regs` | default | +0.474 | +0.276 | +0.846 | +0.190 | 34,762 | strict |
+
+Every unit has every net routed and no router DRC violation.
 
 ## Known issues
 
 Each line is a missed target, a failing check, a check not yet run or a known weakness.
-Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_scrub_every_way` (see Scrub correction below).
+Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_scrub_every_way` (row Scrub correction). No data corruption or hang is known.
 
 | Item | State and reason |
 | --- | --- |
-| Clock at the top level | The layout estimate of `make synth` at the default build (sources f34a769, 1,289,199 cells, 335 macros) meets 96 MHz by 0.212 ns register to register, from a bank's D stage request to the exclusive monitor's registered answer, and by 0.625 ns in and 0.553 ns out. Runs of the same target on sources between 145c8d3 and f34a769 gave from -0.320 ns to +0.212 ns on paths that the RTL changes did not touch, so the estimate moves by a few tenths of a nanosecond from run to run, and its margin is small. The synthesis timing report before repair misses by up to 2.663 ns at that build (the exclusive monitor's lookup -2.663, a port's read channel -2.475, a bank's response into a port's read return buffer -2.117 ns) and by 2.377 ns at the smallest build (`make pnr-top-synth`, sources f34a769). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and every unit meets every criterion. The bank and the eviction buffer ran on the final RTL (sources e694844 and f1f287e), the others on sources whose RTL equals the final one for that unit. The bank's run on its final RTL with the forwarded line still at the split of 0.76 and 0.24 missed by 0.093 ns on that input, and met (+0.043 ns) once the constraints gave the bank 0.6 of the cycle, which the buffer can spare since it drives the line from a register. `make pnr` now copies each unit's sources when the unit starts, and its synthesis and equivalence proof read that copy (`sources.txt` in the unit's build folder), so an edit during a run no longer pairs a netlist with other sources; the netlist test of the top level still reads the working tree. The bank is laid out at 8 sets and its `req_ready` figure was timed by hand on the run of sources e4e75a3, because the layout's crossing report does not list that port. The units were laid out apart, so the paths between them are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed with their slacks in the microarchitecture manual, section Same-cycle crossings. No layout of the whole block was run |
+| Clock at the top level | The layout estimate of `make synth` at the default build (sources cbc3a4e, 1,289,199 cells, 335 macros) meets 96 MHz by 0.212 ns register to register, from a bank's D stage request to the exclusive monitor's registered answer, and by 0.625 ns in and 0.553 ns out. Runs of the same target on earlier sources moved by a few tenths of a nanosecond on paths that the RTL changes did not touch, so the margin of the estimate is small. The synthesis timing report before repair misses by up to 2.663 ns at that build (the exclusive monitor's lookup) and by 2.377 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources cbc3a4e every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
-| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), and `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. That brought the proofs' processor time, each task run alone, from 1,019 s to 618 s, and `make formal` at two proofs at a time to 315 s of wall clock (594 s of CPU) on the shared machine (test plan, Formal proofs, Results). The top level and a whole bank from reset did not fit the solver's time |
-| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. The default and min top-level tests run once in CI, in the coverage run, which gives both their result and their coverage with the same bound checkers, and nine of them also run in the simulator (test plan, section Simulators). At sources e694844 `.ci/run` took 1,856 s (31 minutes) on 8 cores with a synthesis and a layout running beside it: `make test` 766 s (218 tests, 4,389 s of CPU), lint 582 s, synthesis lint 25 s, `make formal` 899 s, planted faults 402 s, coverage builds 1,328 s and coverage runs 528 s (122 runs, 2,434 s of CPU); the coverage builds and runs, which follow each other, set its length. One `.ci/run` on a clean clone pinned to two cores (`taskset -c 6,7`, so that `nproc` gave 2) at sources 5d958bb passed in 4,682 s (78 minutes): `make test` 3,220 s (212 tests, 3,974 s of CPU), lint 656 s, synthesis lint 9 s, `make formal` 2,864 s, planted faults 719 s, coverage builds 3,474 s and coverage runs 1,208 s. Other work shared those two cores (load average 16 to 49 on the 8 cores), so the figure is pessimistic. That run came before the shorter proofs (about 600 s of CPU instead of about 1,000 s) and before the release stress tests (about 200 s of CPU) were merged, and no pinned run was made on e694844 |
+| Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
+| CI time | CI aims at half an hour and must finish within its limit of 120 minutes. The default and min top-level tests run once in CI, in the coverage run, which gives both their result and their coverage with the same bound checkers, and nine of them also run in the simulator (test plan, section Simulators). At 7420047 `.ci/run` took 2,098 s (35 minutes) on the idle 8-core machine and 11,960 s of CPU: `make test` 812 s (233 tests, 5,197 s of CPU), lint 494 s, synthesis lint 15 s, `make formal` 867 s, planted faults 296 s, coverage builds 1,524 s and coverage runs 574 s; the coverage builds and runs, which follow each other, set its length. By its CPU seconds a machine of two cores needs at least about 100 minutes, close to the limit. No run pinned to two cores finished on these sources: one started at a load average of about 30 was stopped after 107 minutes in its coverage builds, with every step before them passed. The earlier pinned run, at 5d958bb, passed in 78 minutes at a load of 16 to 49 |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
-| Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles (was 90.2%), because the fill pass offer and the wake levels are now registered for timing. The target is the default build's, which stays at 100% |
-| Protocol models on a loaded machine | `make model` stops a checker at 300 s of wall clock. On the shared machine (load average about 35 on 8 cores) it stopped the unchanged message model after 2.45 million states, and its new figures were not taken. The updated pipeline model took 152 s (313 s of CPU on two threads) for 4,108,754 states, and 148 s for 3,581,502 at the wide size, at a load average of about 12 and with a raised limit, so only the pipeline is shown under five minutes (Protocol models, section Results) |
-| Counterexample tests against faulted designs | `top_model_cex_1` and `top_model_cex_16` pass on a copy of the design that carries the fault of their trace. `top_victim_register_rush` and `top_partial_write_pairs` catch those two faults (rows 25 and 26 of the fault table), first through bound checkers and, in copies built without assertions, through their own checks (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
+| Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles, because the fill pass offer and the wake levels are registered for timing. The target is the default build's, which stays at 100% |
+| Protocol models on a loaded machine | `make model` stops a checker at 300 s of wall clock. On the release sources at a load average of about 30 on 8 cores it stopped the message model at that limit, and with the limit raised (`MODEL_TIMEOUT=1800`) the four checkers took 1,058, 638, 1,000 and 314 s of wall clock but 996 s of CPU in all, generation and compilation included. On an idle machine each takes well under five minutes, but that was not measured on these sources |
+| Counterexample tests against faulted designs | On sources 4232301, whose RTL is that of the release, `top_model_cex_1`, `top_model_cex_14`, `top_model_cex_16` and `top_model_cex_17` pass on a copy of the design that carries the fault of their trace (18 of the 22 fail). `top_victim_register_rush` and `top_partial_write_pairs` catch the faults of `top_model_cex_1` and `top_model_cex_16` (rows 25 and 26 of the fault table), first through bound checkers and, in copies built without assertions, through their own checks. `top_model_cex_21` catches the fault of `top_model_cex_14` (row 28). No test is shown to catch the quota wake fault of `top_model_cex_17` (`make model-cex-faults`, Protocol models, section Counterexample tests against faulted designs) |
 | Model order at small builds | the reference model installs the misses of a burst that need a fill after the burst's last line request, unless a test holds the installs until the fills it has timed (`top_fill_same_set` does, at the default and b2s4 builds) |
 | Proof build in simulation | tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag |
-| Progress bound | the bound of the specification (section Fairness and progress) is sound but loose, because it multiplies worst cases that the hardware overlaps (2,161,484 cycles for one line at the default build, against longest waits of 660 cycles (default build) and 944 cycles (4 MSHRs per bank) that `top_progress_starvation` measures for the starved port, which waited up to 1,593 cycles and saw 68 fills of other ports ahead of its own on the design before the wait order). The composition of the proved parts (wait orders, arbiter, one port) into the cycle bound, and the buffer's ownership across banks, are checked in simulation only. A COMMIT of masks or quotas while a request waits adds a stated amount to its bound. The bank bench checks every decision at D against its own model of the wait order, exactly where the order is fixed and as bounds where the specification leaves a cycle open (test plan, section Bank); it does not check the buffer's ownership across banks or the counts of the order bounds. The bank leaves a source's wake gate (`behind`) low for the first of a quota order whose MSHRs go to an older waiter, which the specification leaves open; that source may then retry at D and be refused again, which costs arbitration slots but no order |
-| Longest test | `top_alloc_epochs` took 911 s of wall clock against the runner's limit of 1,200 s per test in a CI run on the shared machine. It now runs in CI only in the coverage run, where Verilator took 620 s of wall clock and 485 s of CPU at two jobs on the shared machine (`make coverage-run`), and the runner's limit is the same there |
+| Progress bound | the bound of the specification (section Fairness and progress) is sound but loose, because it multiplies worst cases that the hardware overlaps (2,161,484 cycles for one line at the default build, against longest waits of 660 cycles (default build) and 944 cycles (4 MSHRs per bank) that `top_progress_starvation` measures for the starved port). The composition of the proved parts (wait orders, arbiter, one port) into the cycle bound, and the buffer's ownership across banks, are checked in simulation only. A COMMIT of masks or quotas while a request waits adds a stated amount to its bound. The bank bench checks every decision at D against its own model of the wait order, exactly where the order is fixed and as bounds where the specification leaves a cycle open (test plan, section Bank); it does not check the buffer's ownership across banks or the counts of the order bounds. The bank leaves a source's wake gate (`behind`) low for the first of a quota order whose MSHRs go to an older waiter, which the specification leaves open; that source may then retry at D and be refused again, which costs arbitration slots but no order |
+| Longest test | `top_alloc_epochs` runs in CI only in the coverage run, where it took 344 s of wall clock in the run at 7420047. In the simulator it reached the runner's limit of 1,200 s of wall clock in `make test-long` at a load average of about 30 (section Not run), and took 911 s in an earlier CI run on the shared machine |
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
-| Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) are kept on lines that no port writes, so write-back errors of dirty victims under traffic are not exercised, error counts are checked only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs only in `make test-long` |
-| Scrub correction | one patrol leaves some correctable data errors in the array although it logs them, when many ways of one set hold one: 4 of 16 in `top_scrub_every_way`, and one word in `top_release_mix_kept_3` (seed 1001 of the seed sweep). The specification has the scrubber correct them (test plan, section Known failures) |
+| Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
+| Scrub correction | a correctable data word that a read or a scrub request finds is rewritten by a correction pass of its bank, which keeps at most two such passes waiting and drops a further request, because the next read of the word asks again (microarchitecture manual, section ECC). At SCRUB_INTERVAL 1 a patrol finds errors faster than the passes drain, so with many ways of one set in error it logs every error but leaves some in the array until the next patrol: 4 of 16 ways in `top_scrub_every_way`, and one word in `top_release_mix_kept_3` (seed 1001 of the seed sweep). The specification has each scrub request correct what it finds, so both tests stay in as known failures. Reads still return corrected data, and no error is lost from the log. Users should program SCRUB_INTERVAL to 8 or more, at which one patrol corrected every way of the same case (`top_scrub_every_way_interval8`) with the ports idle; reads by the ports that find errors share the two passes, so under such traffic a correction can still wait for a later read or patrol. A fix that holds the scrubber's walk until its correction is taken was not made in this release |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
-| Reset of one cycle | `top_reset_one_cycle_engines_b2s4` fails: with `rst_n` low for a single cycle while a preload runs, the lock engine's bound checker `busy_falls_on_completion` fails in the next cycle. The interface specification (section Reset) sets no shortest reset, and resets of 2 to 12 cycles in the same states pass. A harness built without the bound checkers passes all six resets of one cycle, so the checker or the specification must change (test plan, section Known failures) |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
+| Rules without a test | no test writes LOCK_START, LOCK_END, MAINT_START, MAINT_END or SCRUB_INTERVAL while their engine runs, no test makes a preload that waited for a failing fill fail (it fetched the line itself in every case seen), and no top-level test runs a preload and maintenance of one line at once, a software COMMIT in the cycle of the allocation engine's commit, or exclusive accesses in several banks in one cycle (unit tests only) (test plan, section Meetings on one line at the top level) |
+
+## Not run
+
+- No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
+- `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
+- `make formal-full` and `make formal-bugs` were not rerun on the release sources. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
+- `make test-long` was not completed on the release sources. It was started on a clean clone with every test of the release but the scrub and seed sweep tests, and stopped after three long forms to free the machine for the final `.ci/run`: `top_alloc_epochs_min` and `top_perf_realloc_stall` passed, and `top_alloc_epochs` reached the runner's wall-clock limit of 1,200 s at a load average of about 30. The default and minimum long forms pass in the coverage run of every `.ci/run` (section Measured results).
+- A `.ci/run` pinned to two cores on the release sources was started at a load average of about 30 and stopped after 107 minutes, in its coverage builds, to free the machine; lint, synthesis lint, the proofs, the planted faults and `make test` (218 passed, 0 failed) had passed in it. The time on a machine of two cores is estimated in the known issue CI time.
+- `make model` at its 300 s limit stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
+- No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
 
 ## Layout
 
