@@ -175,6 +175,7 @@ In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that o
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources cbc3a4e |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (`.ci/run` at 7420047) |
 | Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (`.ci/run` at 7420047) |
+| Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found: message model 3,126,446 states (wide copy 2,141,599), pipeline model 4,108,754 states (wide copy 3,581,502), 996 s of CPU for all four with their generation and compilation | `make model MODEL_TIMEOUT=1800`, sources cbc3a4e (see Known issues) |
@@ -216,7 +217,7 @@ Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_sc
 | Model order at small builds | the reference model installs the misses of a burst that need a fill after the burst's last line request, unless a test holds the installs until the fills it has timed (`top_fill_same_set` does, at the default and b2s4 builds) |
 | Proof build in simulation | tests written for 256 sets carry their set index bits above SETS_PER_BANK into the tag |
 | Progress bound | the bound of the specification (section Fairness and progress) is sound but loose, because it multiplies worst cases that the hardware overlaps (2,161,484 cycles for one line at the default build, against longest waits of 660 cycles (default build) and 944 cycles (4 MSHRs per bank) that `top_progress_starvation` measures for the starved port). The composition of the proved parts (wait orders, arbiter, one port) into the cycle bound, and the buffer's ownership across banks, are checked in simulation only. A COMMIT of masks or quotas while a request waits adds a stated amount to its bound. The bank bench checks every decision at D against its own model of the wait order, exactly where the order is fixed and as bounds where the specification leaves a cycle open (test plan, section Bank); it does not check the buffer's ownership across banks or the counts of the order bounds. The bank leaves a source's wake gate (`behind`) low for the first of a quota order whose MSHRs go to an older waiter, which the specification leaves open; that source may then retry at D and be refused again, which costs arbitration slots but no order |
-| Longest test | `top_alloc_epochs` runs in CI only in the coverage run, where it took 344 s of wall clock in the run at 7420047. In the simulator it reached the runner's limit of 1,200 s of wall clock in `make test-long` at a load average of about 30 (section Not run), and took 911 s in an earlier CI run on the shared machine |
+| Longest test | `top_alloc_epochs` runs in CI only in the coverage run, where it took 344 s of wall clock in the run at 7420047. In the simulator it took 756 s in `make test-long` on the idle machine at a2b393c, against the runner's limit of 1,200 s per test, and it reached that limit in an earlier `make test-long` at a load average of about 30 |
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Scrub correction | a correctable data word that a read or a scrub request finds is rewritten by a correction pass of its bank, which keeps at most two such passes waiting and drops a further request, because the next read of the word asks again (microarchitecture manual, section ECC). At SCRUB_INTERVAL 1 a patrol finds errors faster than the passes drain, so with many ways of one set in error it logs every error but leaves some in the array until the next patrol: 4 of 16 ways in `top_scrub_every_way`, and one word in `top_release_mix_kept_3` (seed 1001 of the seed sweep). The specification has each scrub request correct what it finds, so both tests stay in as known failures. Reads still return corrected data, and no error is lost from the log. Users should program SCRUB_INTERVAL to 8 or more, at which one patrol corrected every way of the same case (`top_scrub_every_way_interval8`) with the ports idle; reads by the ports that find errors share the two passes, so under such traffic a correction can still wait for a later read or patrol. A fix that holds the scrubber's walk until its correction is taken was not made in this release |
@@ -230,7 +231,6 @@ Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_sc
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
 - `make formal-full` and `make formal-bugs` were not rerun on the release sources. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
-- `make test-long` was not completed on the release sources. It was started on a clean clone with every test of the release but the scrub and seed sweep tests, and stopped after three long forms to free the machine for the final `.ci/run`: `top_alloc_epochs_min` and `top_perf_realloc_stall` passed, and `top_alloc_epochs` reached the runner's wall-clock limit of 1,200 s at a load average of about 30. The default and minimum long forms pass in the coverage run of every `.ci/run` (section Measured results).
 - A `.ci/run` pinned to two cores on the release sources was started at a load average of about 30 and stopped after 107 minutes, in its coverage builds, to free the machine; lint, synthesis lint, the proofs, the planted faults and `make test` (218 passed, 0 failed) had passed in it. The time on a machine of two cores is estimated in the known issue CI time.
 - `make model` at its 300 s limit stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
 - No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
