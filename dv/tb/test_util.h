@@ -23,6 +23,23 @@ inline constexpr int kRange = SBK_MAINT_CMD_SCOPE_RANGE;
 inline constexpr int kSetWay = SBK_MAINT_CMD_SCOPE_SET_WAY;
 inline constexpr int kPartition = SBK_MAINT_CMD_SCOPE_PARTITION;
 
+inline bool all_done(const std::vector<TxnPtr>& txns) {
+  return std::all_of(txns.begin(), txns.end(), [](const TxnPtr& t) { return t->done; });
+}
+
+// clears SCRUB_EN and waits for STATUS.SCRUB_BUSY to fall, which must take at most 2000 cycles
+inline bool stop_scrubber(Harness& h) {
+  h.reg_write(SBK_CTRL_OFFSET, 0);
+  const uint64_t stop = h.env.cycle;
+  while (!h.hung() && (h.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_SCRUB_BUSY_MASK)) {
+    if (h.env.cycle - stop > 2000) {
+      h.env.fail("STATUS.SCRUB_BUSY still 1 2000 cycles after SCRUB_EN was cleared");
+      return false;
+    }
+  }
+  return true;
+}
+
 // a busy master: ready most cycles, short gaps, up to 12 bursts open each way
 inline void busy_port_knobs(AxiMaster& m) {
   m.knobs.r_ready = 0.7;
@@ -33,6 +50,20 @@ inline void busy_port_knobs(AxiMaster& m) {
   m.knobs.w_lead = 3;
   m.knobs.max_reads = 12;
   m.knobs.max_writes = 12;
+}
+
+// a busy memory: ready most cycles, latencies up to the given read latency, out of order
+inline void busy_memory_knobs(MemKnobs& k, int read_latency_max) {
+  k.ar_ready = 0.7;
+  k.aw_ready = 0.7;
+  k.w_ready = 0.7;
+  k.r_idle = 0.1;
+  k.read_latency_min = 5;
+  k.read_latency_max = read_latency_max;
+  k.write_latency_min = 2;
+  k.write_latency_max = 90;
+  k.overtake = true;
+  k.interleave = true;
 }
 
 inline AxiBurst burst_at(uint64_t addr, int len, int size, int type) {
@@ -80,13 +111,7 @@ inline bool exact_write_random(Harness& h, int port, int id, int user, const Axi
 // given order, for sequences whose end state does not depend on their order
 inline bool run_concurrent(Harness& h, const std::vector<TxnPtr>& txns, uint64_t limit = 200000) {
   for (const TxnPtr& t : txns) h.issue(t);
-  return h.run_until(
-      [&] {
-        for (const TxnPtr& t : txns)
-          if (!t->done) return false;
-        return true;
-      },
-      limit, "concurrent sequence");
+  return h.run_until([&] { return all_done(txns); }, limit, "concurrent sequence");
 }
 
 inline void replay(Harness& h, const std::vector<TxnPtr>& txns) {

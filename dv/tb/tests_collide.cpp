@@ -19,14 +19,7 @@ bool wait_for(Harness& h, const TxnPtr& t, const char* what) {
 // issues the rest of a sequence whose first transaction is already issued, and waits for all
 bool run_behind(Harness& h, const TxnPtr& first, const std::vector<TxnPtr>& rest) {
   for (const TxnPtr& t : rest) h.issue(t);
-  return h.run_until(
-      [&] {
-        if (!first->done) return false;
-        for (const TxnPtr& t : rest)
-          if (!t->done) return false;
-        return true;
-      },
-      200000, "sequence behind a miss");
+  return h.run_until([&] { return first->done && all_done(rest); }, 200000, "sequence behind a miss");
 }
 
 bool same_beats(const AxiTxn& t, const ReadResult& want) {

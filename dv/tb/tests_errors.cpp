@@ -442,14 +442,7 @@ void scrub_idle(Harness& h) {
   const uint32_t busy = h.reg_read(SBK_STATUS_OFFSET);
   if (!(busy & SBK_STATUS_SCRUB_BUSY_MASK)) h.env.fail("STATUS.SCRUB_BUSY is 0 while the scrubber runs");
   h.run(patrol + patrol / 4);
-  h.reg_write(SBK_CTRL_OFFSET, 0);
-  const uint64_t stop = h.env.cycle;
-  while (!h.hung() && (h.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_SCRUB_BUSY_MASK)) {
-    if (h.env.cycle - stop > 2000) {
-      h.env.fail("STATUS.SCRUB_BUSY still 1 2000 cycles after SCRUB_EN was cleared");
-      break;
-    }
-  }
+  stop_scrubber(h);
 
   // in patrol order: set 0 of every bank in one cycle, the lowest bank first, then the later sets
   h.model->log_event(CacheModel::kErrCorrTag, set_line(h, t1), t1.bank, t1.set, t1.way);
@@ -498,14 +491,7 @@ void scrub_every_way_at(Harness& h, uint32_t interval) {
   h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, interval);
   h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
   h.run(patrol + patrol / 4 + 200);
-  h.reg_write(SBK_CTRL_OFFSET, 0);
-  const uint64_t stop = h.env.cycle;
-  while (!h.hung() && (h.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_SCRUB_BUSY_MASK)) {
-    if (h.env.cycle - stop > 2000) {
-      h.env.fail("STATUS.SCRUB_BUSY still 1 2000 cycles after SCRUB_EN was cleared");
-      return;
-    }
-  }
+  if (!stop_scrubber(h)) return;
 
   int left = 0;
   for (const Place& p : places) {
@@ -667,11 +653,7 @@ void dr6_tag_flip_fills_pending(Harness& h) {
   h.issue(hit);
   txns.push_back(late);
   txns.push_back(hit);
-  h.run_until([&] {
-    for (const TxnPtr& t : txns)
-      if (!t->done) return false;
-    return true;
-  }, 20000, "set drains");
+  h.run_until([&] { return all_done(txns); }, 20000, "set drains");
   h.quiesce();
   const std::string row = h.check_tag_row(p.bank, p.set);
   if (!row.empty()) h.env.fail("tag entry not rewritten: %s", row.c_str());

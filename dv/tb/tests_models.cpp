@@ -734,8 +734,7 @@ static void queue_order(Harness& h, const std::vector<OrderRun>& runs) {
       all.push_back(p.second);
     }
     run_concurrent(h, all);
-    h.run_until([&] { return std::all_of(blockers.begin(), blockers.end(), [](const TxnPtr& t) { return t->done; }); }, 5000,
-                "blocking misses");
+    h.run_until([&] { return all_done(blockers); }, 5000, "blocking misses");
     h.quiesce(32);
     for (auto& p : pairs) {
       if (!read_has(*p.first, *hitter)) continue;

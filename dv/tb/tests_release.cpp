@@ -110,16 +110,7 @@ class ReleaseMix {
 
     for (int p = 0; p < kNumPorts; p++) busy_port_knobs(*h_.ports[size_t(p)]);
     MemKnobs& k = h_.mem->knobs;
-    k.ar_ready = 0.7;
-    k.aw_ready = 0.7;
-    k.w_ready = 0.7;
-    k.r_idle = 0.1;
-    k.read_latency_min = 5;
-    k.read_latency_max = 120;
-    k.write_latency_min = 2;
-    k.write_latency_max = 90;
-    k.overtake = true;
-    k.interleave = true;
+    busy_memory_knobs(k, 120);
     k.error_one_beat = true;
     k.exokay = true;
   }
@@ -445,15 +436,8 @@ class ReleaseMix {
     h_.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 1);
     const uint64_t patrol = uint64_t(h_.build.sets_per_bank) * uint64_t(h_.build.num_ways);
     h_.run(patrol + patrol / 4 + 200);
-    h_.reg_write(SBK_CTRL_OFFSET, 0);
     ctrl_ = 0;
-    const uint64_t stop = h_.env.cycle;
-    while (!h_.hung() && (h_.reg_read(SBK_STATUS_OFFSET) & SBK_STATUS_SCRUB_BUSY_MASK)) {
-      if (h_.env.cycle - stop > 2000) {
-        h_.env.fail("STATUS.SCRUB_BUSY still 1 2000 cycles after SCRUB_EN was cleared");
-        return;
-      }
-    }
+    if (!stop_scrubber(h_)) return;
     std::vector<std::pair<int, int>> places;
     for (const auto* lines : {&shared_, &read_})
       for (uint64_t l : *lines) places.push_back({h_.model->bank_of(l), h_.model->set_of(l)});

@@ -365,13 +365,7 @@ ResetPoint ResetRun::bring(State s) {
         reserved_.push_back(h.make_read(p, kExclusiveId, p % parts(), b, true));
         h.issue(reserved_.back());
       }
-      h.run_until(
-          [&] {
-            for (const TxnPtr& t : reserved_)
-              if (!t->done) return false;
-            return true;
-          },
-          20000, "exclusive reads");
+      h.run_until([&] { return all_done(reserved_); }, 20000, "exclusive reads");
       int ok = 0;
       for (const TxnPtr& t : reserved_) ok += t->done && t->rresp[0] == kExOkay;
       h.run(e.rand_range(0, 300));
@@ -539,13 +533,7 @@ void ResetRun::issue_first() {
 
 void ResetRun::check_first() {
   Harness& h = h_;
-  h.run_until(
-      [&] {
-        for (const TxnPtr& t : first_)
-          if (!t->done) return false;
-        return true;
-      },
-      20000, "accesses presented from the first cycle after the reset");
+  h.run_until([&] { return all_done(first_); }, 20000, "accesses presented from the first cycle after the reset");
   if (h.hung()) return;
   uint64_t first = ~0ull;
   for (const TxnPtr& t : first_) first = std::min(first, t->t_addr);

@@ -142,16 +142,7 @@ static void configure_busy_traffic(Harness& h, std::vector<TrafficMix>& mixes, c
     }
     mixes.push_back(mix);
   }
-  h.mem->knobs.ar_ready = 0.7;
-  h.mem->knobs.aw_ready = 0.7;
-  h.mem->knobs.w_ready = 0.7;
-  h.mem->knobs.r_idle = 0.1;
-  h.mem->knobs.read_latency_min = 5;
-  h.mem->knobs.read_latency_max = 120;
-  h.mem->knobs.write_latency_min = 2;
-  h.mem->knobs.write_latency_max = 90;
-  h.mem->knobs.overtake = true;
-  h.mem->knobs.interleave = true;
+  busy_memory_knobs(h.mem->knobs, 120);
   h.mem->knobs.error_one_beat = true;
   h.mem->knobs.exokay = true;
 }

@@ -101,17 +101,7 @@ class WriteBackErrors {
     set_masks(h_, {{kTargetPart, all}, {kEvictPart, all}, {kOneWayPart, 0x1}, {kOtherPart, all}});
     write_irq_enable(kErrorIrqs);
     for (int p = 0; p < kNumPorts; p++) busy_port_knobs(*h_.ports[size_t(p)]);
-    MemKnobs& k = h_.mem->knobs;
-    k.ar_ready = 0.7;
-    k.aw_ready = 0.7;
-    k.w_ready = 0.7;
-    k.r_idle = 0.1;
-    k.read_latency_min = 5;
-    k.read_latency_max = 100;
-    k.write_latency_min = 2;
-    k.write_latency_max = 90;
-    k.overtake = true;
-    k.interleave = true;
+    busy_memory_knobs(h_.mem->knobs, 100);
   }
 
   AxiBurst burst_in(uint64_t line) {
@@ -154,13 +144,7 @@ class WriteBackErrors {
       if (traffic) traffic->step();
       h_.tick();
     }
-    if (!h_.run_until(
-            [&] {
-              for (const TxnPtr& t : all)
-                if (!t->done) return false;
-              return true;
-            },
-            400000, what))
+    if (!h_.run_until([&] { return all_done(all); }, 400000, what))
       return false;
     return h_.quiesce();
   }
