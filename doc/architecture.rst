@@ -131,7 +131,10 @@ Interfaces between units
      - shadow write, software commit, engine commit, mask readback
    * - ``sbk_cfg_if``
      - registers and mask table to every unit
-     - active masks, quotas, weights
+     - active masks, quotas, weights, prefetch reserve and prefetch miss entry limits
+   * - ``sbk_pfctl_if``
+     - register block to the prefetcher
+     - PF_CTRL and PF_CFG fields, CNT_CLEAR, levels back, counter reads
    * - ``sbk_eng_if``
      - lock, maintenance and scrub engines to the engine queue of each bank
      - one request with its valid and ready
@@ -695,6 +698,39 @@ No array above 4,096 bits is read and written as a memory, so none moved to the 
    * - Bank response FIFOs and port queues
      - 2,108 and 1,696
      - Below 4,096 bits, and the port queues are read at their issue and commit pointers in the same cycle.
+
+Prefetcher
+----------
+
+The prefetcher ``sbk_pf`` sits beside the front end.
+It holds a stream table per port (``sbk_pf_stream``, ``PF_STREAMS`` entries), the throttle with the levels, epoch counts and software counters (``sbk_pf_throttle``), and a prefetch queue per bank (``sbk_pf_queue``, 4 requests and a filter of the last 8 lines it took).
+Each port hands it a registered copy of the line request it pushes into a bank queue (``sbk_pf_train_t``), one per cycle, the read when a read and a write are pushed together.
+Each bank reports prefetch allocations and useful prefetches in its performance event record (``pf_issued``, ``pf_useful``, ``pf_part``).
+The queue of each bank is a ninth source of that bank's arbiter (``SRC_PREFETCH``) through an ``sbk_queue_if``.
+
+Unit timing
+~~~~~~~~~~~
+
+Every input of ``sbk_pf`` but the settings of ``sbk_pfctl_if`` is registered at the unit's boundary: the training records (taken only while PF_CTRL.ENABLE is 1), the bank events, the epoch end of the monitor counter block and CNT_CLEAR.
+The rules of the specification (section Prefetching) then apply in the following cycle, stage T1, to the registered values, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step in T1
+     - Work
+   * - training
+     - each port's record is matched on page and partition, trains or replaces its entry, and is a trigger at confidence 2 or more, counted for its partition whatever the level
+   * - sending
+     - a trigger at a level above 0 (the level register at the start of T1) forms its list and sends its first line; otherwise the line the port still owes is sent, unless this cycle's training ends the list. A line is sent only when the port's candidate buffer held fewer than 2 lines at the start of the cycle, and the entry's furthest index moves to it
+   * - queueing
+     - for each bank, the round-robin pointer picks the first port at or after it whose candidate buffer head is for that bank. The head leaves its buffer and enters the bank queue unless the queue held 4 prefetches at the start of the cycle or the head's line is in the filter, and the pointer moves past the picked port
+   * - counting
+     - triggers, issued and useful prefetches add to the epoch counts and the software counters. CNT_CLEAR clears the software counters and drops the events of the cycle
+   * - levels
+     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range
+   * - offering
+     - each bank queue offers its oldest request from registers, and the arbiter's issue pops it at the end of the cycle
 
 Reset sweep
 -----------

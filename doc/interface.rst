@@ -47,6 +47,10 @@ Build parameters
      - 16
      - 8 to 16
      - valid partition IDs are 0 to ``NUM_PARTITIONS``-1
+   * - ``PF_STREAMS``
+     - 8
+     - 4 to 8
+     - stream table entries of the prefetcher per port
 
 The following sizes are fixed: 5 slave ports (port 4 is the I/O port), 16 eviction buffer entries, 8 monitor slots, a 40-bit byte address, 128-bit AXI data and 64-byte lines.
 Capacity is ``NUM_BANKS`` x ``SETS_PER_BANK`` x ``NUM_WAYS`` x 64 bytes, 1 MiB at the default build.
@@ -365,6 +369,10 @@ The slave ports never return DECERR.
      - SLVERR on every beat of that line for every read merged in the miss, and SLVERR on B of every write merged in it
      - nothing is installed and the merged writes are dropped
      - DN_FILL_ERR (6)
+   * - downstream SLVERR or DECERR on the fill of a prefetch that no request merged into
+     - none
+     - nothing is installed
+     - not logged
    * - uncorrectable tag entry in the set of a request
      - SLVERR on every beat of that line, or on B
      - the entry is invalidated and the request is not performed
@@ -625,6 +633,213 @@ A commit that turns a waiting write into a bypass write or back moves it between
 A commit that makes a waiting preload choose its relocation way again adds one buffer entry to its bank's ownership.
 A quota lowered below the MSHRs its partition holds adds up to ``MSHRS_PER_BANK`` x MISS.
 A wait for a miss of the request's own line is counted once, and can repeat only if other sources bring the same line in and out again during it.
+
+Prefetching
+-----------
+
+A stride prefetcher watches the line requests of every port and fetches lines that a stream is about to read into the partition's own ways.
+A prefetch is a line read with no target and no response.
+It only takes arbitration slots and miss entries that nothing else needs, so it never changes a response, the data returned or the order of any port request.
+Each partition has its own prefetch level, which its PF_CFG range bounds and which a throttle moves by one step at each epoch end according to how useful its prefetches were.
+PF_CFG resets with a maximum level of 0, so prefetching is off until software enables it for a partition.
+
+Training
+~~~~~~~~
+
+Each port has a stream table of ``PF_STREAMS`` entries.
+A line request of the port trains the table when the port pushes it into a bank queue, if it is a read or a write, it is not exclusive, its burst is not FIXED and PF_CTRL.ENABLE is 1.
+When a port pushes a read and a write in the same cycle, only the read trains.
+Requests with a partition error reach no bank queue and never train.
+The table trains in the order of the pushes, a few cycles after them.
+
+A line address splits into a 4 KiB page (line address bits 33:6) and a line index in the page (bits 5:0).
+An entry holds a page, a partition, the last line index, a stride in lines (0 for none yet, else -63 to 63), a confidence from 0 to 3, and the furthest line index already sent.
+A training access with page P, index i and partition q is applied as follows:
+
+* If an entry holds page P and partition q, the access matches it, and d = i - last.
+  If d is 0, nothing changes.
+  If d equals the stride, the confidence rises by one, up to 3.
+  Otherwise the stride becomes d, the confidence 0, and the furthest index i.
+  In every case the last index becomes i.
+* Otherwise, if an entry of partition q with a nonzero stride expects this line next (its page x 64 + last + stride equals the access's line address, so its stream has run off its page), the access takes over that entry.
+  The entry moves to page P with its stride, its confidence rises by one, up to 3, and the last and furthest indexes become i.
+  When several entries qualify, the lowest-indexed one is taken.
+* Otherwise the access replaces the lowest-indexed invalid entry, or else the least recently trained one.
+  The new entry holds P, q, last and furthest i, stride 0 and confidence 0.
+
+Every training access makes its entry the most recently trained.
+An access whose entry has a confidence of 2 or more after it is applied is a trigger of partition q.
+
+Lines sent
+~~~~~~~~~~
+
+The level L of the trigger's partition sets its distance D and degree G.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Distance D (strides ahead)
+     - Degree G (lines per trigger)
+   * - 0
+     - prefetching off
+     - 0
+   * - 1
+     - 2
+     - 1
+   * - 2
+     - 4
+     - 1
+   * - 3
+     - 8
+     - 2
+   * - 4
+     - 16
+     - 4
+
+With stride s and index i, the trigger's limit is i + s x (D + G - 1), and its base is the furthest index if that lies beyond i in the direction of s, else i.
+The trigger sends the lines of its page at base + s, base + 2s and so on, up to G lines, none beyond the limit and none outside the page, because physical pages are not contiguous.
+A new stream therefore catches up with its distance over a few triggers instead of leaving a gap.
+A stream that runs off its page continues on the next page through the takeover above, so a long stream trains once.
+A trigger at level 0 sends nothing.
+
+Each port sends one line per cycle at most, into a candidate buffer of 2 lines, and the furthest index of the entry moves to each line as it is sent.
+A trigger at a level above 0 replaces the lines still owed by the port's previous trigger, and any training of the entry that owes lines ends them.
+A line owed waits while the candidate buffer is full.
+The candidate buffers of the five ports are served round robin into a prefetch queue per bank, one line per bank and cycle.
+A candidate whose bank queue holds 4 prefetches, or whose line is one of the last 8 lines that entered that queue, is dropped.
+Each bank queue offers its oldest prefetch to the bank.
+
+A prefetch keeps the partition of its trigger.
+
+In the bank
+~~~~~~~~~~~
+
+The bank takes a prefetch only in a cycle in which no port queue, engine input, fill pass or correction pass of the bank is eligible.
+A prefetch is never retried and never waits in an order.
+At the serialization point it is dropped, with no change to any array, rank, monitor or counter, when any of these holds:
+
+* its line is in a way of its set, whatever the owner;
+* a miss entry or an eviction buffer entry holds its line;
+* a request would be refused there for any reason (see `Fairness and progress`_), or the set is held by an earlier operation;
+* the active mask of its partition has no way in the set that is invalid or holds an unlocked line;
+* a source waits in the bank's order for a miss entry, or the bank has PF_CTRL.RESERVE or fewer free miss entries;
+* its partition holds its MSHR quota in the bank, a source waits in the partition's quota order, or the partition holds PF_CFG.MSHR_MAX prefetch miss entries in the bank.
+
+The last two conditions are tested one entry tighter whenever the request performed in the cycle before could have allocated a miss entry.
+The bank therefore never lets a prefetch take the last PF_CTRL.RESERVE free entries or a partition's entry beyond PF_CFG.MSHR_MAX, and it may drop a prefetch that would have fitted.
+A prefetch that meets a tag error is dropped, and the set is corrected as for any request (see `Tag errors`_).
+
+Otherwise the prefetch allocates a miss entry with no target, which counts in PF_ISSUED of its partition.
+It counts toward the partition's quota, and it fetches the line from memory like any miss.
+
+Prefetch miss entries and fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A port read or write that meets a prefetch miss entry merges into it by the rules of any miss entry (see `Lookup and allocation`_), and the entry becomes a demand entry.
+The first merge counts as one useful prefetch of the entry's partition, and the entry then installs, answers and fails exactly as a miss of that partition would.
+
+The fill pass of an entry that is still a prefetch chooses its victim in the active mask of its partition by the rule of `Replacement`_, writes a dirty victim back and installs the line owned by its partition.
+The line takes the oldest rank of the set instead of the newest, and its prefetched flag is set.
+When the mask has no way that is invalid or unlocked at the fill pass, nothing is installed and the entry is freed.
+
+When the fill of an entry that is still a prefetch ends in a downstream error, the entry is freed at once.
+Nothing is installed, nothing is logged and no interrupt is raised, because no request asked for the line.
+From the cycle in which the entry is freed, a lookup no longer finds it, so a later request misses and fetches the line itself.
+A request that merged before that cycle made the entry a demand entry, which fails with SLVERR and logs DN_FILL_ERR as any failed fill does.
+Poisoned words of a prefetch fill are installed poisoned, as in any fill (see `Poison table`_).
+
+Prefetched flag
+~~~~~~~~~~~~~~~
+
+Every line has a prefetched flag.
+A prefetch fill installs its line with the flag set, and every other install clears it.
+A performed read or write hit from a port on a flagged line clears the flag and counts as one useful prefetch of the line's owner, and the hit touches the line as usual.
+Engine requests, scrub and correction passes and failed exclusive writes neither use nor change the flag.
+
+What a prefetch never does
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch never answers a port, never delays a port, engine, fill or correction request in the arbiter, never waits, and never takes a miss entry or quota unit while a source waits for one.
+It never updates the utility monitors, never counts in HIT or MISS, never sets or clears a reservation, and installs only into a way of its own partition's active mask.
+Its line counts in OCC of its partition once installed, and a dirty victim of its fill counts in WB of the victim's owner.
+HIT and MISS count demand requests only, so a demand request that merges into a prefetch miss entry counts as a miss and one that hits a prefetched line as a hit.
+
+Throttle
+~~~~~~~~
+
+Each partition has a level from 0 to 4.
+During each epoch of the monitors' timer (see `Counters and epochs`_) the throttle counts per partition its triggers, whether or not the level let them send, its prefetches issued and its useful prefetches, each saturating at 2^24 - 1.
+At each epoch end the level L of each partition moves by at most one step, by the first of these rules that applies, with T triggers, I issued and U useful in the epoch and the thresholds HIGH and LOW of PF_CTRL:
+
+#. At L = 0, the level rises to 1 when T >= 16, and stays otherwise.
+#. The level falls by one when T < 16 or U x 16 < I x LOW.
+#. The level rises by one, up to 4, when I >= 16 and U x 16 >= I x HIGH.
+#. Otherwise it stays.
+
+The level is then held within [MIN_LEVEL, MAX_LEVEL] of the partition's PF_CFG, and the epoch counts restart from zero.
+A write to PF_CFG moves a level outside its new range to the nearest end of the range at once, and a MIN_LEVEL above MAX_LEVEL acts as MAX_LEVEL.
+Events in the cycle of the epoch end count in the new epoch.
+A random, non-stride access pattern triggers rarely, so its level falls by one in each epoch to its minimum, and a stride stream whose prefetches are used rises by one in each epoch to its maximum.
+
+Prefetch counters
+~~~~~~~~~~~~~~~~~
+
+PF_ISSUED[p] counts the prefetches of p that allocated a miss entry, and PF_USEFUL[p] the demand merges into p's prefetch entries and the demand hits on prefetched lines owned by p.
+Both are 32-bit, wrap, and are cleared by CNT_CLEAR with the timing of HIT, MISS and WB.
+PF_USEFUL[p] never exceeds PF_ISSUED[p] since the last clear, counted over the prefetches whose lines were still in the cache or in their miss entry when they were used.
+
+Meetings with a prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - prefetch and a port read of its line
+     - The first to reach the serialization point decides.
+       A read first misses as usual and the prefetch is then dropped on its miss entry.
+       A prefetch first allocates, and the read merges into it and is answered at the fill pass, or hits the prefetched line after the install.
+   * - prefetch and a partial or full write of its line
+     - As for a read. A write merges by strobe into the prefetch entry, which then installs the line dirty.
+   * - prefetch and an exclusive pair
+     - The exclusive read merges or hits as any read and sets its reservation.
+       The prefetch and its install leave the monitor alone, so the exclusive write succeeds if no other write came between.
+   * - prefetch and a preload of its line
+     - The preload waits until the prefetch entry has installed the line, as for any miss in flight, then locks it by the rules of `Lock and preload`_.
+       The line stays flagged until a port hits it.
+       If the prefetch fill fails, the preload fetches the line as its own miss.
+   * - prefetch fill and a release sweep of its set
+     - Ordered by the serialization point like any fill pass.
+   * - prefetch and maintenance of its line, set or partition
+     - A prefetch entry is a miss entry for every maintenance rule, so maintenance of its line waits until the line is installed or the entry is freed.
+       A prefetch dropped or allocated before the maintenance pass changes nothing the pass would see.
+   * - mask commit during a prefetch fill
+     - The victim is chosen with the active mask at the fill pass, as for any fill.
+       A mask with no invalid or unlocked way in the set at the pass means no install.
+   * - prefetch of a partition whose mask is empty or fully locked in the set
+     - Dropped at the serialization point.
+   * - prefetch and a scrub or correction pass
+     - Ordered by the serialization point. The passes leave the prefetched flag alone.
+   * - failed prefetch fill and a port request of its line
+     - A request that merged before the entry was freed is answered SLVERR and the error is logged.
+       A request that reaches the serialization point in the cycle the entry is freed or later misses and fetches the line itself.
+   * - two prefetches of one line
+     - The second is dropped on the first one's miss entry, or on the line once installed, or earlier by the bank queue's filter.
+
+Reset and prefetching
+~~~~~~~~~~~~~~~~~~~~~
+
+Reset empties the stream tables, the candidate buffers, the bank queues and their filters, drops prefetch miss entries with every other miss entry, sets every level and every counter to 0, and restores PF_CTRL and PF_CFG.
+
+Progress with prefetching
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The orders and the bound of `Fairness and progress`_ hold unchanged with prefetching on.
+A prefetch is granted only in a cycle in which no source of the bank is eligible and never holds the pipeline, so it adds no grant to a round.
+It never takes a miss entry or quota unit while a source waits for one, so every order bound keeps its value.
+A prefetch miss entry counts as one of the ``MSHRS_PER_BANK`` entries in MISS and FILL, and its fill pass is one of the bank's fill passes, including its wait for an eviction buffer entry.
 
 Downstream master
 -----------------
@@ -1116,6 +1331,22 @@ Field behaviour
      - see `Ownership and counters`_
    * - UMON_CNT[s][k]
      - see `Counters and epochs`_. Index k = 16 is the miss counter
+   * - BUILD2.PF_STREAMS
+     - ``PF_STREAMS``
+   * - PF_CTRL.ENABLE
+     - 1 lets port line requests train the stream tables. At 0 nothing trains, so no trigger is counted and no prefetch is formed, while prefetches already formed are still sent
+   * - PF_CTRL.RESERVE
+     - free miss entries of each bank that no prefetch takes (see `In the bank`_). A value of ``MSHRS_PER_BANK`` or more lets no prefetch allocate
+   * - PF_CTRL.HIGH, LOW
+     - accuracy thresholds of the throttle in sixteenths (see `Throttle`_). Values above 16 act as 16
+   * - PF_CFG[p].MIN_LEVEL, MAX_LEVEL
+     - the range of the level of partition p. Values above 4 act as 4, and a MIN_LEVEL above MAX_LEVEL acts as MAX_LEVEL
+   * - PF_CFG[p].MSHR_MAX
+     - the most prefetch miss entries partition p may hold in each bank. At 0 no prefetch of p allocates
+   * - PF_LEVEL[i].Pk
+     - the level of partition 8i + k, or 0 for a partition at or above ``NUM_PARTITIONS``
+   * - PF_ISSUED[p], PF_USEFUL[p]
+     - see `Prefetch counters`_
 
 Interrupts
 ----------

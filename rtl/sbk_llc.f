@@ -17,6 +17,7 @@ common/sbk_mask_if.sv
 common/sbk_eng_if.sv
 common/sbk_umon_if.sv
 common/sbk_engctl_if.sv
+common/sbk_pfctl_if.sv
 common/sbk_secded64_enc.sv
 common/sbk_secded64_dec.sv
 common/sbk_secded_tag_enc.sv

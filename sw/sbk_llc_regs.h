@@ -34,9 +34,11 @@
 
 /* BUILD2 (RO): Build parameters (reset shows the default build) */
 #define SBK_BUILD2_OFFSET 0x00Cu
-#define SBK_BUILD2_RESET 0x00000100u
+#define SBK_BUILD2_RESET 0x00080100u
 #define SBK_BUILD2_SETS_PER_BANK_SHIFT 0u
 #define SBK_BUILD2_SETS_PER_BANK_MASK 0x0000FFFFu
+#define SBK_BUILD2_PF_STREAMS_SHIFT 16u
+#define SBK_BUILD2_PF_STREAMS_MASK 0x00FF0000u
 
 /* STATUS (RO): Block status */
 #define SBK_STATUS_OFFSET 0x010u
@@ -361,10 +363,68 @@
 #define SBK_WB_COUNT_SHIFT 0u
 #define SBK_WB_COUNT_MASK 0xFFFFFFFFu
 
-/* CNT_CLEAR (WO): Clear HIT MISS and WB */
+/* CNT_CLEAR (WO): Clear HIT MISS WB PF_ISSUED and PF_USEFUL */
 #define SBK_CNT_CLEAR_OFFSET 0x300u
 #define SBK_CNT_CLEAR_CLEAR_SHIFT 0u
 #define SBK_CNT_CLEAR_CLEAR_MASK 0x00000001u
+
+/* PF_CTRL (RW): Prefetch control (HIGH and LOW in sixteenths; above 16 act as 16) */
+#define SBK_PF_CTRL_OFFSET 0x310u
+#define SBK_PF_CTRL_RESET 0x04080201u
+#define SBK_PF_CTRL_ENABLE_SHIFT 0u
+#define SBK_PF_CTRL_ENABLE_MASK 0x00000001u
+#define SBK_PF_CTRL_RESERVE_SHIFT 8u
+#define SBK_PF_CTRL_RESERVE_MASK 0x00001F00u
+#define SBK_PF_CTRL_HIGH_SHIFT 16u
+#define SBK_PF_CTRL_HIGH_MASK 0x001F0000u
+#define SBK_PF_CTRL_LOW_SHIFT 24u
+#define SBK_PF_CTRL_LOW_MASK 0x1F000000u
+
+/* PF_LEVEL (RO): Prefetch level of partitions 8i to 8i+7 in entry i */
+#define SBK_PF_LEVEL_OFFSET(i) (0x318u + 0x4u * (i))
+#define SBK_PF_LEVEL_COUNT 2u
+#define SBK_PF_LEVEL_RESET 0x00000000u
+#define SBK_PF_LEVEL_P0_SHIFT 0u
+#define SBK_PF_LEVEL_P0_MASK 0x00000007u
+#define SBK_PF_LEVEL_P1_SHIFT 4u
+#define SBK_PF_LEVEL_P1_MASK 0x00000070u
+#define SBK_PF_LEVEL_P2_SHIFT 8u
+#define SBK_PF_LEVEL_P2_MASK 0x00000700u
+#define SBK_PF_LEVEL_P3_SHIFT 12u
+#define SBK_PF_LEVEL_P3_MASK 0x00007000u
+#define SBK_PF_LEVEL_P4_SHIFT 16u
+#define SBK_PF_LEVEL_P4_MASK 0x00070000u
+#define SBK_PF_LEVEL_P5_SHIFT 20u
+#define SBK_PF_LEVEL_P5_MASK 0x00700000u
+#define SBK_PF_LEVEL_P6_SHIFT 24u
+#define SBK_PF_LEVEL_P6_MASK 0x07000000u
+#define SBK_PF_LEVEL_P7_SHIFT 28u
+#define SBK_PF_LEVEL_P7_MASK 0x70000000u
+
+/* PF_CFG (RW): Prefetch level range and prefetch miss entries per bank of each partition (levels above 4 act as 4) */
+#define SBK_PF_CFG_OFFSET(i) (0x340u + 0x4u * (i))
+#define SBK_PF_CFG_COUNT 16u
+#define SBK_PF_CFG_RESET 0x00000400u
+#define SBK_PF_CFG_MIN_LEVEL_SHIFT 0u
+#define SBK_PF_CFG_MIN_LEVEL_MASK 0x00000007u
+#define SBK_PF_CFG_MAX_LEVEL_SHIFT 4u
+#define SBK_PF_CFG_MAX_LEVEL_MASK 0x00000070u
+#define SBK_PF_CFG_MSHR_MAX_SHIFT 8u
+#define SBK_PF_CFG_MSHR_MAX_MASK 0x00001F00u
+
+/* PF_ISSUED (RO): Prefetches issued per partition (wrapping) */
+#define SBK_PF_ISSUED_OFFSET(i) (0x380u + 0x4u * (i))
+#define SBK_PF_ISSUED_COUNT 16u
+#define SBK_PF_ISSUED_RESET 0x00000000u
+#define SBK_PF_ISSUED_COUNT_SHIFT 0u
+#define SBK_PF_ISSUED_COUNT_MASK 0xFFFFFFFFu
+
+/* PF_USEFUL (RO): Useful prefetches per partition (wrapping) */
+#define SBK_PF_USEFUL_OFFSET(i) (0x3C0u + 0x4u * (i))
+#define SBK_PF_USEFUL_COUNT 16u
+#define SBK_PF_USEFUL_RESET 0x00000000u
+#define SBK_PF_USEFUL_COUNT_SHIFT 0u
+#define SBK_PF_USEFUL_COUNT_MASK 0xFFFFFFFFu
 
 /* UMON_CNT (RO): Monitor counters per slot (index 0 to 15 are C1 to C16 and 16 is the miss counter) */
 #define SBK_UMON_CNT_OFFSET(i, j) (0x400u + 0x48u * (i) + 0x4u * (j))

@@ -58,12 +58,14 @@ package sbk_pkg;
   localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned POISON_ENTRIES = 8;
 
-  // bank arbiter sources
+  // Bank arbiter sources. The first NUM_SOURCES can be refused and wait; the prefetch queue is
+  // the ninth source and is never refused, only dropped.
   localparam int unsigned NUM_SOURCES = 8;
-  localparam int unsigned SRC_W = 3;
-  localparam logic [SRC_W-1:0] SRC_ENGINE = 3'd5;
-  localparam logic [SRC_W-1:0] SRC_FILL = 3'd6;
-  localparam logic [SRC_W-1:0] SRC_CORRECT = 3'd7;
+  localparam int unsigned SRC_W = 4;
+  localparam logic [SRC_W-1:0] SRC_ENGINE = 4'd5;
+  localparam logic [SRC_W-1:0] SRC_FILL = 4'd6;
+  localparam logic [SRC_W-1:0] SRC_CORRECT = 4'd7;
+  localparam logic [SRC_W-1:0] SRC_PREFETCH = 4'd8;
 
   // engines behind the engine input of every bank; an engine request carries its engine in
   // the port field
@@ -77,6 +79,24 @@ package sbk_pkg;
   localparam int unsigned UMON_INDEX_W = 5;
   localparam int unsigned UMON_MISS_INDEX = 16;
 
+  // prefetcher
+  localparam int unsigned PF_MAX_STREAMS = 8;
+  localparam int unsigned PF_LEVELS = 5;
+  localparam int unsigned PF_LEVEL_W = 3;
+  localparam logic [PF_LEVEL_W-1:0] PF_TOP_LEVEL = 3'd4;
+  localparam int unsigned PF_QUEUE_DEPTH = 4;
+  localparam int unsigned PF_FILTER_LINES = 8;
+  localparam int unsigned PF_CANDIDATES = 2;
+  localparam int unsigned PF_PAGE_LINES = 64;
+  localparam int unsigned PF_INDEX_W = 6;
+  localparam int unsigned PF_PAGE_W = LINE_ADDR_W - PF_INDEX_W;
+  localparam int unsigned PF_STRIDE_W = PF_INDEX_W + 1;
+  localparam int unsigned PF_CONF_W = 2;
+  // accuracy thresholds in sixteenths, 0 to 16
+  localparam int unsigned PF_THRESHOLD_W = 5;
+  localparam int unsigned PF_EPOCH_MIN = 16;
+  localparam int unsigned PF_EPOCH_CNT_W = 24;
+
   // request opcodes
   typedef enum logic [3:0] {
     OP_READ        = 4'd0,
@@ -88,7 +108,8 @@ package sbk_pkg;
     OP_CLEAN_INVAL = 4'd6,
     OP_SCRUB       = 4'd7,
     OP_FILL        = 4'd8,
-    OP_CORRECT     = 4'd9
+    OP_CORRECT     = 4'd9,
+    OP_PREFETCH    = 4'd10
   } op_e;
 
   // Scope of an engine request. SCOPE_LINE names a line address. The other scopes, and every
@@ -213,7 +234,19 @@ package sbk_pkg;
     // a dirty line decided for write-back (victim, clean, relocation victim)
     logic                            writeback;
     logic [PART_W-1:0]               writeback_part;
+    // a prefetch that allocated a miss entry, or a demand request that used a prefetch (a merge
+    // into a prefetch entry or a hit on a prefetched line), counted for the prefetching partition
+    logic                            pf_issued;
+    logic                            pf_useful;
+    logic [PART_W-1:0]               pf_part;
   } sbk_perf_evt_t;
+
+  // line request of a port that trains its stream table, a registered copy of a queue push
+  typedef struct packed {
+    logic                   valid;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [PART_W-1:0]      part;
+  } sbk_pf_train_t;
 
   // result of an engine request, from the bank that performed it
   typedef struct packed {

@@ -38,10 +38,12 @@ package sbk_regs_pkg;
 
   // build2
   localparam logic [REG_ADDR_W-1:0] REG_BUILD2_OFFSET = 12'h00C;
-  localparam logic [31:0] REG_BUILD2_RESET = 32'h00000100;
-  localparam logic [31:0] REG_BUILD2_USED = 32'h0000FFFF;
+  localparam logic [31:0] REG_BUILD2_RESET = 32'h00080100;
+  localparam logic [31:0] REG_BUILD2_USED = 32'h00FFFFFF;
   localparam int unsigned REG_BUILD2_SETS_PER_BANK_LSB = 0;
   localparam int unsigned REG_BUILD2_SETS_PER_BANK_WIDTH = 16;
+  localparam int unsigned REG_BUILD2_PF_STREAMS_LSB = 16;
+  localparam int unsigned REG_BUILD2_PF_STREAMS_WIDTH = 8;
 
   // status
   localparam logic [REG_ADDR_W-1:0] REG_STATUS_OFFSET = 12'h010;
@@ -417,6 +419,73 @@ package sbk_regs_pkg;
   localparam int unsigned REG_CNT_CLEAR_CLEAR_LSB = 0;
   localparam int unsigned REG_CNT_CLEAR_CLEAR_WIDTH = 1;
 
+  // pf_ctrl
+  localparam logic [REG_ADDR_W-1:0] REG_PF_CTRL_OFFSET = 12'h310;
+  localparam logic [31:0] REG_PF_CTRL_RESET = 32'h04080201;
+  localparam logic [31:0] REG_PF_CTRL_USED = 32'h1F1F1F01;
+  localparam int unsigned REG_PF_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned REG_PF_CTRL_ENABLE_WIDTH = 1;
+  localparam int unsigned REG_PF_CTRL_RESERVE_LSB = 8;
+  localparam int unsigned REG_PF_CTRL_RESERVE_WIDTH = 5;
+  localparam int unsigned REG_PF_CTRL_HIGH_LSB = 16;
+  localparam int unsigned REG_PF_CTRL_HIGH_WIDTH = 5;
+  localparam int unsigned REG_PF_CTRL_LOW_LSB = 24;
+  localparam int unsigned REG_PF_CTRL_LOW_WIDTH = 5;
+
+  // pf_level
+  localparam logic [REG_ADDR_W-1:0] REG_PF_LEVEL_OFFSET = 12'h318;
+  localparam int unsigned REG_PF_LEVEL_COUNT = 2;
+  localparam int unsigned REG_PF_LEVEL_STRIDE = 4;
+  localparam logic [31:0] REG_PF_LEVEL_RESET = 32'h00000000;
+  localparam logic [31:0] REG_PF_LEVEL_USED = 32'h77777777;
+  localparam int unsigned REG_PF_LEVEL_P0_LSB = 0;
+  localparam int unsigned REG_PF_LEVEL_P0_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P1_LSB = 4;
+  localparam int unsigned REG_PF_LEVEL_P1_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P2_LSB = 8;
+  localparam int unsigned REG_PF_LEVEL_P2_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P3_LSB = 12;
+  localparam int unsigned REG_PF_LEVEL_P3_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P4_LSB = 16;
+  localparam int unsigned REG_PF_LEVEL_P4_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P5_LSB = 20;
+  localparam int unsigned REG_PF_LEVEL_P5_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P6_LSB = 24;
+  localparam int unsigned REG_PF_LEVEL_P6_WIDTH = 3;
+  localparam int unsigned REG_PF_LEVEL_P7_LSB = 28;
+  localparam int unsigned REG_PF_LEVEL_P7_WIDTH = 3;
+
+  // pf_cfg
+  localparam logic [REG_ADDR_W-1:0] REG_PF_CFG_OFFSET = 12'h340;
+  localparam int unsigned REG_PF_CFG_COUNT = 16;
+  localparam int unsigned REG_PF_CFG_STRIDE = 4;
+  localparam logic [31:0] REG_PF_CFG_RESET = 32'h00000400;
+  localparam logic [31:0] REG_PF_CFG_USED = 32'h00001F77;
+  localparam int unsigned REG_PF_CFG_MIN_LEVEL_LSB = 0;
+  localparam int unsigned REG_PF_CFG_MIN_LEVEL_WIDTH = 3;
+  localparam int unsigned REG_PF_CFG_MAX_LEVEL_LSB = 4;
+  localparam int unsigned REG_PF_CFG_MAX_LEVEL_WIDTH = 3;
+  localparam int unsigned REG_PF_CFG_MSHR_MAX_LSB = 8;
+  localparam int unsigned REG_PF_CFG_MSHR_MAX_WIDTH = 5;
+
+  // pf_issued
+  localparam logic [REG_ADDR_W-1:0] REG_PF_ISSUED_OFFSET = 12'h380;
+  localparam int unsigned REG_PF_ISSUED_COUNT = 16;
+  localparam int unsigned REG_PF_ISSUED_STRIDE = 4;
+  localparam logic [31:0] REG_PF_ISSUED_RESET = 32'h00000000;
+  localparam logic [31:0] REG_PF_ISSUED_USED = 32'hFFFFFFFF;
+  localparam int unsigned REG_PF_ISSUED_COUNT_LSB = 0;
+  localparam int unsigned REG_PF_ISSUED_COUNT_WIDTH = 32;
+
+  // pf_useful
+  localparam logic [REG_ADDR_W-1:0] REG_PF_USEFUL_OFFSET = 12'h3C0;
+  localparam int unsigned REG_PF_USEFUL_COUNT = 16;
+  localparam int unsigned REG_PF_USEFUL_STRIDE = 4;
+  localparam logic [31:0] REG_PF_USEFUL_RESET = 32'h00000000;
+  localparam logic [31:0] REG_PF_USEFUL_USED = 32'hFFFFFFFF;
+  localparam int unsigned REG_PF_USEFUL_COUNT_LSB = 0;
+  localparam int unsigned REG_PF_USEFUL_COUNT_WIDTH = 32;
+
   // umon_cnt
   localparam logic [REG_ADDR_W-1:0] REG_UMON_CNT_OFFSET = 12'h400;
   localparam int unsigned REG_UMON_CNT_COUNT0 = 8;
@@ -447,12 +516,12 @@ package sbk_regs_pkg;
     logic [31:0]           used;
   } reg_desc_t;
 
-  localparam int unsigned REG_TABLE_SIZE = 43;
+  localparam int unsigned REG_TABLE_SIZE = 48;
   localparam reg_desc_t REG_TABLE[REG_TABLE_SIZE] = '{
       '{12'h000, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RO, 32'h53424B01, 32'hFFFFFFFF},
       '{12'h004, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RO, 32'h10100410, 32'hFFFFFFFF},
       '{12'h008, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RO, 32'h05100820, 32'hFFFFFFFF},
-      '{12'h00C, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000100, 32'h0000FFFF},
+      '{12'h00C, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00080100, 32'h00FFFFFF},
       '{12'h010, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000000, 32'h0000003F},
       '{12'h014, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RW, 32'h00000000, 32'h00000003},
       '{12'h018, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_WO, 32'h00000000, 32'h00000001},
@@ -491,6 +560,11 @@ package sbk_regs_pkg;
       '{12'h280, 8'd16, 12'h004, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000000, 32'hFFFFFFFF},
       '{12'h2C0, 8'd16, 12'h004, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000000, 32'hFFFFFFFF},
       '{12'h300, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_WO, 32'h00000000, 32'h00000001},
+      '{12'h310, 8'd1, 12'h000, 8'd1, 12'h000, REG_ACCESS_RW, 32'h04080201, 32'h1F1F1F01},
+      '{12'h318, 8'd2, 12'h004, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000000, 32'h77777777},
+      '{12'h340, 8'd16, 12'h004, 8'd1, 12'h000, REG_ACCESS_RW, 32'h00000400, 32'h00001F77},
+      '{12'h380, 8'd16, 12'h004, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000000, 32'hFFFFFFFF},
+      '{12'h3C0, 8'd16, 12'h004, 8'd1, 12'h000, REG_ACCESS_RO, 32'h00000000, 32'hFFFFFFFF},
       '{12'h400, 8'd8, 12'h048, 8'd17, 12'h004, REG_ACCESS_RO, 32'h00000000, 32'h00FFFFFF}
   };
 
