@@ -1878,8 +1878,8 @@ Each reject reason and each hold of stage D is a point of its own, split by the 
      - fill pass with a dirty victim, or with merged writes and no way, without an eviction buffer grant
    * - ``cp_eb_full_victim_register``
      - any pass rejected while the victim register is full
-   * - ``cp_reject_tag_ecc``
-     - reject for a tag syndrome
+   * - ``cp_reject_correct_busy``
+     - scrub request refused while the patrol's correction slot is held
    * - ``cp_hold_data_booked``, ``cp_hold_set``, ``cp_hold_response_space``, ``cp_hold_fill_reselect``, ``cp_hold_preload_decide``
      - D held for a booked data array, a set held by a read-modify-write, no response space, a fill pass choosing its victim again, and the first cycle of a preload
 
@@ -1967,8 +1967,6 @@ The points below had no hit in the last ``make coverage`` run, for the reason gi
 
    * - Cover point
      - Reason
-   * - ``cp_reject_tag_ecc``
-     - ``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight (Bank, Rejects and blocking, in the architecture manual).
    * - ``cp_alloc_pin_unheld``
      - No harness test pins a pool way that no participant holds.
    * - ``cp_epoch_halving_with_event``

@@ -65,6 +65,7 @@ module data_formal
   logic                                 correct_push;
   logic         [          SET_W-1:0]   correct_set;
   logic         [          WAY_W-1:0]   correct_way;
+  logic                                 scrub_end;
   sbk_err_evt_t                         data_err;
 
   // unit under proof, with the RAM wrapper and the codecs
@@ -103,6 +104,7 @@ module data_formal
       .correct_push(correct_push),
       .correct_set (correct_set),
       .correct_way (correct_way),
+      .scrub_end   (scrub_end),
       .data_err    (data_err)
   );
 

@@ -51,7 +51,8 @@ module pipe_formal
     input logic eb_lookup_hit,
     input logic [EB_W-1:0] eb_lookup_idx,
     input logic eb_lookup_full,
-    input logic xmon_hit
+    input logic xmon_hit,
+    input logic patrol_free
 );
 
   // reset in the first cycle only
@@ -140,7 +141,6 @@ module pipe_formal
   logic correct_push;
   logic [ SET_W-1:0] correct_set;
   logic [ WAY_W-1:0] correct_way;
-  logic correct_pending;
   logic req_ready;
   logic [PORT_W-1:0] wbuf_port;
   logic [WSLOT_W-1:0] wbuf_slot;
@@ -268,6 +268,7 @@ module pipe_formal
       .eb_claim_idx      (eb_claim_idx),
       .victim_busy       (victim_busy),
       .victim_reserve    (victim_reserve),
+      .patrol_free       (patrol_free),
       .xmon_hit          (xmon_hit),
       .xmon_valid        (xmon_valid),
       .xmon_write        (xmon_write),

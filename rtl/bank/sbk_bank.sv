@@ -147,7 +147,8 @@ module sbk_bank
   logic                                               correct_push;
   logic         [         SET_W-1:0]                  correct_set;
   logic         [         WAY_W-1:0]                  correct_way;
-  logic                                               correct_pending;
+  logic                                               scrub_end;
+  logic                                               patrol_free;
 
   // events
   sbk_err_evt_t                                       tag_err;
@@ -292,6 +293,7 @@ module sbk_bank
       .eb_claim_idx      (eb.claim_idx),
       .victim_busy       (victim_busy),
       .victim_reserve    (victim_reserve),
+      .patrol_free       (patrol_free),
       .xmon_hit          (xmon.hit),
       .xmon_valid        (xmon.valid),
       .xmon_write        (xmon.write),
@@ -453,6 +455,7 @@ module sbk_bank
       .correct_push(correct_push),
       .correct_set (correct_set),
       .correct_way (correct_way),
+      .scrub_end   (scrub_end),
       .data_err    (data_err)
   );
 
@@ -483,16 +486,19 @@ module sbk_bank
       .NUM_BANKS(NUM_BANKS),
       .SETS_PER_BANK(SETS_PER_BANK)
   ) u_corr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .push    (correct_push),
-      .push_set(correct_set),
-      .push_way(correct_way),
-      .valid   (correct_q.valid),
-      .req     (correct_q.req),
-      .issue   (correct_q.issue),
-      .dres    (dres),
-      .pending (correct_pending)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (correct_push),
+      .push_scrub (scrub_end),
+      .push_set   (correct_set),
+      .push_way   (correct_way),
+      .reserve    (data_valid && data_op == DOP_SCRUB),
+      .scrub_end  (scrub_end),
+      .patrol_free(patrol_free),
+      .valid      (correct_q.valid),
+      .req        (correct_q.req),
+      .issue      (correct_q.issue),
+      .dres       (dres)
   );
 
   sbk_bank_evt u_evt (
@@ -506,24 +512,22 @@ module sbk_bank
   );
 
   // Wake levels are registered, so a source sees a freed resource one cycle later and its
-  // eligibility starts from registers. The buffer's promise is a register already.
+  // eligibility starts from registers. The buffer's promise and the patrol slot are registers
+  // already.
   logic                 mshr_free_q;
   logic [MAX_MSHRS-1:0] mshr_busy_q;
-  logic                 correct_free_q;
 
   assign eb_free = eb.grant_ready && !victim_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mshr_free_q    <= 1'b0;
-      quota_free_q   <= '0;
-      mshr_busy_q    <= '0;
-      correct_free_q <= 1'b0;
+      mshr_free_q  <= 1'b0;
+      quota_free_q <= '0;
+      mshr_busy_q  <= '0;
     end else begin
-      mshr_free_q    <= wake_mshr_free;
-      quota_free_q   <= wake_quota_free;
-      mshr_busy_q    <= wake_mshr_busy;
-      correct_free_q <= !correct_pending;
+      mshr_free_q  <= wake_mshr_free;
+      quota_free_q <= wake_quota_free;
+      mshr_busy_q  <= wake_mshr_busy;
     end
   end
 
@@ -534,7 +538,7 @@ module sbk_bank
   assign stat.wake.quota_free   = quota_free_q;
   assign stat.wake.mshr_busy    = mshr_busy_q;
   assign stat.wake.eb_free      = eb_free;
-  assign stat.wake.correct_free = correct_free_q;
+  assign stat.wake.correct_free = patrol_free;
   assign stat.wake.behind       = rsv_behind;
 
 endmodule

@@ -66,6 +66,9 @@ module sbk_bank_ctl
     input  logic                     victim_busy,
     output logic                     victim_reserve,
 
+    // the patrol's correction slot
+    input logic patrol_free,
+
     // exclusive monitor
     input  logic xmon_hit,
     output logic xmon_valid,
@@ -337,6 +340,7 @@ module sbk_bank_ctl
       .quota_full        (mshr_part_full[req.part]),
       .mshr_free_any     (mshr_free_any),
       .eb_ready          (eb_ready),
+      .patrol_free       (patrol_free),
       .decide_hold       (eng_decide_hold),
       .read_alt          (read_alt),
       .accept            (eng_accept),

@@ -45,6 +45,7 @@ module sbk_bank_data
     output logic                     correct_push,
     output logic         [SET_W-1:0] correct_set,
     output logic         [WAY_W-1:0] correct_way,
+    output logic                     scrub_end,
     output sbk_err_evt_t             data_err
 );
 
@@ -303,6 +304,7 @@ module sbk_bank_data
   assign correct_push = e_valid_q && (e_read || e_scrub) && |e_single;
   assign correct_set  = e_q.set;
   assign correct_way  = e_q.way;
+  assign scrub_end    = e_valid_q && e_scrub;
 
   // data errors found on the way out
   logic e_checked;

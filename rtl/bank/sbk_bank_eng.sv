@@ -32,6 +32,8 @@ module sbk_bank_eng
     input logic                      quota_full,
     input logic                      mshr_free_any,
     input logic                      eb_ready,
+    // the patrol's correction slot, from a register
+    input logic                      patrol_free,
 
     // first cycle of a preload, which holds D
     output logic decide_hold,
@@ -295,9 +297,15 @@ module sbk_bank_eng
           end
         end
 
+        // A scrub holds the patrol's correction slot from D to E, so that what it finds is
+        // always corrected. It is refused while the slot is held or its pass still waits.
         CLS_SCRUB: begin
-          accept = 1'b1;
-          if (way_in_build && row_valid[way_index]) data_op = DOP_SCRUB;
+          if (!patrol_free) begin
+            reason = RSN_CORRECT_BUSY;
+          end else begin
+            accept = 1'b1;
+            if (way_in_build && row_valid[way_index]) data_op = DOP_SCRUB;
+          end
         end
 
         default: begin

@@ -249,8 +249,8 @@ module sbk_cover_bank
   cover property (rejected && is_maint && reason == RSN_EB_FULL);
   cp_eb_full_relocation :
   cover property (rejected && is_preload && reason == RSN_EB_FULL);
-  cp_reject_tag_ecc :
-  cover property (rejected && reason == RSN_TAG_ECC);
+  cp_reject_correct_busy :
+  cover property (rejected && is_scrub && reason == RSN_CORRECT_BUSY);
 
   // holds at D
   cp_hold_data_booked :

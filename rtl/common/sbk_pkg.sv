@@ -115,7 +115,7 @@ package sbk_pkg;
     RSN_QUOTA        = 3'd2,
     RSN_TARGETS_FULL = 3'd3,
     RSN_LINE_BUSY    = 3'd4,
-    RSN_TAG_ECC      = 3'd5,
+    RSN_CORRECT_BUSY = 3'd5,
     RSN_EB_FULL      = 3'd6
   } reason_e;
 

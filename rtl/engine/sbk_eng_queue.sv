@@ -106,7 +106,7 @@ module sbk_eng_queue
       RSN_TARGETS_FULL: wake_select = !stat.wake.mshr_busy[block_mshr];
       RSN_LINE_BUSY:    wake_select = !stat.wake.mshr_busy[block_mshr];
       RSN_EB_FULL:      wake_select = stat.wake.eb_free;
-      RSN_TAG_ECC:      wake_select = stat.wake.correct_free;
+      RSN_CORRECT_BUSY: wake_select = stat.wake.correct_free;
       default:          wake_select = 1'b1;
     endcase
     if (stat.wake.behind[SRC_ENGINE] && block_reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL}) begin

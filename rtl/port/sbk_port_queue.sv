@@ -74,7 +74,7 @@ module sbk_port_queue
       RSN_TARGETS_FULL: wake_level = !wake.mshr_busy[block_mshr];
       RSN_LINE_BUSY:    wake_level = !wake.mshr_busy[block_mshr];
       RSN_EB_FULL:      wake_level = wake.eb_free;
-      RSN_TAG_ECC:      wake_level = wake.correct_free;
+      RSN_CORRECT_BUSY: wake_level = wake.correct_free;
       default:          wake_level = 1'b1;
     endcase
     if (wake.behind[PORT_INDEX] && block_reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL}) begin

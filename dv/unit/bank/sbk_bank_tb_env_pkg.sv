@@ -291,6 +291,7 @@ package sbk_bank_tb_env_pkg;
       behind_may_prev = '0;
       behind_must_prev = '0;
       model.order_reset();
+      model.corr.reset();
       last_progress = cycle;
       update_outputs();
       out_grant_valid = 0;
@@ -711,6 +712,9 @@ package sbk_bank_tb_env_pkg;
         fill_fly.push_back(pin.req_req);
       end else if (src == int'(SRC_CORRECT)) begin
         if (pin.req_req.op != OP_CORRECT) fail($sformatf("correction requester issued opcode %0d", pin.req_req.op));
+        if (pin.req_req.line != model.make_line(0, model.set_of(pin.req_req.line)))
+          fail($sformatf("correction pass issued for line %h, which is not the set's line of tag 0", pin.req_req.line));
+        model.corr.issued(model.set_of(pin.req_req.line), int'(pin.req_req.way));
         corr_fly.push_back(pin.req_req);
       end
       if (src <= int'(SRC_ENGINE)) begin
@@ -906,6 +910,16 @@ package sbk_bank_tb_env_pkg;
       behind_must_prev = must;
     endfunction
 
+    // The correction requester and the patrol slot level come from registers, so they equal the
+    // slot model as it stood after the cycle before.
+    function void check_corr_levels();
+      if (pin.correct_q_valid !== model.corr.requester_valid())
+        fail($sformatf("correction requester valid %0d, expected %0d", pin.correct_q_valid,
+                       model.corr.requester_valid()));
+      if (pin.wake.correct_free !== model.corr.patrol_free())
+        fail($sformatf("patrol slot free %0d, expected %0d", pin.wake.correct_free, model.corr.patrol_free()));
+    endfunction
+
     // one clock edge: pin holds the values of the cycle that ends here
 
     function void step();
@@ -927,6 +941,7 @@ package sbk_bank_tb_env_pkg;
       if (pin.perf.writeback) perf_writeback[pin.perf.writeback_part]++;
       model.check_result(pin.eng);
       check_order_levels();
+      check_corr_levels();
 
       // stage D and issue
       dropped = -1;
@@ -948,6 +963,7 @@ package sbk_bank_tb_env_pkg;
         if (pin.xmon_commit) fail("monitor commit without a stage D decision");
       end
       handle_issue(dropped);
+      model.corr.cycle_end();
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (pin.req_valid && pin.req_ready && pin.req_src == SRC_FILL && gate_on_fill[p] >= 0) begin
           ungate_at[p] = cycle + gate_on_fill[p];

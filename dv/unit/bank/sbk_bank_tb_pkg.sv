@@ -166,7 +166,7 @@ package sbk_bank_tb_pkg;
       RSN_QUOTA: return "QUOTA";
       RSN_TARGETS_FULL: return "TARGETS_FULL";
       RSN_LINE_BUSY: return "LINE_BUSY";
-      RSN_TAG_ECC: return "TAG_ECC";
+      RSN_CORRECT_BUSY: return "CORRECT_BUSY";
       RSN_EB_FULL: return "EB_FULL";
       default: return "UNKNOWN";
     endcase
@@ -180,7 +180,7 @@ package sbk_bank_tb_pkg;
       RSN_QUOTA: return wake.quota_free[part];
       RSN_TARGETS_FULL, RSN_LINE_BUSY: return !wake.mshr_busy[mshr];
       RSN_EB_FULL: return wake.eb_free;
-      RSN_TAG_ECC: return wake.correct_free;
+      RSN_CORRECT_BUSY: return wake.correct_free;
       default: return 1'b1;
     endcase
   endfunction
@@ -320,6 +320,151 @@ package sbk_bank_tb_pkg;
     poison_t     poison_dc;
   endclass
 
+  // The bank's two correction slots as the architecture manual describes them, kept from the
+  // outcomes at D. A read or scrub decided at D meets its slot at E two cycles later. Reads hold
+  // at most one slot, and a scrub holds the patrol slot from D until E and then until its pass
+  // leaves D, so a scrub is refused at D exactly while that slot is held.
+  class corr_ref;
+    bit          slot_valid [2];
+    bit          slot_patrol[2];
+    int          slot_set   [2];
+    int          slot_way   [2];
+    bit          held;
+    bit          in_flight;
+    // reads and scrubs on their way to E
+    int unsigned e_cycle    [$];
+    bit          e_patrol   [$];
+    int          e_set      [$];
+    int          e_way      [$];
+    bit          e_found    [$];
+    // events of the cycle being stepped
+    bit          done_now;
+    bit          reserve_now;
+    bit          issue_now;
+    // statistics
+    int unsigned reads_dropped, duplicates, patrol_queued, refusals;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int i = 0; i < 2; i++) begin
+        slot_valid[i] = 0;
+        slot_patrol[i] = 0;
+        slot_set[i] = 0;
+        slot_way[i] = 0;
+      end
+      held = 0;
+      in_flight = 0;
+      e_cycle.delete();
+      e_patrol.delete();
+      e_set.delete();
+      e_way.delete();
+      e_found.delete();
+      done_now = 0;
+      reserve_now = 0;
+      issue_now = 0;
+    endfunction
+
+    function bit patrol_free();
+      for (int i = 0; i < 2; i++) if (slot_valid[i] && slot_patrol[i]) return 0;
+      return !held;
+    endfunction
+
+    function bit requester_valid();
+      return slot_valid[0] && !in_flight;
+    endfunction
+
+    function bit idle();
+      return !slot_valid[0] && !slot_valid[1] && !held && e_cycle.size() == 0;
+    endfunction
+
+    // a port read hit or a scrub of a valid way decided at D, and whether it finds a single error
+    function void decided(int s, int w, bit patrol, bit found);
+      if (patrol) begin
+        if (!patrol_free()) fail($sformatf("scrub of set %0d way %0d accepted while the patrol slot is held", s, w));
+        reserve_now = 1;
+      end
+      e_cycle.push_back(cycle + 2);
+      e_patrol.push_back(patrol);
+      e_set.push_back(s);
+      e_way.push_back(w);
+      e_found.push_back(found);
+    endfunction
+
+    // a correction pass accepted at D, which must be the head slot's
+    function void pass_done(int s, int w);
+      if (!slot_valid[0] || !in_flight) fail($sformatf("correction pass for set %0d way %0d with no slot in flight", s, w));
+      else if (slot_set[0] != s || slot_way[0] != w)
+        fail($sformatf("correction pass for set %0d way %0d, the head slot holds set %0d way %0d", s, w, slot_set[0],
+                       slot_way[0]));
+      done_now = 1;
+    endfunction
+
+    function void issued(int s, int w);
+      if (!requester_valid()) fail($sformatf("correction pass for set %0d way %0d issued with no slot waiting", s, w));
+      else if (slot_set[0] != s || slot_way[0] != w)
+        fail($sformatf("correction pass issued for set %0d way %0d, the head slot holds set %0d way %0d", s, w,
+                       slot_set[0], slot_way[0]));
+      issue_now = 1;
+    endfunction
+
+    // the updates of the cycle being stepped, in the bank's order: the pass leaving D frees the head
+    // slot, the request at E takes a slot or ends its hold, and a scrub leaving D holds the slot
+    function void cycle_end();
+      bit have, dup, read_held;
+      int k;
+      have = e_cycle.size() != 0 && e_cycle[0] == cycle;
+      dup = 0;
+      if (have) begin
+        for (int i = 0; i < 2; i++) if (slot_valid[i] && slot_set[i] == e_set[0] && slot_way[i] == e_way[0]) dup = 1;
+      end
+      if (done_now) begin
+        slot_valid[0] = slot_valid[1];
+        slot_patrol[0] = slot_patrol[1];
+        slot_set[0] = slot_set[1];
+        slot_way[0] = slot_way[1];
+        slot_valid[1] = 0;
+        in_flight = 0;
+      end
+      if (issue_now) in_flight = 1;
+      if (have) begin
+        trace($sformatf("slots: %s of set %0d way %0d at E, found %0d, duplicate %0d", e_patrol[0] ? "scrub" : "read",
+                        e_set[0], e_way[0], e_found[0], dup));
+        read_held = 0;
+        for (int i = 0; i < 2; i++) if (slot_valid[i] && !slot_patrol[i]) read_held = 1;
+        if (e_found[0] && dup) begin
+          duplicates++;
+        end else if (e_found[0] && !e_patrol[0] && read_held) begin
+          reads_dropped++;
+        end else if (e_found[0]) begin
+          k = slot_valid[0] ? 1 : 0;
+          if (slot_valid[k]) begin
+            fail($sformatf("no correction slot left for set %0d way %0d", e_set[0], e_way[0]));
+          end else begin
+            slot_valid[k] = 1;
+            slot_patrol[k] = e_patrol[0];
+            slot_set[k] = e_set[0];
+            slot_way[k] = e_way[0];
+            if (e_patrol[0]) patrol_queued++;
+          end
+        end
+        if (e_patrol[0]) held = 0;
+        void'(e_cycle.pop_front());
+        void'(e_patrol.pop_front());
+        void'(e_set.pop_front());
+        void'(e_way.pop_front());
+        void'(e_found.pop_front());
+      end
+      if (e_cycle.size() != 0 && e_cycle[0] <= cycle) fail("two reads or scrubs at E in one cycle");
+      if (reserve_now) held = 1;
+      done_now = 0;
+      reserve_now = 0;
+      issue_now = 0;
+    endfunction
+  endclass
+
   class bank_ref;
     int      bank_bits;
     int      bank_index;
@@ -369,6 +514,7 @@ package sbk_bank_tb_pkg;
     // wait order, and per partition the last cycles in which its quota was surely free (bit 0 this
     // cycle) and surely held by MSHRs still waiting for their data
     order_ref order;
+    corr_ref corr;
     logic [3:0] quota_free_seen[MAX_PARTS];
     logic [3:0] quota_held_seen[MAX_PARTS];
 
@@ -380,6 +526,7 @@ package sbk_bank_tb_pkg;
       this.num_parts  = num_parts;
       backing = new();
       order = new();
+      corr = new();
       reset();
     endfunction
 
@@ -399,6 +546,7 @@ package sbk_bank_tb_pkg;
         quota[p] = num_mshrs;
       end
       order_reset();
+      corr.reset();
     endfunction
 
     function void order_reset();
@@ -671,13 +819,16 @@ package sbk_bank_tb_pkg;
           poisoned_part = |(ways[s][w].poison & touched_words(t.wstrb) & ~full_words(t.wstrb));
           ways[s][w].data = merge_bytes(ways[s][w].data, t.wdata, t.wstrb);
           ways[s][w].poison &= ~full_words(t.wstrb);
-          ways[s][w].flip1 &= ~touched_words(t.wstrb);
+          // a partial write rewrites the whole line at E with every single error corrected
+          if (|(touched_words(t.wstrb) & ~full_words(t.wstrb))) ways[s][w].flip1 = '0;
+          else ways[s][w].flip1 &= ~full_words(t.wstrb);
           ways[s][w].dirty = 1;
           e.resp = poisoned_part ? RESP_SLVERR : r.excl ? RESP_EXOKAY : RESP_OKAY;
         end else begin
           e.data = ways[s][w].data;
           e.poison = ways[s][w].poison;
           e.resp = read_resp(r.excl, e.poison);
+          corr.decided(s, w, 0, |ways[s][w].flip1);
         end
         touch(s, w);
         return 1;
@@ -987,7 +1138,6 @@ package sbk_bank_tb_pkg;
       v = choose_victim(s, m.part);
       case (reason)
         RSN_EB_FULL: ok = ((v < 0) ? (m.wmask != '0) : (ways[s][v].valid && ways[s][v].dirty)) && (o.eb_busy_may || o.eb_hidden);
-        RSN_TAG_ECC: ok = set_tag_uncorrectable(s);
         default: ok = 0;
       endcase
       if (!ok) fail($sformatf("fill pass MSHR %0d line %h rejected %s, which does not hold", fr.mshr, m.line,
@@ -1000,8 +1150,10 @@ package sbk_bank_tb_pkg;
       s = set_of(cr.line);
       expect_no_eb(o, "correction pass");
       drop_uncorrectable(s, "correction pass");
+      corr.pass_done(s, int'(cr.way));
       for (int w = 0; w < num_ways; w++) ways[s][w].tag_err = 0;
-      if (find_way(cr.line) >= 0) ways[s][find_way(cr.line)].flip1 = '0;
+      // the pass rewrites whatever line its way holds at D, so every single error there is gone
+      if (int'(cr.way) < num_ways) ways[s][cr.way].flip1 = '0;
     endfunction
 
     function void fill_ar(line_t line, int idx);
@@ -1397,6 +1549,9 @@ package sbk_bank_tb_pkg;
         end
         OP_SCRUB: begin
           expect_no_eb(o, where);
+          w = engine_way(r);
+          if (w >= 0) corr.decided(s, w, 1, |ways[s][w].flip1);
+          else if (!corr.patrol_free()) fail($sformatf("%s: accepted while the patrol slot is held", where));
           stat_scrubs++;
           expect_result(r.port, 0, 0);
         end
@@ -1421,6 +1576,10 @@ package sbk_bank_tb_pkg;
       case (reason)
         RSN_LINE_BUSY: ok = (r.op == OP_PRELOAD || (r.scope == SCOPE_LINE && r.op inside {OP_CLEAN, OP_INVAL, OP_CLEAN_INVAL}))
                             && w < 0 && m != null;
+        RSN_CORRECT_BUSY: begin
+          ok = r.op == OP_SCRUB && !corr.patrol_free();
+          corr.refusals++;
+        end
         RSN_QUOTA: ok = r.op == OP_PRELOAD && w < 0 && m == null
                         && (count_busy(int'(r.part), 0) >= eff_quota(int'(r.part)) || o.quota_hidden);
         RSN_MSHR_FULL: ok = r.op == OP_PRELOAD && w < 0 && m == null && (count_busy(-1, 0) >= num_mshrs || o.mshr_hidden_may);
@@ -1495,10 +1654,10 @@ package sbk_bank_tb_pkg;
     function void report();
       $display("model: hits %0d misses %0d merges %0d installs %0d dirty evictions %0d bypass fills %0d bypass writes %0d",
                stat_hits, stat_misses, stat_merges, stat_installs, stat_evictions, stat_bypass_fills, stat_bypass_writes);
-      $display("model: forwards %0d fill errors %0d failed exclusive %0d rejects %0d (mshr %0d quota %0d targets %0d busy %0d tag %0d eb %0d)",
+      $display("model: forwards %0d fill errors %0d failed exclusive %0d rejects %0d (mshr %0d quota %0d targets %0d busy %0d correction %0d eb %0d)",
                stat_forwards, stat_fill_errors, stat_failed_excl, stat_rejects, reject_count[RSN_MSHR_FULL],
                reject_count[RSN_QUOTA], reject_count[RSN_TARGETS_FULL], reject_count[RSN_LINE_BUSY],
-               reject_count[RSN_TAG_ECC], reject_count[RSN_EB_FULL]);
+               reject_count[RSN_CORRECT_BUSY], reject_count[RSN_EB_FULL]);
       $display("model: preload locks %0d relocations %0d misses %0d fails %0d; releases %0d cleans %0d invalidations %0d scrubs %0d",
                stat_preload_locks, stat_relocations, stat_preload_misses, stat_preload_fails, stat_releases, stat_cleans,
                stat_invalidations, stat_scrubs);

@@ -79,7 +79,7 @@ package sbk_bank_tb_test_pkg;
         end
       end
       // a corrected word owes its correction pass, so an idle bank has none waiting
-      if (!env.pin.wake.correct_free) fail("idle with a correction pass still waiting");
+      if (!model.corr.idle() || !env.pin.wake.correct_free) fail("idle with a correction pass still waiting");
     endtask
 
     // stop issuing and let the pipeline drain, so a configuration change meets no pass in flight

@@ -140,7 +140,7 @@ module tb_bank_smoke;
       RSN_TARGETS_FULL: wake_level = !stat.wake.mshr_busy[block_mshr];
       RSN_LINE_BUSY:    wake_level = !stat.wake.mshr_busy[block_mshr];
       RSN_EB_FULL:      wake_level = stat.wake.eb_free;
-      RSN_TAG_ECC:      wake_level = stat.wake.correct_free;
+      RSN_CORRECT_BUSY: wake_level = stat.wake.correct_free;
       default:          wake_level = 1'b1;
     endcase
   end

@@ -110,7 +110,7 @@ module tb_engine_bank
       RSN_QUOTA: return w.quota_free[blocked_part];
       RSN_TARGETS_FULL, RSN_LINE_BUSY: return !w.mshr_busy[blocked_mshr];
       RSN_EB_FULL: return w.eb_free;
-      RSN_TAG_ECC: return w.correct_free;
+      RSN_CORRECT_BUSY: return w.correct_free;
       default: return 1;
     endcase
   endfunction
@@ -153,7 +153,7 @@ module tb_engine_bank
         4, 5: s.reason = RSN_LINE_BUSY;
         6: s.reason = RSN_TARGETS_FULL;
         7, 8: s.reason = RSN_EB_FULL;
-        default: s.reason = RSN_TAG_ECC;
+        default: s.reason = RSN_CORRECT_BUSY;
       endcase
       return;
     end

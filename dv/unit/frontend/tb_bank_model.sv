@@ -127,7 +127,7 @@ module tb_bank_model
       RSN_QUOTA: return quota_left[blocked_part[source]] == 0;
       RSN_TARGETS_FULL, RSN_LINE_BUSY: return busy_left[blocked_mshr[source]] == 0;
       RSN_EB_FULL: return eb_full_left == 0;
-      RSN_TAG_ECC: return ecc_left == 0;
+      RSN_CORRECT_BUSY: return ecc_left == 0;
       default: return 1;
     endcase
   endfunction
@@ -221,7 +221,7 @@ module tb_bank_model
       2: s.reason = RSN_TARGETS_FULL;
       3: s.reason = RSN_LINE_BUSY;
       4: s.reason = RSN_EB_FULL;
-      default: s.reason = RSN_TAG_ECC;
+      default: s.reason = RSN_CORRECT_BUSY;
     endcase
   endtask
 

@@ -672,7 +672,7 @@ module tb_frontend
   // wait for the wake level of its old reject while another port holds it low.
   task automatic test_unblock();
     reason_e reasons[6];
-    reasons = '{RSN_MSHR_FULL, RSN_QUOTA, RSN_TARGETS_FULL, RSN_LINE_BUSY, RSN_EB_FULL, RSN_TAG_ECC};
+    reasons = '{RSN_MSHR_FULL, RSN_QUOTA, RSN_TARGETS_FULL, RSN_LINE_BUSY, RSN_EB_FULL, RSN_CORRECT_BUSY};
     default_knobs();
     foreach (reasons[r]) begin
       tb_burst first, other, next;
