@@ -1,5 +1,6 @@
 checkers/sbk_bank_arb_sva.sv
 checkers/sbk_bank_sva.sv
+checkers/sbk_bank_corr_sva.sv
 checkers/sbk_bank_rsv_sva.sv
 checkers/sbk_bank_data_sva.sv
 checkers/sbk_bank_eng_sva.sv

@@ -65,6 +65,33 @@ bind sbk_bank sbk_bank_sva #(
     .eng             (stat.eng)
 );
 
+bind sbk_bank sbk_bank_corr_sva #(
+    .NUM_BANKS    (NUM_BANKS),
+    .SETS_PER_BANK(SETS_PER_BANK)
+) u_corr_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot_valid ({u_corr.slot_q[1].valid, u_corr.slot_q[0].valid}),
+    .slot_patrol({u_corr.slot_q[1].patrol, u_corr.slot_q[0].patrol}),
+    .slot_set   ({u_corr.slot_q[1].set, u_corr.slot_q[0].set}),
+    .slot_way   ({u_corr.slot_q[1].way, u_corr.slot_q[0].way}),
+    .held       (u_corr.held_q),
+    .patrol_free(patrol_free),
+    .push       (correct_push),
+    .push_scrub (scrub_end),
+    .push_set   (correct_set),
+    .push_way   (correct_way),
+    .duplicate  (u_corr.duplicate),
+    .take       (u_corr.take),
+    .reserve    (u_corr.reserve),
+    .scrub_end  (scrub_end),
+    .hold_d     (hold_d),
+    .dres_valid (dres.valid),
+    .dres_accept(dres.accept),
+    .dres_reason(dres.reason),
+    .d_req      (d_req)
+);
+
 bind sbk_mshr sbk_mshr_sva #(
     .MSHRS_PER_BANK(MSHRS_PER_BANK)
 ) u_mshr_sva (
