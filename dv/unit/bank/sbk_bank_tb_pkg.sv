@@ -1153,7 +1153,7 @@ package sbk_bank_tb_pkg;
       corr.pass_done(s, int'(cr.way));
       for (int w = 0; w < num_ways; w++) ways[s][w].tag_err = 0;
       // the pass rewrites whatever line its way holds at D, so every single error there is gone
-      if (int'(cr.way) < num_ways) ways[s][cr.way].flip1 = '0;
+      if (int'(cr.way) < num_ways) ways[s][cr.way].flip1 = stuck_words(s, int'(cr.way));
     endfunction
 
     function void fill_ar(line_t line, int idx);
@@ -1625,6 +1625,27 @@ package sbk_bank_tb_pkg;
     // fault injection bookkeeping
     function void inject_tag(int s, int w, int kind);
       ways[s][w].tag_err = 2'(kind);
+    endfunction
+
+    // words of a way whose stored bit is stuck against the data, which stay in error whatever a
+    // correction pass writes; kept only for a way that is read and never written while stuck
+    poison_t stuck1[int];
+
+    function void stick_data(int s, int w, int word);
+      poison_t words;
+      words = stuck1.exists(s * MAX_WAYS + w) ? stuck1[s * MAX_WAYS + w] : '0;
+      words[word] = 1'b1;
+      stuck1[s * MAX_WAYS + w] = words;
+      ways[s][w].flip1[word] = 1'b1;
+    endfunction
+
+    // the stuck bits are released; the words keep their error until a pass rewrites them
+    function void unstick_data();
+      stuck1.delete();
+    endfunction
+
+    function poison_t stuck_words(int s, int w);
+      return stuck1.exists(s * MAX_WAYS + w) ? stuck1[s * MAX_WAYS + w] : '0;
     endfunction
 
     function void inject_data(int s, int w, int word, int nbits);

@@ -1635,6 +1635,101 @@ package sbk_bank_tb_test_pkg;
       readback();
     endtask
 
+    // Every way of a set holds a single error and the patrol meets them back to back, first alone
+    // and then while the ports read the same lines. The next patrol finds nothing left.
+    task test_scrub_slots();
+      line_t l[MAX_WAYS];
+      int set, corr, refusals;
+      if (!find_rams()) return;
+      set = 140;
+      for (int w = 0; w < num_ways; w++) begin
+        l[w] = ln(8000 + w, set);
+        wr(w % NUM_PORTS, l[w], rng_data(), '1);
+        wait_idle();
+      end
+      learn_word_offsets(l[0]);
+      refusals = model.corr.refusals;
+      for (int round = 0; round < 2; round++) begin
+        quiesce();
+        for (int w = 0; w < num_ways; w++) flip_data(l[w], (w + round) % WORDS_PER_LINE, 1);
+        resume();
+        for (int w = 0; w < num_ways; w++) scrub(set, w);
+        if (round == 1) begin
+          for (int i = 0; i < 4 * num_ways; i++) rd(i % NUM_PORTS, l[(i * 5) % num_ways], 0, i % 4);
+        end
+        wait_idle();
+        corr = env.err_events[ERR_DATA_CORR];
+        for (int w = 0; w < num_ways; w++) scrub(set, w);
+        wait_idle();
+        if (env.err_events[ERR_DATA_CORR] != corr)
+          fail($sformatf("scrub slots, round %0d: the next patrol found %0d single errors left", round,
+                         env.err_events[ERR_DATA_CORR] - corr));
+      end
+      if (model.corr.refusals == refusals) fail("scrub slots: no scrub was refused for the patrol slot");
+      note($sformatf("scrub slots: %0d refusals, %0d patrol passes queued, %0d reads dropped, %0d duplicates",
+                     model.corr.refusals - refusals, model.corr.patrol_queued, model.corr.reads_dropped,
+                     model.corr.duplicates));
+      readback();
+    endtask
+
+    // Stuck data bits make every read of two lines ask for a correction, which never helps. The
+    // patrol and a maintenance request queued behind it on the engine input still complete.
+    task test_scrub_stuck_bit();
+      logic [1023:0] row;
+      line_t l[MAX_WAYS];
+      line_t other;
+      int set, bit_index, scrubs, reads, refusals, dropped;
+      if (!find_rams()) return;
+      set = 150;
+      for (int w = 0; w < num_ways; w++) begin
+        l[w] = ln(8100 + w, set);
+        wr(w % NUM_PORTS, l[w], rng_data(), '1);
+        wait_idle();
+      end
+      other = ln(8200, set + 1);
+      wr(0, other, rng_data(), '1);
+      wait_idle();
+      learn_word_offsets(l[0]);
+      // two lines, so that reads of one find the read slot taken by the other
+      quiesce();
+      for (int k = 0; k < 2; k++) begin
+        ram_read(data_ram, data_row(set, model.find_way(l[k])), row);
+        bit_index = word_offset[2 + k] + 9;
+        ram_q.push_back('{RAM_STICK, data_ram, data_row(set, model.find_way(l[k])), bit_index, int'(!row[bit_index])});
+        model.stick_data(set, model.find_way(l[k]), 2 + k);
+        tick(2);
+      end
+      // the engine input takes runs of grants, so the patrol's requests meet the held slot
+      ctl.weight[NUM_PORTS] = WEIGHT_W'(8);
+      resume();
+      refusals = model.corr.refusals;
+      dropped = model.corr.reads_dropped;
+      scrubs = model.stat_scrubs;
+      reads = 0;
+      for (int round = 0; round < 4; round++) begin
+        for (int w = 0; w < num_ways; w++) scrub(set, w);
+        maint_line(OP_CLEAN, other);
+        for (int i = 0; i < 6 * num_ways; i++) begin
+          rd(i % (NUM_PORTS - 1), l[i % 2], 0, i % 4);
+          reads++;
+        end
+      end
+      wait_idle();
+      ctl.weight[NUM_PORTS] = WEIGHT_W'(1);
+      if (model.stat_scrubs != scrubs + 4 * num_ways)
+        fail($sformatf("stuck bit: %0d of %0d scrubs performed", model.stat_scrubs - scrubs, 4 * num_ways));
+      quiesce();
+      ram_q.push_back('{RAM_UNSTICK, data_ram, 0, 0, 0});
+      model.unstick_data();
+      tick(2);
+      resume();
+      if (model.corr.refusals == refusals) fail("stuck bit: no scrub was refused for the patrol slot");
+      if (model.corr.reads_dropped == dropped) fail("stuck bit: no read found the read slot taken");
+      note($sformatf("stuck bit: %0d reads of the lines, %0d scrubs refused, %0d reads dropped", reads,
+                     model.corr.refusals - refusals, model.corr.reads_dropped - dropped));
+      readback();
+    endtask
+
     // engine requests of every kind among random port traffic on a few sets
     task engine_burst(int sets[$], int n);
       int s;
@@ -1753,6 +1848,8 @@ package sbk_bank_tb_test_pkg;
         "release": test_release();
         "maint": test_maint();
         "scrub": test_scrub();
+        "scrub_slots": test_scrub_slots();
+        "scrub_stuck_bit": test_scrub_stuck_bit();
         "rand_engine": test_rand_engine(3000);
         "rand_engine_ecc": test_rand_engine_ecc();
         default: fail($sformatf("unknown test %s", test));
