@@ -67,7 +67,7 @@ module sbk_bank_corr
     end
   end
 
-  // slots after the pop, whose reads decide whether a read may take one
+  // slots after the pop, whose read entries decide whether a read may take one
   slot_t [SLOTS-1:0] slot_popped;
 
   always_comb begin
