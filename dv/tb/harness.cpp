@@ -872,6 +872,22 @@ bool Harness::stick_tag_bit(int bank, int set, int way, int bit, int value) {
   return true;
 }
 
+bool Harness::stick_data_bit(int bank, int set, int way, int word, int bit, int value) {
+  CellRef c;
+  if (!data_cell(bank, set, way, word, bit, c)) return false;
+  stuck_.push_back(StuckCell{c, value & 1});
+  svSetScope(svScope(c.macro->scope));
+  sbk_macro_force(c.row, c.bit, value & 1);
+  env.note("stick data bank %d set %d way %d word %d bit %d at %d", bank, set, way, word, bit, value & 1);
+  return true;
+}
+
+int Harness::data_bit(int bank, int set, int way, int word, int bit) {
+  CellRef c;
+  if (!data_cell(bank, set, way, word, bit, c)) return -1;
+  return read_cell(c);
+}
+
 uint64_t Harness::tag_entry(int bank, int set, int way) {
   uint64_t v = 0;
   for (int b = 0; b < tag_entry_bits(); b++) {

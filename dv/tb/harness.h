@@ -162,8 +162,11 @@ class Harness {
   bool flip_data_bit(int bank, int set, int way, int word, int bit);
   uint64_t tag_entry(int bank, int set, int way);
   uint64_t data_word(int bank, int set, int way, int word, int* check = nullptr);
+  // one cell of a data word, bits 64 to 71 the check bits; -1 when there is no such cell
+  int data_bit(int bank, int set, int way, int word, int bit);
   // a stuck cell is written back to its value after every clock edge
   bool stick_tag_bit(int bank, int set, int way, int bit, int value);
+  bool stick_data_bit(int bank, int set, int way, int word, int bit, int value);
   void release_stuck() { stuck_.clear(); }
   // empty when the row holds the encoding of the line, else what differs
   std::string check_data_row(int bank, int set, int way, const LineData& line);
