@@ -48,7 +48,7 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - ``harness.cpp``
      - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``, ``tests_wberr.cpp``, ``tests_reset.cpp``, ``tests_collide.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``, ``tests_wberr.cpp``, ``tests_reset.cpp``, ``tests_collide.cpp``, ``tests_patrol.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
@@ -712,6 +712,30 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
      - b2s4
      - 1103
      - ``top_scrub_every_way`` at the proof build, where the set has 4 ways and one patrol at interval 1 corrects them all
+   * - ``top_scrub_stuck_bit``
+     - default
+     - 1201
+     - DR-21 two lines of bank 0, one dirty and one clean, each with a data bit stuck against its stored value (one of them a check bit), are read in a loop by ports 0 and 1 with 8 reads open on each. A patrol at SCRUB_INTERVAL 2 meets a single error planted in a line of partition 1 in every set of bank 0 that nothing else reads, and a clean by range and then a clean by partition run through the same engine queue. Every read must return the model's data, each command must set DONE within 4 patrols and 20,000 cycles, and every planted error must be corrected within as long again and in patrol order. The write-backs of both cleans must match the model's, ERR_CORR_CNT must reach at least the reads of the stuck lines and the planted errors, and SCRUB_BUSY must fall within 2,000 cycles of clearing SCRUB_EN. It fails on the current design (see Known failures)
+   * - ``top_scrub_stuck_bit_b2s4``
+     - b2s4
+     - 1202
+     - ``top_scrub_stuck_bit`` at the proof build, where the range and the partition each hold a line in every set of both banks
+   * - ``top_scrub_every_way_reads``
+     - default
+     - 1203
+     - ``top_scrub_every_way`` under reads. Every way of set 5 of bank 0 holds a single error in another word, one of them in the check bits, in dirty and clean lines in turn, and every other set of bank 0 holds one in a line that only the patrol reaches. Ports 0 to 3 read the first quarter of the ways in a loop. The engine input has weight 15 and each port 1, because at equal weights the reads slow the patrol until it no longer meets errors faster than they drain. At SCRUB_INTERVAL 1 every error must be corrected within 4 patrols and 5,000 cycles, those that the ports do not read in patrol order, and ERR_CORR_CNT must reach the number planted. A further patrol after ERR_CLEAR must log nothing, and a clean by partition must write back the model's data. It fails on the current design (see Known failures)
+   * - ``top_scrub_every_way_reads_b2s4``
+     - b2s4
+     - 1204
+     - ``top_scrub_every_way_reads`` at the proof build, where set 1 has 4 ways and the ports read one of them
+   * - ``top_scrub_from_reset``
+     - default
+     - 1205
+     - a patrol whose first request is due in the first cycle after INIT_DONE. SCRUB_INTERVAL 1 and SCRUB_EN are written in the first cycles of the reset sweep, and from the first cycle after reset port 4 presents reads of 8 lines in each bank while ports 0 to 3 read set 0 of every bank and set 1 of bank 0 in a loop. Tag entries given double errors before the reset must log nothing after it. SCRUB_BUSY must be 0 in every STATUS read before INIT_DONE and 1 in every read after the first one that shows INIT_DONE, and the first read must be taken in the first cycle of an address ready. Single data errors then planted in the lines of port 4, and a single tag error in an invalid way of their last set in each bank, must each be logged once (ERR_CORR_CNT exact, ERR_INFO one of them) and corrected, the data errors in patrol order
+   * - ``top_scrub_from_reset_b2s4``
+     - b2s4
+     - 1206
+     - ``top_scrub_from_reset`` at the proof build, with the lines of port 4 in sets 2 and 3
    * - ``top_ecc_traffic``
      - default
      - 66
@@ -3367,7 +3391,7 @@ A run of ``top_alloc_epochs`` at seed 1001 was stopped after its third epoch to 
 Known failures
 --------------
 
-Two tests fail on the current design and are listed in ``dv/known_issues.txt``.
+Five tests fail on the current design and are listed in ``dv/known_issues.txt``.
 
 ``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
 Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still holds the single error (data bit 43) injected at cycle 8,021, so the check after the patrol fails at cycle 14,231.
@@ -3380,6 +3404,16 @@ In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 
 
 Both come from the bank's queue of two correction slots (microarchitecture manual, section ECC), which drops a correction request that finds both slots taken, because the next read of the word asks again.
 The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 1 finds an error in every cycle, so the requests of later ways are dropped and those words are rewritten only one patrol later.
+
+``top_scrub_every_way_reads`` and its b2s4 form show the same loss beside port reads of the set.
+At the default build the first patrol corrects ways 4, 5, 8, 10, 11 and 13 of set 5 and passes ways 6, 7, 9, 12, 14 and 15, which are corrected about 5,900 cycles later, one patrol on (``make test-top_scrub_every_way_reads``).
+At the proof build it passes way 3 of set 1 (``make test-top_scrub_every_way_reads_b2s4``).
+
+``top_scrub_stuck_bit`` (DR-21) fails at the default build because the ports' reads of the two lines with stuck bits keep the correction slots taken.
+The patrol corrects the errors of sets 0 to 28 of bank 0 in its first 2,807 cycles and then only five more, the last 86,411 cycles after SCRUB_EN, so 222 of the 256 planted errors are still in the array when the test's limit ends at cycle 98,743 (``make test-top_scrub_stuck_bit``).
+Both cleans set DONE, in 308 and 41,052 cycles, no watchdog fired, and every read returned the model's data.
+The refused patrol of DR-21, which would leave DONE unset, did not occur, since the current design drops the correction instead of holding the scrub request (microarchitecture manual, section ECC).
+Its b2s4 form, ``top_scrub_from_reset`` and ``top_scrub_from_reset_b2s4`` pass on the current design.
 
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
@@ -3433,4 +3467,6 @@ Known weaknesses
 * ``top_release_mix`` and its forms keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes, so that the scoreboard stays exact. Write-back errors of dirty victims under traffic are therefore not exercised, and the error counts are checked only as nonzero. The short forms end before the first epoch end of the allocation engine (see `Long forms`_).
 * In ``top_collide_correction_write`` every read that found the error was performed ahead of its write (9 of 9 in ``make test-top_collide_correction_write`` and in its b2s4 form), so a write performed between the detection and a read of the line is not reached.
 * In ``top_collide_fill_error_merge`` every preload that met a failing fill fetched the line itself (3 of 3 in ``make test-top_collide_fill_error_merge`` and in its b2s4 form), so the other outcome it accepts, a failed preload, is not reached. Its merged read is sent 40 cycles behind the merged write so that it merges after it, and the test fails rather than adapts if the two merge in the other order.
+* The patrol order check of ``top_scrub_stuck_bit``, ``top_scrub_every_way_reads`` and ``top_scrub_from_reset`` finds a word that the patrol passed only when a later word of its bank was corrected first. A passed word that comes last before the patrol's start, in patrol order, is found only by the limit on the time to correct.
+* ``top_scrub_stuck_bit`` and ``top_scrub_every_way_reads`` do not measure how long the patrol waits for a correction pass, so that it waits for at most one pass is not checked, only that it goes on and skips nothing.
 * No test writes LOCK_START, LOCK_END, MAINT_START, MAINT_END or SCRUB_INTERVAL while their engine runs, so the rules of the interface specification for such writes (sections Lock and preload, Maintenance and Scrubbing) are not tested.
