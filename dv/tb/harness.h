@@ -17,25 +17,6 @@
 class Vsbk_llc;
 class VerilatedContext;
 
-#ifndef SBK_NUM_BANKS
-#define SBK_NUM_BANKS 4
-#endif
-#ifndef SBK_NUM_WAYS
-#define SBK_NUM_WAYS 16
-#endif
-#ifndef SBK_SETS_PER_BANK
-#define SBK_SETS_PER_BANK 256
-#endif
-#ifndef SBK_MSHRS_PER_BANK
-#define SBK_MSHRS_PER_BANK 16
-#endif
-#ifndef SBK_UMON_SAMPLED_SETS
-#define SBK_UMON_SAMPLED_SETS 32
-#endif
-#ifndef SBK_NUM_PARTITIONS
-#define SBK_NUM_PARTITIONS 16
-#endif
-
 namespace sbk {
 
 constexpr int kNumPorts = 5;
@@ -46,14 +27,17 @@ uint8_t secded64_check(uint64_t data);
 uint8_t secded_tag_check(uint64_t data, int width);
 
 struct Build {
-  int num_banks = SBK_NUM_BANKS;
-  int num_ways = SBK_NUM_WAYS;
-  int sets_per_bank = SBK_SETS_PER_BANK;
-  int mshrs_per_bank = SBK_MSHRS_PER_BANK;
-  int umon_sampled_sets = SBK_UMON_SAMPLED_SETS;
-  int num_partitions = SBK_NUM_PARTITIONS;
+  int num_banks;
+  int num_ways;
+  int sets_per_bank;
+  int mshrs_per_bank;
+  int umon_sampled_sets;
+  int num_partitions;
   std::string name() const;
 };
+
+// the parameters that the harness was compiled for
+Build compiled_build();
 
 class Harness {
  public:
@@ -61,7 +45,7 @@ class Harness {
   ~Harness();
 
   Env env;
-  Build build;
+  Build build = compiled_build();
   ErrorInjector errors;
   std::unique_ptr<MemSlave> mem;
   std::unique_ptr<ApbMaster> apb;

@@ -39,6 +39,16 @@ TB_PARAMS_max := UMON_SAMPLED_SETS=64
 TB_PARAMS_b2s4 := NUM_BANKS=2 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 \
   NUM_PARTITIONS=8
 
+# A compiler cache, where one is installed, hands the objects of the harness and of the simulator's
+# run-time library from one build to the next, because only build.cpp reads the build's parameters.
+# The builds after the first of TB_BUILDS are made after it, so that they find its objects.
+TB_CCACHE ?= $(shell command -v ccache 2>/dev/null)
+TB_CCACHE_DIR = $(abspath $(BUILD))/ccache
+TB_FIRST_BUILD := $(firstword $(TB_BUILDS))
+tb_after_first = $(if $(TB_CCACHE),$(if $(filter-out $(TB_FIRST_BUILD),$(1)),| $(TB_BUILD)/$(TB_FIRST_BUILD)/sbk_tb))
+TB_CACHE_ENV = $(if $(TB_CCACHE),CCACHE_DIR=$(TB_CCACHE_DIR) CCACHE_MAXSIZE=2G CCACHE_NOHASHDIR=1)
+TB_CACHE_FLAGS = $(if $(TB_CCACHE),-MAKEFLAGS OBJCACHE=$(TB_CCACHE))
+
 # Tests run in parallel and share a build, so the build runs under a lock,
 # checks again inside it whether it is still out of date, and replaces the
 # binary by a rename that a running test does not notice.
@@ -50,7 +60,7 @@ ifeq ($(TB_NO_REBUILD),1)
 $(TB_BUILD)/$(1)/sbk_tb:
 	@test -x $$@ || { echo "tb: no harness at $$@ and TB_NO_REBUILD is 1"; exit 1; }
 else
-$(TB_BUILD)/$(1)/sbk_tb: $(TB_DEPS)
+$(TB_BUILD)/$(1)/sbk_tb: $(TB_DEPS) $(call tb_after_first,$(1))
 	@mkdir -p $(TB_BUILD)/$(1)
 	@flock $(TB_BUILD)/$(1)/.lock $(MAKE) --no-print-directory tb-build-$(1)
 endif
@@ -61,7 +71,7 @@ tb-build-$(1):
 	@if [ -x $(TB_BUILD)/$(1)/sbk_tb ] && [ -z "$$$$(find $(TB_DEPS) -newer $(TB_BUILD)/$(1)/sbk_tb)" ]; then \
 	  exit 0; fi; \
 	mkdir -p $(TB_BUILD)/$(1); echo "tb: building $(1) $(TB_PARAMS_$(1))"; \
-	$(TB_VERILATE) $(TB_VFLAGS) $(addprefix -G,$(TB_PARAMS_$(1))) -Mdir $(TB_BUILD)/$(1)/obj \
+	$(TB_CACHE_ENV) $(TB_VERILATE) $(TB_VFLAGS) $(TB_CACHE_FLAGS) $(addprefix -G,$(TB_PARAMS_$(1))) -Mdir $(TB_BUILD)/$(1)/obj \
 	  -CFLAGS "$(TB_CFLAGS) $(addprefix -DSBK_,$(TB_PARAMS_$(1)))" $(abspath $(TB_SRCS)) \
 	  -o sbk_tb > $(TB_BUILD)/$(1)/build.log 2>&1 || { tail -40 $(TB_BUILD)/$(1)/build.log; exit 1; }; \
 	cp $(TB_BUILD)/$(1)/obj/sbk_tb $(TB_BUILD)/$(1)/sbk_tb.new && mv -f $(TB_BUILD)/$(1)/sbk_tb.new $(TB_BUILD)/$(1)/sbk_tb
