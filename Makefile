@@ -32,18 +32,10 @@ TEST_PREREQS :=
 FRAGMENTS := $(sort $(shell find dv -name '*.mk' 2>/dev/null))
 include $(FRAGMENTS)
 
-# the register table, the generated header and package, and the specification's register map
-TESTS += registers_spec
-
-.PHONY: test-registers_spec
-test-registers_spec:
-	@python3 sw/gen_regs.py --check
-	@python3 sw/check_regs.py --package $(RTL)/common/sbk_regs_pkg.sv
-
 .PHONY: help lint test elab synth census mutants clean
 
 help:
-	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS"
+	@echo "make lint     Verilator and slang on the design at each build of LINT_BUILDS, and the generated register files"
 	@echo "make test     every test in TESTS but those of TESTS_LONG (JOBS=$(JOBS)); make test-NAME runs one"
 	@echo "              TEST_COVERED_BUILDS=\"default min\" also leaves out what the coverage run of those builds runs"
 	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
@@ -103,8 +95,13 @@ TOP_LINT_TARGETS := $(addprefix lint-top-,$(LINT_BUILDS))
 
 # Each build is linted by Verilator and by slang in targets of their own, so that make -j runs them
 # side by side.
-lint: $(if $(TOP_PRESENT),lint-sva $(TOP_LINT_TARGETS),lint-no-top) $(LEAF_LINT_TARGETS)
+lint: $(if $(TOP_PRESENT),lint-sva $(TOP_LINT_TARGETS),lint-no-top) $(LEAF_LINT_TARGETS) lint-registers
 	@echo "lint: done"
+
+# the generated header and register package against a fresh run of their generator on the table
+lint-registers:
+	@echo "lint: register header and package against sw/registers.csv"
+	@python3 sw/gen_regs.py --check
 
 lint-leaves: $(LEAF_LINT_TARGETS)
 

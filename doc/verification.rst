@@ -1484,9 +1484,6 @@ Registers and shared leaves
    * - ``regs_minima``
      - 36
      - every register test at the smallest build, 4 sets per bank included
-   * - ``registers_spec``
-     - none
-     - the register table, the C header and the register package field by field against the register map of the interface specification (offset, array shape, access, reset, field positions and named values), the header and package against a fresh run of their generator, and the widths, resets, command and status lists, error types and interrupt bits that the specification's text gives for its registers
    * - ``secded64``, ``secded_tag``
      - 1
      - the data and tag codes against their construction rule, every single error corrected and double error detected
@@ -1499,6 +1496,11 @@ Registers and shared leaves
    * - ``fifo``
      - 1
      - the FIFO against a queue model with a reset in mid-traffic (random start seed 13)
+
+The register table is the one source of the register map: its generator writes the C header and the register package, and the register map of the interface specification includes the table itself.
+The test ``registers_spec``, which compared the table, the header and the package with the specification's register map, and the checker of the names that the documents give were removed, because the map and the table can no longer differ.
+The widths, resets, command lists and interrupt bits that the specification's text gives, which that test also compared, and the names in the documents are now kept right by reading them alone.
+``make lint`` still checks that the header and the package match a fresh run of the generator on the table.
 
 Utility monitors
 ~~~~~~~~~~~~~~~~

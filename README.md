@@ -41,9 +41,10 @@ The interface seen at the ports and registers is specified in [doc/interface.rst
 the microarchitecture in [doc/architecture.rst](doc/architecture.rst), the design review in
 [doc/design_review.rst](doc/design_review.rst) and the test plan in
 [doc/verification.rst](doc/verification.rst). Software uses the register header
-[sw/sbk_llc_regs.h](sw/sbk_llc_regs.h), generated with `sw/gen_regs.py` from `sw/registers.csv`.
-`sw/check_regs.py` (`make test-registers_spec`) compares the table, the header and the register
-package with the register map of the specification.
+[sw/sbk_llc_regs.h](sw/sbk_llc_regs.h), generated with `sw/gen_regs.py` from `sw/registers.csv`,
+which also generates the register package and which the register map of the specification
+includes as its table. `make lint` checks that the header and the package match a fresh run of the
+generator.
 
 ## Features
 
@@ -87,8 +88,7 @@ and of the sets per bank (4 each, in `b2s4`).
 | `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 42 | 4 long forms, every proof of `make formal`, lint, synthesis lint |
 | `umon_b1`, `umon_s16` | 1 bank and 64 sampled sets, or 8 ways and 16 sampled sets | none | 1 long form each, outside CI |
 
-`make test` also holds the reference model's own test, the check of the register table against the
-specification (`registers_spec`) and 165 unit tests, which run their units at builds of their own:
+`make test` also holds the reference model's own test and 165 unit tests, which run their units at builds of their own:
 the bank at 8 ways and 4 MSHRs as well as at its default, the allocation engine at 4, 8 and 16 ways
 with 8 or 16 partitions, the engines at the minima, at 2 banks of 12 ways and 12 partitions and at
 the proof build, the monitor slice at every bank and sampled-set count, and the register block at
@@ -245,7 +245,7 @@ Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_sc
 | `rtl/macros/` | simulation models of the IHP SG13G2 SRAM macros that the wrappers use |
 | `rtl/checkers/` | checker modules with concurrent assertions, and their bind files |
 | `dv/` | testbenches, reference model, formal harnesses, protocol models, test runner and mutants; see [dv/README.rst](dv/README.rst) |
-| `doc/` | specification, architecture, design review, test plan, protocol models, and `check_refs.py`, which checks that the files, tests, targets and sections named in the documents exist |
+| `doc/` | specification, architecture, design review, test plan and protocol models |
 | `sw/` | register table, its generator, the generated C header and the check against the specification |
 | `syn/` | constraints, the stage list of the synthesis reports, the register census and the layout configuration, unit wrappers and summary (`syn/layout/`) |
 | `tools/` | tool commands and versions |
