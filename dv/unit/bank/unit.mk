@@ -79,6 +79,8 @@ $(eval $(call bank_test,rand_engine_ecc,rand_engine_ecc,12,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_engine_ecc_small,rand_engine_ecc,13,$(BANK_SMALL)))
 
 # the same bench built by Verilator, which the coverage run needs
+# Its three runs take well under a second, so its C++ is compiled without optimization, which
+# took a quarter off the build's CPU seconds.
 TESTS += bank_verilator
 
 BANK_VERILATOR_DIR := $(TEST_BUILD)/bank_verilator
@@ -86,6 +88,7 @@ BANK_VERILATOR_DIR := $(TEST_BUILD)/bank_verilator
 test-bank_verilator:
 	@mkdir -p $(BANK_VERILATOR_DIR)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -j 2 \
+	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
 	  --top-module sbk_bank_tb $(BANK_TB_FILES) --Mdir $(BANK_VERILATOR_DIR)/obj -o tb \
 	  > $(BANK_VERILATOR_DIR)/build.log 2>&1 || { tail -20 $(BANK_VERILATOR_DIR)/build.log; exit 1; }
 	@for test in smoke dr1 dr4; do \
