@@ -19,9 +19,12 @@ TB_VFLAGS := --cc --exe --build --build-jobs $(TB_BUILD_JOBS) -j 2 --top-module 
   --x-assign unique --x-initial unique -Wno-fatal +define+SBK_MACRO_DPI \
   -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES))
 # Verilator groups its C++ output into a file per compile job, since the compile of one large file
-# is otherwise the length of the build
+# is otherwise the length of the build. It also cuts its functions at TB_SPLIT_FUNCTIONS statements,
+# since the compiler's time grows faster than the size of a function: at 2,000 the model of the min
+# coverage build compiled in a fifth less CPU time and ran as fast, with the same coverage file.
+TB_SPLIT_FUNCTIONS ?= 2000
 ifeq ($(notdir $(firstword $(TB_VERILATE))),verilator)
-TB_VFLAGS += --output-groups $(TB_BUILD_JOBS)
+TB_VFLAGS += --output-groups $(TB_BUILD_JOBS) --output-split-cfuncs $(TB_SPLIT_FUNCTIONS)
 endif
 ifeq ($(TB_COVERAGE),1)
 TB_VFLAGS += --coverage-line --coverage-user
