@@ -19,9 +19,12 @@ TB_VFLAGS := --cc --exe --build --build-jobs $(TB_BUILD_JOBS) -j 2 --top-module 
   --x-assign unique --x-initial unique -Wno-fatal +define+SBK_MACRO_DPI \
   -F $(DESIGN_F) -F $(SVA_F) $(addprefix -v ,$(MACRO_FILES))
 # Verilator groups its C++ output into a file per compile job, since the compile of one large file
-# is otherwise the length of the build
+# is otherwise the length of the build. It also cuts its functions at TB_SPLIT_FUNCTIONS statements,
+# since the compiler's time grows faster than the size of a function: at 2,000 the model of the min
+# coverage build compiled in a fifth less CPU time and ran as fast, with the same coverage file.
+TB_SPLIT_FUNCTIONS ?= 2000
 ifeq ($(notdir $(firstword $(TB_VERILATE))),verilator)
-TB_VFLAGS += --output-groups $(TB_BUILD_JOBS)
+TB_VFLAGS += --output-groups $(TB_BUILD_JOBS) --output-split-cfuncs $(TB_SPLIT_FUNCTIONS)
 endif
 ifeq ($(TB_COVERAGE),1)
 TB_VFLAGS += --coverage-line --coverage-user
@@ -39,6 +42,16 @@ TB_PARAMS_max := UMON_SAMPLED_SETS=64
 TB_PARAMS_b2s4 := NUM_BANKS=2 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 \
   NUM_PARTITIONS=8
 
+# A compiler cache, where one is installed, hands the objects of the harness and of the simulator's
+# run-time library from one build to the next, because only build.cpp reads the build's parameters.
+# The builds after the first of TB_BUILDS are made after it, so that they find its objects.
+TB_CCACHE ?= $(shell command -v ccache 2>/dev/null)
+TB_CCACHE_DIR = $(abspath $(BUILD))/ccache
+TB_FIRST_BUILD := $(firstword $(TB_BUILDS))
+tb_after_first = $(if $(TB_CCACHE),$(if $(filter-out $(TB_FIRST_BUILD),$(1)),| $(TB_BUILD)/$(TB_FIRST_BUILD)/sbk_tb))
+TB_CACHE_ENV = $(if $(TB_CCACHE),CCACHE_DIR=$(TB_CCACHE_DIR) CCACHE_MAXSIZE=2G CCACHE_NOHASHDIR=1)
+TB_CACHE_FLAGS = $(if $(TB_CCACHE),-MAKEFLAGS OBJCACHE=$(TB_CCACHE))
+
 # Tests run in parallel and share a build, so the build runs under a lock,
 # checks again inside it whether it is still out of date, and replaces the
 # binary by a rename that a running test does not notice.
@@ -50,7 +63,7 @@ ifeq ($(TB_NO_REBUILD),1)
 $(TB_BUILD)/$(1)/sbk_tb:
 	@test -x $$@ || { echo "tb: no harness at $$@ and TB_NO_REBUILD is 1"; exit 1; }
 else
-$(TB_BUILD)/$(1)/sbk_tb: $(TB_DEPS)
+$(TB_BUILD)/$(1)/sbk_tb: $(TB_DEPS) $(call tb_after_first,$(1))
 	@mkdir -p $(TB_BUILD)/$(1)
 	@flock $(TB_BUILD)/$(1)/.lock $(MAKE) --no-print-directory tb-build-$(1)
 endif
@@ -61,7 +74,7 @@ tb-build-$(1):
 	@if [ -x $(TB_BUILD)/$(1)/sbk_tb ] && [ -z "$$$$(find $(TB_DEPS) -newer $(TB_BUILD)/$(1)/sbk_tb)" ]; then \
 	  exit 0; fi; \
 	mkdir -p $(TB_BUILD)/$(1); echo "tb: building $(1) $(TB_PARAMS_$(1))"; \
-	$(TB_VERILATE) $(TB_VFLAGS) $(addprefix -G,$(TB_PARAMS_$(1))) -Mdir $(TB_BUILD)/$(1)/obj \
+	$(TB_CACHE_ENV) $(TB_VERILATE) $(TB_VFLAGS) $(TB_CACHE_FLAGS) $(addprefix -G,$(TB_PARAMS_$(1))) -Mdir $(TB_BUILD)/$(1)/obj \
 	  -CFLAGS "$(TB_CFLAGS) $(addprefix -DSBK_,$(TB_PARAMS_$(1)))" $(abspath $(TB_SRCS)) \
 	  -o sbk_tb > $(TB_BUILD)/$(1)/build.log 2>&1 || { tail -40 $(TB_BUILD)/$(1)/build.log; exit 1; }; \
 	cp $(TB_BUILD)/$(1)/obj/sbk_tb $(TB_BUILD)/$(1)/sbk_tb.new && mv -f $(TB_BUILD)/$(1)/sbk_tb.new $(TB_BUILD)/$(1)/sbk_tb
