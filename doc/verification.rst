@@ -1481,6 +1481,9 @@ Registers and shared leaves
    * - ``regs_counters``
      - 40
      - OCC, HIT, MISS and WB against the counter model under random bank events, every way of every bank leaving in one cycle, CNT_CLEAR under traffic and the wrap at 2\ :sup:`32`
+   * - ``regs_prefetch``
+     - 41
+     - PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL at reset, read in random order with the prefetcher's levels and counters changed between reads, and 2,000 random writes and reads with byte strobes and fields past their limits, with the settings at the outputs. In every test of the bench the prefetcher's clear must go out in exactly the cycles of a CNT_CLEAR access phase with bit 0 written
    * - ``regs_minima``
      - 36
      - every register test at the smallest build, 4 sets per bank included

@@ -39,3 +39,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/port/sbk_port_ar.sv" -match "*'third_addr'*
 
 // The held copy of the R context supplies only its two line-end flags.
 lint_off -rule UNUSEDSIGNAL -file "*/port/sbk_port_r.sv" -match "*'held_flags'*"
+
+// A prefetch setting word is unpacked into its fields only, and the bits between them are unused.
+lint_off -rule UNUSEDSIGNAL -file "*/regs/sbk_regs_pf.sv" -match "*function variable are not used: 'word'*"

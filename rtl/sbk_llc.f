@@ -27,6 +27,7 @@ common/sbk_sram_2p.sv
 common/sbk_fifo.sv
 regs/sbk_mask.sv
 regs/sbk_perf.sv
+regs/sbk_regs_pf.sv
 regs/sbk_regs.sv
 alloc/sbk_alloc_pkg.sv
 alloc/sbk_alloc_search.sv

@@ -215,6 +215,11 @@ set unit_budgets {
   {eb_data_ready* 0.65 0.35}
   {cfg_mask* 0.25 0.75}
   {cfg_quota* 0.25 0.75}
+  {cfg_pf_* 0.25 0.75}
+  {pfctl_* 0.25 0.75}
+  {pfctl_cnt_clear 0.55 0.45}
+  {pfctl_read_index* 0.53 0.47}
+  {pfctl_read_data* 0.81 0.19}
 }
 # evt_perf, evt_err, perf, evt, init_done, umon_epoch_len, umon_alloc_busy, umon_alloc_err and
 # umon_epoch_irq: the banks, the slices, the master, the allocation engine and the register block
@@ -270,7 +275,11 @@ set unit_budgets {
 # writes the line into its data array and answers in the same cycle.
 # cfg_mask and cfg_quota: the mask table drives each partition's active mask from a register, the
 # register block drives the quota from a register through a clamp, and the bank decides on a
-# request with them in the same cycle.
+# request with them in the same cycle. The prefetch limits (cfg_pf_*) and the prefetcher's
+# settings and levels (pfctl_*) are registers at both ends and take the same split.
+# pfctl_cnt_clear is formed from the APB access like the engine commands. A PF_ISSUED or
+# PF_USEFUL read crosses to the prefetcher and back in one cycle with the split of the monitor
+# counter read.
 # A later entry overrides an earlier one for the same port.
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share

@@ -38,8 +38,9 @@ namespace sbk {
 
 std::string Build::name() const {
   char buf[128];
-  snprintf(buf, sizeof buf, "banks %d, ways %d, sets per bank %d, MSHRs per bank %d, sampled sets %d, partitions %d",
-           num_banks, num_ways, sets_per_bank, mshrs_per_bank, umon_sampled_sets, num_partitions);
+  snprintf(buf, sizeof buf, "banks %d, ways %d, sets per bank %d, MSHRs per bank %d, sampled sets %d, partitions %d, "
+           "prefetch streams %d",
+           num_banks, num_ways, sets_per_bank, mshrs_per_bank, umon_sampled_sets, num_partitions, pf_streams);
   return buf;
 }
 

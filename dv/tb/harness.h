@@ -35,6 +35,9 @@ class VerilatedContext;
 #ifndef SBK_NUM_PARTITIONS
 #define SBK_NUM_PARTITIONS 16
 #endif
+#ifndef SBK_PF_STREAMS
+#define SBK_PF_STREAMS 8
+#endif
 
 namespace sbk {
 
@@ -52,6 +55,7 @@ struct Build {
   int mshrs_per_bank = SBK_MSHRS_PER_BANK;
   int umon_sampled_sets = SBK_UMON_SAMPLED_SETS;
   int num_partitions = SBK_NUM_PARTITIONS;
+  int pf_streams = SBK_PF_STREAMS;
   std::string name() const;
 };
 

@@ -1,6 +1,8 @@
 module sbk_regs_sva
   import sbk_pkg::*;
-(
+#(
+    parameter int unsigned NUM_PARTITIONS = 16
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [APB_ADDR_W-1:0] paddr,
@@ -21,7 +23,17 @@ module sbk_regs_sva
     input logic                  count_clear,
     input logic                  irq_err,
     input logic                  irq_epoch,
-    input logic                  irq_done
+    input logic                  irq_done,
+
+    // prefetcher settings and clear
+    input logic                                      pf_cnt_clear,
+    input logic                                      pf_enable,
+    input logic [PF_THRESHOLD_W-1:0]                 pf_high,
+    input logic [PF_THRESHOLD_W-1:0]                 pf_low,
+    input logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] pf_min_level,
+    input logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] pf_max_level,
+    input logic [          MSHR_W:0]                 pf_reserve,
+    input logic [     MAX_PARTS-1:0][      MSHR_W:0] pf_mshr_max
 );
 
   logic                             out_of_reset_q;
@@ -110,6 +122,44 @@ module sbk_regs_sva
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({irq_err, irq_epoch, irq_done}));
 
+  // prefetcher settings: the clear goes with CNT_CLEAR, settings change only after a write, and
+  // partitions outside the build hold 0
+  localparam int unsigned PF_CFG_FIELDS_W = 2 * PF_LEVEL_W + MSHR_W + 1;
+
+  logic [2*PF_THRESHOLD_W+MSHR_W+1:0]                      pf_ctrl_fields;
+  logic [2*PF_THRESHOLD_W+MSHR_W+1:0]                      pf_ctrl_fields_q;
+  logic [              MAX_PARTS-1:0][PF_CFG_FIELDS_W-1:0] pf_cfg_fields;
+  logic [              MAX_PARTS-1:0][PF_CFG_FIELDS_W-1:0] pf_cfg_fields_q;
+  logic                                                    pf_changed;
+  logic                                                    write_access_q;
+
+  assign pf_ctrl_fields = {pf_enable, pf_high, pf_low, pf_reserve};
+  always_comb begin
+    for (int part = 0; part < MAX_PARTS; part++) begin
+      pf_cfg_fields[part] = {pf_min_level[part], pf_max_level[part], pf_mshr_max[part]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pf_ctrl_fields_q <= pf_ctrl_fields;
+    pf_cfg_fields_q  <= pf_cfg_fields;
+    write_access_q   <= write_access;
+  end
+
+  assign pf_changed = pf_ctrl_fields != pf_ctrl_fields_q || pf_cfg_fields != pf_cfg_fields_q;
+
+  a_pf_clear_with_count_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_cnt_clear == count_clear);
+
+  a_pf_settings_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && pf_changed |-> write_access_q);
+
+  if (NUM_PARTITIONS < MAX_PARTS) begin : g_pf_absent
+    a_pf_cfg_absent_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pf_cfg_fields[MAX_PARTS-1:NUM_PARTITIONS] == '0);
+  end
+
   c_read :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pwrite);
   c_write :
@@ -127,7 +177,9 @@ module sbk_regs_sva
 
 endmodule
 
-bind sbk_regs sbk_regs_sva u_regs_sva (
+bind sbk_regs sbk_regs_sva #(
+    .NUM_PARTITIONS(NUM_PARTITIONS)
+) u_regs_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .paddr          (apb.paddr),
@@ -146,6 +198,14 @@ bind sbk_regs sbk_regs_sva u_regs_sva (
     .maint_cmd_valid(ctl.maint_cmd_valid),
     .bind_write     (umon.bind_write),
     .count_clear    (count_clear),
+    .pf_cnt_clear   (pfctl.cnt_clear),
+    .pf_enable      (pfctl.enable),
+    .pf_high        (pfctl.high),
+    .pf_low         (pfctl.low),
+    .pf_min_level   (pfctl.min_level),
+    .pf_max_level   (pfctl.max_level),
+    .pf_reserve     (cfg.pf_reserve),
+    .pf_mshr_max    (cfg.pf_mshr_max),
     .irq_err        (irq_err),
     .irq_epoch      (irq_epoch),
     .irq_done       (irq_done)

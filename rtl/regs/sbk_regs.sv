@@ -8,6 +8,7 @@ module sbk_regs
     parameter int unsigned MSHRS_PER_BANK    = 16,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16,
+    parameter int unsigned PF_STREAMS        = 8,
     parameter int unsigned NUM_EVT_SOURCES   = NUM_BANKS + 2
 ) (
     input logic clk,
@@ -19,6 +20,7 @@ module sbk_regs
     sbk_mask_if.regs   mask,
     sbk_umon_if.regs   umon,
     sbk_engctl_if.regs ctl,
+    sbk_pfctl_if.regs  pfctl,
     sbk_evt_if.sink    evt [NUM_EVT_SOURCES],
 
     output logic irq_err,
@@ -51,7 +53,9 @@ module sbk_regs
       (REG_W'(UMON_SLOTS) << REG_BUILD1_UMON_SLOTS_LSB) |
       (REG_W'(EB_ENTRIES) << REG_BUILD1_EB_ENTRIES_LSB) |
       (REG_W'(NUM_PORTS) << REG_BUILD1_NUM_PORTS_LSB);
-  localparam logic [REG_W-1:0] BUILD2 = REG_W'(SETS_PER_BANK) << REG_BUILD2_SETS_PER_BANK_LSB;
+  localparam logic [REG_W-1:0] BUILD2 =
+      (REG_W'(SETS_PER_BANK) << REG_BUILD2_SETS_PER_BANK_LSB) |
+      (REG_W'(PF_STREAMS) << REG_BUILD2_PF_STREAMS_LSB);
 
   localparam logic [REG_W-1:0] PART_CFG_RESET =
       (REG_PART_CFG_RESET & ~(REG_W'((1 << REG_PART_CFG_MSHR_QUOTA_WIDTH) - 1)
@@ -248,6 +252,7 @@ module sbk_regs
   logic                                          umon_block;
   umon_word_t                                    umon_word;
   logic                                          umon_hit;
+  logic         [          REG_W-1:0]            pf_read_data;
 
   // protection and the byte offset within a register are ignored
   logic                                          unused_apb;
@@ -528,6 +533,23 @@ module sbk_regs
       .writebacks(writebacks)
   );
 
+  // prefetcher settings, levels and counters
+  sbk_regs_pf #(
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_pf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_access(write_access),
+      .address     (address),
+      .write_data  (apb.pwdata),
+      .strobe_bits (strobe_bits),
+      .count_clear (count_clear),
+      .pfctl       (pfctl),
+      .pf_reserve  (cfg.pf_reserve),
+      .pf_mshr_max (cfg.pf_mshr_max),
+      .read_data   (pf_read_data)
+  );
+
   // error events of this cycle, lowest source first
   for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_event
     assign err_event[source] = evt[source].err;
@@ -702,6 +724,7 @@ module sbk_regs
       read_data |= writebacks[PART_W'(entry(address, REG_WB_OFFSET))];
     end
     if (umon_hit) read_data |= REG_W'(umon.read_data);
+    read_data |= pf_read_data;
   end
 
 endmodule

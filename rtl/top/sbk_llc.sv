@@ -6,7 +6,8 @@ module sbk_llc
     parameter int unsigned SETS_PER_BANK     = 256,
     parameter int unsigned MSHRS_PER_BANK    = 16,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
-    parameter int unsigned NUM_PARTITIONS    = 16
+    parameter int unsigned NUM_PARTITIONS    = 16,
+    parameter int unsigned PF_STREAMS        = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -150,6 +151,9 @@ module sbk_llc
   if (NUM_PARTITIONS < 8 || NUM_PARTITIONS > MAX_PARTS) begin : g_bad_parts
     $error("NUM_PARTITIONS must be 8 to 16");
   end
+  if (PF_STREAMS < 4 || PF_STREAMS > PF_MAX_STREAMS) begin : g_bad_streams
+    $error("PF_STREAMS must be 4 to 8");
+  end
 
   // flat ports to interfaces
   sbk_axi_if #(
@@ -268,6 +272,7 @@ module sbk_llc
   sbk_mask_if mask_bus ();
   sbk_umon_if umon_bus ();
   sbk_engctl_if engctl ();
+  sbk_pfctl_if pfctl ();
   sbk_evt_if evt_bus[NUM_EVT_SOURCES] ();
 
   sbk_bank_req_if bank_req[NUM_BANKS] ();
@@ -394,6 +399,23 @@ module sbk_llc
       .umon     (umon_bus)
   );
 
+  // prefetcher, not yet connected: its levels and counters read 0
+  logic unused_prefetch;
+
+  assign pfctl.level = '0;
+  assign pfctl.read_data = '0;
+  assign unused_prefetch = ^{
+      pfctl.enable,
+      pfctl.high,
+      pfctl.low,
+      pfctl.min_level,
+      pfctl.max_level,
+      pfctl.cnt_clear,
+      pfctl.read_index,
+      cfg.pf_reserve,
+      cfg.pf_mshr_max
+  };
+
   sbk_alloc #(
       .NUM_WAYS      (NUM_WAYS),
       .NUM_PARTITIONS(NUM_PARTITIONS)
@@ -475,6 +497,7 @@ module sbk_llc
       .MSHRS_PER_BANK   (MSHRS_PER_BANK),
       .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
       .NUM_PARTITIONS   (NUM_PARTITIONS),
+      .PF_STREAMS       (PF_STREAMS),
       .NUM_EVT_SOURCES  (NUM_EVT_SOURCES)
   ) u_regs (
       .clk      (clk),
@@ -485,6 +508,7 @@ module sbk_llc
       .mask     (mask_bus),
       .umon     (umon_bus),
       .ctl      (engctl),
+      .pfctl    (pfctl),
       .evt      (evt_bus),
       .irq_err  (irq_err),
       .irq_epoch(irq_epoch),

@@ -6,6 +6,7 @@ module sbk_regs_layout
     parameter int unsigned MSHRS_PER_BANK    = 16,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
     parameter int unsigned NUM_PARTITIONS    = 16,
+    parameter int unsigned PF_STREAMS        = 8,
     parameter int unsigned NUM_EVT_SOURCES   = NUM_BANKS + 2
 ) (
     input logic clk,
@@ -28,6 +29,8 @@ module sbk_regs_layout
     output logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
     output logic [MAX_PARTS-1:0][    MSHR_W:0] cfg_quota,
     output logic [  NUM_PORTS:0][WEIGHT_W-1:0] cfg_weight,
+    output logic [     MSHR_W:0]               cfg_pf_reserve,
+    output logic [MAX_PARTS-1:0][    MSHR_W:0] cfg_pf_mshr_max,
 
     // allocation engine commit
     input  logic                               mask_alloc_commit,
@@ -78,6 +81,17 @@ module sbk_regs_layout
     output logic [APB_DATA_W-1:0] ctl_scrub_interval,
     input  logic                  ctl_scrub_busy,
 
+    // prefetcher settings, levels and counters
+    output logic                                      pfctl_enable,
+    output logic [PF_THRESHOLD_W-1:0]                 pfctl_high,
+    output logic [PF_THRESHOLD_W-1:0]                 pfctl_low,
+    output logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] pfctl_min_level,
+    output logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] pfctl_max_level,
+    output logic                                      pfctl_cnt_clear,
+    input  logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] pfctl_level,
+    output logic [          PART_W:0]                 pfctl_read_index,
+    input  logic [    APB_DATA_W-1:0]                 pfctl_read_data,
+
     // events of the banks, the master and the front end
     input sbk_perf_evt_t [NUM_EVT_SOURCES-1:0] evt_perf,
     input sbk_err_evt_t  [NUM_EVT_SOURCES-1:0] evt_err,
@@ -93,6 +107,7 @@ module sbk_regs_layout
   sbk_mask_if mask ();
   sbk_umon_if umon ();
   sbk_engctl_if ctl ();
+  sbk_pfctl_if pfctl ();
   sbk_evt_if evt[NUM_EVT_SOURCES] ();
 
   assign apb.paddr            = paddr;
@@ -109,6 +124,8 @@ module sbk_regs_layout
   assign cfg_mask             = cfg.mask;
   assign cfg_quota            = cfg.quota;
   assign cfg_weight           = cfg.weight;
+  assign cfg_pf_reserve       = cfg.pf_reserve;
+  assign cfg_pf_mshr_max      = cfg.pf_mshr_max;
 
   assign mask.alloc_commit    = mask_alloc_commit;
   assign mask.alloc_part_sel  = mask_alloc_part_sel;
@@ -156,6 +173,16 @@ module sbk_regs_layout
   assign ctl_scrub_interval   = ctl.scrub_interval;
   assign ctl.scrub_busy       = ctl_scrub_busy;
 
+  assign pfctl_enable         = pfctl.enable;
+  assign pfctl_high           = pfctl.high;
+  assign pfctl_low            = pfctl.low;
+  assign pfctl_min_level      = pfctl.min_level;
+  assign pfctl_max_level      = pfctl.max_level;
+  assign pfctl_cnt_clear      = pfctl.cnt_clear;
+  assign pfctl.level          = pfctl_level;
+  assign pfctl_read_index     = pfctl.read_index;
+  assign pfctl.read_data      = pfctl_read_data;
+
   for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_evt
     assign evt[source].perf = evt_perf[source];
     assign evt[source].err  = evt_err[source];
@@ -167,6 +194,7 @@ module sbk_regs_layout
       .MSHRS_PER_BANK   (MSHRS_PER_BANK),
       .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
       .NUM_PARTITIONS   (NUM_PARTITIONS),
+      .PF_STREAMS       (PF_STREAMS),
       .NUM_EVT_SOURCES  (NUM_EVT_SOURCES)
   ) u_regs (
       .clk      (clk),
@@ -177,6 +205,7 @@ module sbk_regs_layout
       .mask     (mask),
       .umon     (umon),
       .ctl      (ctl),
+      .pfctl    (pfctl),
       .evt      (evt),
       .irq_err  (irq_err),
       .irq_epoch(irq_epoch),

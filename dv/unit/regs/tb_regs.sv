@@ -13,6 +13,7 @@ module tb_regs;
   parameter int unsigned MSHRS_PER_BANK = 16;
   parameter int unsigned UMON_SAMPLED_SETS = 32;
   parameter int unsigned NUM_PARTITIONS = 16;
+  parameter int unsigned PF_STREAMS = 8;
 
   localparam int unsigned NUM_EVT_SOURCES = NUM_BANKS + 2;
   localparam int unsigned WATCHDOG = 200000;
@@ -61,17 +62,26 @@ module tb_regs;
   unit_events_t pending_unit_events;
   logic [UMON_CNT_W-1:0] umon_counts[UMON_SLOTS][UMON_COUNTERS];
 
+  // what the prefetcher reports: levels, and PF_ISSUED and PF_USEFUL by {useful, partition}
+  logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] pf_levels;
+  logic [31:0] pf_counts[2][MAX_PARTS];
+
   sbk_apb_if apb ();
   sbk_cfg_if cfg ();
   sbk_mask_if mask_bus ();
   sbk_umon_if umon_bus ();
   sbk_engctl_if engctl ();
+  sbk_pfctl_if pfctl ();
   sbk_evt_if evt_bus[NUM_EVT_SOURCES] ();
 
   for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_evt
     assign evt_bus[source].err  = err_drive[source];
     assign evt_bus[source].perf = perf_drive[source];
   end
+
+  // prefetcher stand-in, read like the real one in the same cycle
+  assign pfctl.level = pf_levels;
+  assign pfctl.read_data = pf_counts[pfctl.read_index[PART_W]][pfctl.read_index[PART_W-1:0]];
 
   // counter block stand-in, read like the real one in the same cycle
   always_comb begin
@@ -106,6 +116,7 @@ module tb_regs;
       .MSHRS_PER_BANK   (MSHRS_PER_BANK),
       .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
       .NUM_PARTITIONS   (NUM_PARTITIONS),
+      .PF_STREAMS       (PF_STREAMS),
       .NUM_EVT_SOURCES  (NUM_EVT_SOURCES)
   ) u_regs (
       .clk      (clk),
@@ -116,6 +127,7 @@ module tb_regs;
       .mask     (mask_bus),
       .umon     (umon_bus),
       .ctl      (engctl),
+      .pfctl    (pfctl),
       .evt      (evt_bus),
       .irq_err  (irq_err),
       .irq_epoch(irq_epoch),
@@ -172,7 +184,10 @@ module tb_regs;
       REG_OCC_OFFSET,
       REG_HIT_OFFSET,
       REG_MISS_OFFSET,
-      REG_WB_OFFSET
+      REG_WB_OFFSET,
+      REG_PF_CFG_OFFSET,
+      REG_PF_ISSUED_OFFSET,
+      REG_PF_USEFUL_OFFSET
   };
 
   // counter model, written from the bus and the bank events in the always block below
@@ -230,7 +245,27 @@ module tb_regs;
     if (umon_bus.bind_write != '0) bind_seen.push_back(umon_bus.bind_write);
   end
 
-  // A CNT_CLEAR access clears HIT, MISS and WB before the bank events of its own cycle count.
+  // A CNT_CLEAR access clears HIT, MISS and WB before the bank events of its own cycle count, and
+  // the prefetcher's clear goes out in that same cycle.
+  int pf_clears = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit clearing;
+      clearing = apb.psel && apb.penable && apb.pwrite &&
+          {apb.paddr[REG_ADDR_W-1:2], 2'b00} == REG_CNT_CLEAR_OFFSET &&
+          apb.pstrb[REG_CNT_CLEAR_CLEAR_LSB / 8] && apb.pwdata[REG_CNT_CLEAR_CLEAR_LSB];
+      checks++;
+      if (pfctl.cnt_clear !== clearing) begin
+        fail(
+            $sformatf(
+            "prefetcher clear %b in a cycle whose CNT_CLEAR access is %b", pfctl.cnt_clear, clearing
+            ));
+      end
+      if (clearing) pf_clears++;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int part = 0; part < MAX_PARTS; part++) begin
@@ -293,7 +328,10 @@ module tb_regs;
           (32'(EB_ENTRIES) << REG_BUILD1_EB_ENTRIES_LSB) |
           (32'(NUM_PORTS) << REG_BUILD1_NUM_PORTS_LSB);
     end
-    if (offset == REG_BUILD2_OFFSET) return 32'(SETS_PER_BANK) << REG_BUILD2_SETS_PER_BANK_LSB;
+    if (offset == REG_BUILD2_OFFSET) begin
+      return (32'(SETS_PER_BANK) << REG_BUILD2_SETS_PER_BANK_LSB) |
+          (32'(PF_STREAMS) << REG_BUILD2_PF_STREAMS_LSB);
+    end
     if (offset == REG_ALLOC_POOL_OFFSET || offset == REG_ALLOC_PIN_OFFSET) return value & WAY_MASK;
     foreach (partition_bases[index]) begin
       if (is_partition_array(offset, partition_bases[index])) begin
@@ -384,6 +422,23 @@ module tb_regs;
     end
     if (is_partition_array(offset, REG_WB_OFFSET)) begin
       return counter_read(offset, REG_WB_OFFSET, writeback_model);
+    end
+    if (is_partition_array(offset, REG_PF_ISSUED_OFFSET)) begin
+      return counter_read(offset, REG_PF_ISSUED_OFFSET, pf_counts[0]);
+    end
+    if (is_partition_array(offset, REG_PF_USEFUL_OFFSET)) begin
+      return counter_read(offset, REG_PF_USEFUL_OFFSET, pf_counts[1]);
+    end
+    if (offset >= REG_PF_LEVEL_OFFSET &&
+        offset < REG_PF_LEVEL_OFFSET + addr_t'(4 * REG_PF_LEVEL_COUNT)) begin
+      logic [31:0] levels;
+      int first;
+      levels = '0;
+      first  = int'(offset - REG_PF_LEVEL_OFFSET) / 4 * 8;
+      for (int field = 0; field < 8; field++) begin
+        if (first + field < int'(NUM_PARTITIONS)) levels[4*field+:3] = pf_levels[first+field];
+      end
+      return levels;
     end
     if (offset >= REG_UMON_CNT_OFFSET && offset < REG_UMON_CNT_OFFSET + addr_t'(4 * UMON_SLOTS * UMON_SLOT_WORDS)) begin
       int word;
@@ -570,6 +625,28 @@ module tb_regs;
     end
   endtask
 
+  // PF_CTRL and PF_CFG fields go out as written, and absent partitions give 0
+  task automatic check_prefetch_settings();
+    logic [31:0] ctrl;
+    ctrl = model[REG_PF_CTRL_OFFSET];
+    expect_equal("pf enable", 32'(pfctl.enable), 32'(ctrl[REG_PF_CTRL_ENABLE_LSB]));
+    expect_equal("pf reserve", 32'(cfg.pf_reserve),
+                 32'(ctrl[REG_PF_CTRL_RESERVE_LSB+:REG_PF_CTRL_RESERVE_WIDTH]));
+    expect_equal("pf high", 32'(pfctl.high),
+                 32'(ctrl[REG_PF_CTRL_HIGH_LSB+:REG_PF_CTRL_HIGH_WIDTH]));
+    expect_equal("pf low", 32'(pfctl.low), 32'(ctrl[REG_PF_CTRL_LOW_LSB+:REG_PF_CTRL_LOW_WIDTH]));
+    for (int part = 0; part < MAX_PARTS; part++) begin
+      logic [31:0] setting;
+      setting = part < int'(NUM_PARTITIONS) ? model[REG_PF_CFG_OFFSET+addr_t'(4*part)] : '0;
+      expect_equal($sformatf("pf min_level[%0d]", part), 32'(pfctl.min_level[part]),
+                   32'(setting[REG_PF_CFG_MIN_LEVEL_LSB+:REG_PF_CFG_MIN_LEVEL_WIDTH]));
+      expect_equal($sformatf("pf max_level[%0d]", part), 32'(pfctl.max_level[part]),
+                   32'(setting[REG_PF_CFG_MAX_LEVEL_LSB+:REG_PF_CFG_MAX_LEVEL_WIDTH]));
+      expect_equal($sformatf("pf mshr_max[%0d]", part), 32'(cfg.pf_mshr_max[part]),
+                   32'(setting[REG_PF_CFG_MSHR_MAX_LSB+:REG_PF_CFG_MSHR_MAX_WIDTH]));
+    end
+  endtask
+
   // every pulse seen since the last check against the ones the model expects
   task automatic check_commands();
     checks++;
@@ -634,6 +711,7 @@ module tb_regs;
                    32'(part_cfg[REG_PART_CFG_AUTO_LSB]));
     end
     check_unit_settings();
+    check_prefetch_settings();
     check_commands();
   endtask
 
@@ -727,6 +805,8 @@ module tb_regs;
     pending_unit_events = '{default: 0};
     status_drive = '{default: 0};
     foreach (umon_counts[slot, index]) umon_counts[slot][index] = '0;
+    pf_levels = '0;
+    foreach (pf_counts[kind, part]) pf_counts[kind][part] = '0;
     repeat (cycles) begin
       @(negedge clk);
       checks++;
@@ -777,6 +857,7 @@ module tb_regs;
       if ($urandom_range(15) == 0) init_done = ~init_done;
       if ($urandom_range(15) == 0) status_drive = random_status();
       if ($urandom_range(63) == 0) randomize_umon_counts();
+      if ($urandom_range(63) == 0) randomize_prefetcher();
     end
     check_all();
   endtask
@@ -912,6 +993,13 @@ module tb_regs;
     status.alloc_err       = 1'($urandom);
     return status;
   endfunction
+
+  task automatic randomize_prefetcher();
+    foreach (pf_levels[part]) pf_levels[part] = PF_LEVEL_W'($urandom);
+    foreach (pf_counts[kind, part]) begin
+      pf_counts[kind][part] = $urandom_range(7) == 0 ? '1 : $urandom;
+    end
+  endtask
 
   task automatic randomize_umon_counts();
     foreach (umon_counts[slot, index]) begin
@@ -1273,6 +1361,59 @@ module tb_regs;
     check_counters();
   endtask
 
+  // prefetch settings, levels and counters, and CNT_CLEAR toward the prefetcher
+  task automatic test_prefetch();
+    addr_t targets[$];
+    int clears;
+    logic [31:0] ignored;
+    for (int word = 0; word < int'(REG_PF_LEVEL_COUNT); word++) begin
+      targets.push_back(REG_PF_LEVEL_OFFSET + addr_t'(4 * word));
+    end
+    for (int part = 0; part < MAX_PARTS; part++) begin
+      targets.push_back(REG_PF_CFG_OFFSET + addr_t'(4 * part));
+      targets.push_back(REG_PF_ISSUED_OFFSET + addr_t'(4 * part));
+      targets.push_back(REG_PF_USEFUL_OFFSET + addr_t'(4 * part));
+    end
+    targets.push_back(REG_PF_CTRL_OFFSET);
+
+    // reset values first, then every register with the prefetcher's values changing between reads
+    foreach (targets[index]) check_reg(targets[index]);
+    for (int round = 0; round < 4; round++) begin
+      addr_t order[$];
+      randomize_prefetcher();
+      order = targets;
+      order.shuffle();
+      foreach (order[index]) begin
+        check_reg(order[index]);
+        if ($urandom_range(7) == 0) randomize_prefetcher();
+      end
+    end
+
+    // writes with random strobes, field values past their limits, and reads between them
+    for (int count = 0; count < 2000; count++) begin
+      addr_t target;
+      logic [31:0] data;
+      target = targets[$urandom_range(targets.size()-1)];
+      data   = $urandom_range(3) == 0 ? 32'hFFFF_FFFF : $urandom;
+      if ($urandom_range(2) == 0) begin
+        check_reg(target);
+      end else begin
+        write_reg(target, data, $urandom_range(3) == 0 ? 4'($urandom) : 4'hF);
+      end
+      if ($urandom_range(15) == 0) randomize_prefetcher();
+    end
+
+    // CNT_CLEAR pulses the prefetcher's clear once per access with bit 0 set
+    clears = pf_clears;
+    write_reg(REG_CNT_CLEAR_OFFSET, 32'h1);
+    write_reg(REG_CNT_CLEAR_OFFSET, 32'h2);
+    write_reg(REG_CNT_CLEAR_OFFSET, 32'h1, 4'h2);
+    write_reg(REG_CNT_CLEAR_OFFSET, 32'hFFFF_FFFF, 4'h1);
+    apb_access(1'b0, REG_CNT_CLEAR_OFFSET, 32'h1, 4'hF, ignored, no_events);
+    expect_equal("prefetcher clears", 32'(pf_clears - clears), 32'd2);
+    check_all();
+  endtask
+
   // reset in mid-traffic, then an access in the first cycle after it
   task automatic test_reset_mid_traffic();
     logic [31:0] value;
@@ -1324,6 +1465,7 @@ module tb_regs;
       "status": test_status();
       "umon_read": test_umon_read();
       "counters": test_counters();
+      "prefetch": test_prefetch();
       "all": begin
         test_reset_values();
         test_random_access();
@@ -1334,6 +1476,7 @@ module tb_regs;
         test_status();
         test_umon_read();
         test_counters();
+        test_prefetch();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

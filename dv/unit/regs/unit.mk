@@ -8,10 +8,11 @@ REGS_LISTED := $(addprefix $(RTL)/,$(shell cat $(DESIGN_F) $(SVA_F) 2>/dev/null)
 REGS_SIM_FILES := -F $(DESIGN_F) -F $(MACROS_F) -F $(SVA_F) \
   $(filter-out $(REGS_LISTED),$(REGS_RTL)) $(REGS_TB)/tb_regs.sv
 
-REGS_MINIMA := -GNUM_BANKS=1 -GNUM_WAYS=8 -GSETS_PER_BANK=4 -GMSHRS_PER_BANK=4 -GUMON_SAMPLED_SETS=16 -GNUM_PARTITIONS=8
+REGS_MINIMA := -GNUM_BANKS=1 -GNUM_WAYS=8 -GSETS_PER_BANK=4 -GMSHRS_PER_BANK=4 -GUMON_SAMPLED_SETS=16 -GNUM_PARTITIONS=8 \
+  -GPF_STREAMS=4
 
 TESTS += regs_reset_values regs_random_access regs_commit_race regs_error_log \
-  regs_reset_mid_traffic regs_commands regs_status regs_umon_read regs_counters regs_minima
+  regs_reset_mid_traffic regs_commands regs_status regs_umon_read regs_counters regs_prefetch regs_minima
 
 test-regs_reset_values:
 	$(call sim_test,regs_reset_values,tb_regs,$(REGS_SIM_FILES),31,+test=reset_values)
@@ -39,6 +40,9 @@ test-regs_umon_read:
 
 test-regs_counters:
 	$(call sim_test,regs_counters,tb_regs,$(REGS_SIM_FILES),40,+test=counters)
+
+test-regs_prefetch:
+	$(call sim_test,regs_prefetch,tb_regs,$(REGS_SIM_FILES),41,+test=prefetch)
 
 # every test at the smallest build
 test-regs_minima:
