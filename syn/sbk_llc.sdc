@@ -201,6 +201,7 @@ set unit_budgets {
   {engine_q_issue* 0.75 0.25}
   {fill_q_issue* 0.75 0.25}
   {correct_q_issue* 0.75 0.25}
+  {pf_q_issue* 0.75 0.25}
   {eb_lookup_line* 0.25 0.75}
   {eb_lookup_hit* 0.6 0.4}
   {eb_lookup_idx* 0.6 0.4}
@@ -279,7 +280,7 @@ set unit_budgets {
 # settings and levels (pfctl_*) are registers at both ends and take the same split.
 # pfctl_cnt_clear is formed from the APB access like the engine commands. A PF_ISSUED or
 # PF_USEFUL read crosses to the prefetcher and back in one cycle with the split of the monitor
-# counter read.
+# counter read. pf_q_issue takes the split of the other issue strobes.
 # A later entry overrides an earlier one for the same port.
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share

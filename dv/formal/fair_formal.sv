@@ -27,6 +27,7 @@ module fair_formal
     input logic [   NUM_PORTS:0][WEIGHT_W-1:0] weight,
     input logic [   NUM_PORTS:0]               shared_valid,
     input logic [            1:0]              own_valid,
+    input logic                                pf_valid,
     input logic                                bank_ready
 );
 
@@ -312,6 +313,7 @@ module fair_formal
     sbk_queue_if engine_q ();
     sbk_queue_if fill_q ();
     sbk_queue_if correct_q ();
+    sbk_queue_if pf_q ();
     sbk_bank_req_if bank_req ();
     logic [NUM_PORTS-1:0] port_issue;
     logic                 fill_took_q;
@@ -324,6 +326,8 @@ module fair_formal
     assign fill_q.req      = '0;
     assign correct_q.valid = own_valid[1] && !correct_took_q;
     assign correct_q.req   = '0;
+    assign pf_q.valid      = pf_valid;
+    assign pf_q.req        = '0;
     assign bank_req.ready  = bank_ready;
 
     sbk_bank_arb u_arb (
@@ -335,6 +339,7 @@ module fair_formal
         .engine_q  (engine_q),
         .fill_q    (fill_q),
         .correct_q (correct_q),
+        .pf_q      (pf_q),
         .weight    (weight),
         .bank_req  (bank_req)
     );

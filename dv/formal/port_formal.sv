@@ -93,6 +93,7 @@ module port_formal
   logic      [WBUF_SLOTS-1:0][LINE_BYTES-1:0] wbuf_strb;
   logic                       err_valid;
   logic      [LINE_ADDR_W-1:0] err_line;
+  sbk_pf_train_t              train;
 
   assign axi.awvalid = awvalid;
   assign axi.awid    = awid;
@@ -143,7 +144,8 @@ module port_formal
       .wbuf_strb  (wbuf_strb),
       .err_valid  (err_valid),
       .err_line   (err_line),
-      .err_ready  (err_ready)
+      .err_ready  (err_ready),
+      .train      (train)
   );
 
   // AXI rules of the slave ports

@@ -1,6 +1,8 @@
 module sbk_bank_arb_sva
   import sbk_pkg::*;
-(
+#(
+    parameter int unsigned TURN_W = 3
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic [NUM_PORTS-1:0] port_valid,
@@ -11,13 +13,20 @@ module sbk_bank_arb_sva
     input logic                 fill_issue,
     input logic                 correct_valid,
     input logic                 correct_issue,
+    input logic                 pf_valid,
+    input logic                 pf_issue,
     input logic                 req_valid,
     input logic                 req_ready,
-    input logic [    SRC_W-1:0] req_src
+    input logic [    SRC_W-1:0] req_src,
+    input logic [   TURN_W-1:0] turn,
+    input logic [ WEIGHT_W-1:0] used
 );
 
-  logic [NUM_PORTS+2:0] issues;
-  assign issues = {correct_issue, fill_issue, engine_issue, port_issue};
+  logic [NUM_PORTS+3:0] issues;
+  logic                 others_valid;
+
+  assign issues = {pf_issue, correct_issue, fill_issue, engine_issue, port_issue};
+  assign others_valid = correct_valid || fill_valid || engine_valid || port_valid != '0;
 
   one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issues))
@@ -40,8 +49,31 @@ module sbk_bank_arb_sva
   else $error("fill pass not ahead of the shared sources");
 
   valid_has_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid == (correct_valid || fill_valid || engine_valid || port_valid != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid == (others_valid || pf_valid))
   else $error("request valid does not match the sources");
+
+  // prefetch queue
+  prefetch_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_src == SRC_PREFETCH |-> !others_valid)
+  else $error("prefetch offered while another source is valid");
+
+  prefetch_when_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_valid && !others_valid |-> req_valid && req_src == SRC_PREFETCH)
+  else $error("prefetch not offered to an otherwise idle bank");
+
+  prefetch_issue_of_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_issue |-> pf_valid)
+  else $error("issue of a prefetch queue that is not valid");
+
+  prefetch_issue_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_issue == (req_valid && req_ready && req_src == SRC_PREFETCH))
+  else $error("prefetch issue does not match a taken prefetch");
+
+  prefetch_keeps_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_issue |=> $stable(turn) && $stable(used))
+  else $error("a prefetch grant changed the round-robin turn");
 
 endmodule

@@ -1,32 +1,43 @@
 bind sbk_port sbk_port_sva u_port_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_done (init_done),
-    .awvalid   (axi.awvalid),
-    .awready   (axi.awready),
-    .awid      (axi.awid),
-    .aw_payload({axi.awaddr, axi.awlen, axi.awsize, axi.awburst, axi.awlock, axi.awuser}),
-    .wvalid    (axi.wvalid),
-    .wready    (axi.wready),
-    .wlast     (axi.wlast),
-    .w_payload ({axi.wdata, axi.wstrb, axi.wlast}),
-    .bvalid    (axi.bvalid),
-    .bready    (axi.bready),
-    .bid       (axi.bid),
-    .bresp     (axi.bresp),
-    .arvalid   (axi.arvalid),
-    .arready   (axi.arready),
-    .arid      (axi.arid),
-    .ar_payload({axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arlock, axi.aruser}),
-    .rvalid    (axi.rvalid),
-    .rready    (axi.rready),
-    .rid       (axi.rid),
-    .rdata     (axi.rdata),
-    .rresp     (axi.rresp),
-    .rlast     (axi.rlast),
-    .err_valid (err_valid),
-    .err_ready (err_ready),
-    .err_line  (err_line)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_done  (init_done),
+    .awvalid    (axi.awvalid),
+    .awready    (axi.awready),
+    .awid       (axi.awid),
+    .aw_payload ({axi.awaddr, axi.awlen, axi.awsize, axi.awburst, axi.awlock, axi.awuser}),
+    .wvalid     (axi.wvalid),
+    .wready     (axi.wready),
+    .wlast      (axi.wlast),
+    .w_payload  ({axi.wdata, axi.wstrb, axi.wlast}),
+    .bvalid     (axi.bvalid),
+    .bready     (axi.bready),
+    .bid        (axi.bid),
+    .bresp      (axi.bresp),
+    .arvalid    (axi.arvalid),
+    .arready    (axi.arready),
+    .arid       (axi.arid),
+    .ar_payload ({axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arlock, axi.aruser}),
+    .rvalid     (axi.rvalid),
+    .rready     (axi.rready),
+    .rid        (axi.rid),
+    .rdata      (axi.rdata),
+    .rresp      (axi.rresp),
+    .rlast      (axi.rlast),
+    .err_valid  (err_valid),
+    .err_ready  (err_ready),
+    .err_line   (err_line),
+    .read_push  (rd_grant),
+    .read_line  (rd_req.line),
+    .read_part  (rd_req.part),
+    .read_excl  (rd_req.excl),
+    .read_fixed (ar.burst == sbk_port_pkg::BURST_FIXED),
+    .write_push (wr_grant),
+    .write_line (wr_req.line),
+    .write_part (wr_req.part),
+    .write_excl (wr_req.excl),
+    .write_fixed(aw.burst == sbk_port_pkg::BURST_FIXED),
+    .train      (train)
 );
 
 bind sbk_port_queue sbk_port_queue_sva #(
@@ -92,7 +103,9 @@ bind sbk_port_b sbk_port_b_sva #(
     .count     (count)
 );
 
-bind sbk_bank_arb sbk_bank_arb_sva u_arb_sva (
+bind sbk_bank_arb sbk_bank_arb_sva #(
+    .TURN_W(SHARED_W)
+) u_arb_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .port_valid   (port_valid),
@@ -103,9 +116,13 @@ bind sbk_bank_arb sbk_bank_arb_sva u_arb_sva (
     .fill_issue   (fill_q.issue),
     .correct_valid(correct_q.valid),
     .correct_issue(correct_q.issue),
+    .pf_valid     (pf_q.valid),
+    .pf_issue     (pf_q.issue),
     .req_valid    (bank_req.valid),
     .req_ready    (bank_req.ready),
-    .req_src      (bank_req.src)
+    .req_src      (bank_req.src),
+    .turn         (turn),
+    .used         (used)
 );
 
 bind sbk_rsp_router sbk_rsp_router_sva #(

@@ -33,7 +33,20 @@ module sbk_port_sva
 
     input logic                   err_valid,
     input logic                   err_ready,
-    input logic [LINE_ADDR_W-1:0] err_line
+    input logic [LINE_ADDR_W-1:0] err_line,
+
+    // line requests pushed into the bank queues, and the training record
+    input logic                            read_push,
+    input logic          [LINE_ADDR_W-1:0] read_line,
+    input logic          [     PART_W-1:0] read_part,
+    input logic                            read_excl,
+    input logic                            read_fixed,
+    input logic                            write_push,
+    input logic          [LINE_ADDR_W-1:0] write_line,
+    input logic          [     PART_W-1:0] write_part,
+    input logic                            write_excl,
+    input logic                            write_fixed,
+    input sbk_pf_train_t                   train
 );
 
   localparam int unsigned IDS = 2 ** S_ID_W;
@@ -158,5 +171,41 @@ module sbk_port_sva
   r_not_interleaved :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && r_in_burst |-> rid == r_burst_id)
   else $error("R bursts interleaved");
+
+  // training record: the cycle after a push, the read when both are pushed, never exclusive or
+  // from a FIXED burst
+  logic read_trains;
+  logic write_trains;
+
+  assign read_trains  = read_push && !read_excl && !read_fixed;
+  assign write_trains = !read_push && write_push && !write_excl && !write_fixed;
+
+  train_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n) train.valid |-> $past(
+      read_push || write_push
+  ))
+  else $error("training record without a push in the cycle before");
+
+  train_not_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_push && read_excl || !read_push && write_push && write_excl |=> !train.valid)
+  else $error("training record for an exclusive request");
+
+  train_not_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_push && read_fixed || !read_push && write_push && write_fixed |=> !train.valid)
+  else $error("training record for a FIXED burst");
+
+  train_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n) read_trains || write_trains |=> train.valid)
+  else $error("a pushed read or write did not train");
+
+  train_request :
+  assert property (@(posedge clk) disable iff (!rst_n) train.valid |-> train.line == $past(
+      read_push ? read_line : write_line
+  ) && train.part == $past(
+      read_push ? read_part : write_part
+  ))
+  else $error("training record with the wrong line or partition");
 
 endmodule

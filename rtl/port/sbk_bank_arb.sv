@@ -14,6 +14,9 @@ module sbk_bank_arb
     sbk_queue_if.arb fill_q,
     sbk_queue_if.arb correct_q,
 
+    // prefetch queue, taken only when no other source is valid
+    sbk_queue_if.arb pf_q,
+
     input logic [NUM_PORTS:0][WEIGHT_W-1:0] weight,
 
     sbk_bank_req_if.arb bank_req
@@ -40,6 +43,7 @@ module sbk_bank_arb
   logic                                     stay;
   logic                                     take;
   logic                                     shared_take;
+  logic                                     prefetch_grant;
 
   assign shared_valid = {engine_q.valid, port_valid};
   assign shared_req   = {engine_q.req, port_req};
@@ -172,7 +176,11 @@ module sbk_bank_arb
 
   assign stay = keep && shared_index == turn;
 
-  // correction passes, then fill passes, then the shared sources
+  // The prefetch is one more input of the shared select, picked when no shared source is valid,
+  // so the set index meets one more AND-OR term and the shared grants do not see the prefetch.
+  assign prefetch_grant = pf_q.valid && !shared_found;
+
+  // correction passes, then fill passes, then the shared sources, then the prefetch
   always_comb begin
     bank_req.valid = 1'b1;
     if (correct_q.valid) begin
@@ -182,17 +190,19 @@ module sbk_bank_arb
       bank_req.src = SRC_FILL;
       bank_req.req = fill_q.req;
     end else begin
-      bank_req.valid = shared_found;
-      bank_req.src   = SRC_W'(shared_index);
-      bank_req.req   = shared_pick;
+      bank_req.valid = shared_found || pf_q.valid;
+      bank_req.src   = prefetch_grant ? SRC_PREFETCH : SRC_W'(shared_index);
+      bank_req.req   = shared_pick | (prefetch_grant ? pf_q.req : '0);
     end
   end
 
+  // a taken prefetch leaves the turn and the search order alone
   assign take = bank_req.valid && bank_req.ready;
-  assign shared_take = take && !correct_q.valid && !fill_q.valid;
+  assign shared_take = take && !correct_q.valid && !fill_q.valid && shared_found;
   assign correct_q.issue = take && correct_q.valid;
   assign fill_q.issue = take && !correct_q.valid && fill_q.valid;
-  assign engine_q.issue = shared_take && grant[SRC_ENGINE];
+  assign pf_q.issue = take && !correct_q.valid && !fill_q.valid && prefetch_grant;
+  assign engine_q.issue = shared_take && grant[SHARED_W'(SRC_ENGINE)];
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_issue[port] = shared_take && grant[port];

@@ -16,11 +16,15 @@ module sbk_frontend
     sbk_queue_if.arb          engine_q [NUM_BANKS],
     sbk_queue_if.arb          fill_q   [NUM_BANKS],
     sbk_queue_if.arb          correct_q[NUM_BANKS],
+    sbk_queue_if.arb          pf_q     [NUM_BANKS],
     sbk_wbuf_if.port          wbuf     [NUM_BANKS],
     sbk_xmon_if.xmon          xmon     [NUM_BANKS],
     sbk_rsp_if.sink           bank_rsp [NUM_BANKS],
     sbk_rsp_if.sink           eb_rsp,
-    sbk_evt_if.source         evt
+    sbk_evt_if.source         evt,
+
+    // line requests that train the prefetcher, one per port
+    output sbk_pf_train_t [NUM_PORTS-1:0] train
 );
 
   localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
@@ -71,7 +75,8 @@ module sbk_frontend
         .wbuf_strb  (wbuf_strb[port]),
         .err_valid  (err_valid[port]),
         .err_line   (err_line[port]),
-        .err_ready  (err_ready[port])
+        .err_ready  (err_ready[port]),
+        .train      (train[port])
     );
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cross
@@ -92,6 +97,7 @@ module sbk_frontend
         .engine_q  (engine_q[bank]),
         .fill_q    (fill_q[bank]),
         .correct_q (correct_q[bank]),
+        .pf_q      (pf_q[bank]),
         .weight    (cfg.weight),
         .bank_req  (bank_req[bank])
     );

@@ -32,7 +32,10 @@ module sbk_port
     // partition errors
     output logic                   err_valid,
     output logic [LINE_ADDR_W-1:0] err_line,
-    input  logic                   err_ready
+    input  logic                   err_ready,
+
+    // copy of the line request pushed in the cycle before, for the prefetcher
+    output sbk_pf_train_t train
 );
 
   localparam int unsigned W_BEAT_W = AXI_DATA_W + AXI_STRB_W;
@@ -141,6 +144,7 @@ module sbk_port
   logic                                             rd_want;
   logic       [ BANK_SEL_W-1:0]                     rd_bank;
   line_req_t                                        rd_req;
+  logic                                             rd_trains;
   logic                                             rd_grant;
   logic                                             ar_err_valid;
   logic       [LINE_ADDR_W-1:0]                     ar_err_line;
@@ -199,6 +203,7 @@ module sbk_port
       .push_want       (rd_want),
       .push_bank       (rd_bank),
       .push_req        (rd_req),
+      .push_trains     (rd_trains),
       .push_grant      (rd_grant),
       .hold_valid      (hold_valid),
       .hold_slot       (hold_slot),
@@ -320,6 +325,7 @@ module sbk_port
   logic                                     wr_want;
   logic      [ BANK_SEL_W-1:0]              wr_bank;
   line_req_t                                wr_req;
+  logic                                     wr_trains;
   logic                                     wr_grant;
   logic      [  NUM_BANKS-1:0]              wslot_free;
   logic      [  NUM_BANKS-1:0][WSLOT_W-1:0] wslot_free_index;
@@ -357,6 +363,7 @@ module sbk_port
       .push_want      (wr_want),
       .push_bank      (wr_bank),
       .push_req       (wr_req),
+      .push_trains    (wr_trains),
       .push_grant     (wr_grant),
       .slot_free      (wslot_free),
       .slot_free_index(wslot_free_index),
@@ -466,6 +473,31 @@ module sbk_port
         .wslot_free_index(wslot_free_index[bank])
     );
   end
+
+  // prefetcher training, the read when both are pushed
+  logic                   train_valid_q;
+  logic [LINE_ADDR_W-1:0] train_line_q;
+  logic [     PART_W-1:0] train_part_q;
+  logic                   train_next;
+
+  assign train_next = rd_grant ? rd_trains : wr_grant && wr_trains;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      train_valid_q <= 1'b0;
+    end else begin
+      train_valid_q <= train_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_next) begin
+      train_line_q <= rd_grant ? rd_req.line : wr_req.line;
+      train_part_q <= rd_grant ? rd_req.part : wr_req.part;
+    end
+  end
+
+  assign train = '{valid: train_valid_q, line: train_line_q, part: train_part_q};
 
   // partition error events, one held per channel until taken
   // When every AxUSER value names a built partition, no partition error can occur and nothing is

@@ -29,6 +29,7 @@ module sbk_port_ar
     output logic                       push_want,
     output logic      [BANK_SEL_W-1:0] push_bank,
     output line_req_t                  push_req,
+    output logic                       push_trains,
     input  logic                       push_grant,
 
     // burst that the beat generator must not start yet
@@ -75,6 +76,9 @@ module sbk_port_ar
     push_req.rtag   = QUEUE_TAG_W'(slot_index);
     push_req.excl   = ar_excl;
   end
+
+  // only incrementing and wrapping reads that are not exclusive train the prefetcher
+  assign push_trains = ar.burst != BURST_FIXED && !ar_excl;
 
   assign slot_alloc = go;
   // The first beat's line end is worked out here, off the path of the bank response that the

@@ -34,6 +34,7 @@ module sbk_port_wcol
     output logic                       push_want,
     output logic      [BANK_SEL_W-1:0] push_bank,
     output line_req_t                  push_req,
+    output logic                       push_trains,
     input  logic                       push_grant,
 
     // slots given back when a bank accepts the write at D
@@ -139,6 +140,9 @@ module sbk_port_wcol
     push_req.excl      = excl;
     push_req.full_line = &merged_strb;
   end
+
+  // only incrementing and wrapping writes that are not exclusive train the prefetcher
+  assign push_trains = aw.burst != BURST_FIXED && !excl;
 
   assign w_pop = go;
   assign aw_pop = go && last;

@@ -280,6 +280,7 @@ module sbk_llc
   sbk_queue_if engine_q[NUM_BANKS] ();
   sbk_queue_if fill_q[NUM_BANKS] ();
   sbk_queue_if correct_q[NUM_BANKS] ();
+  sbk_queue_if pf_q[NUM_BANKS] ();
   sbk_wbuf_if wbuf[NUM_BANKS] ();
   sbk_xmon_if xmon[NUM_BANKS] ();
   sbk_rsp_if bank_rsp[NUM_BANKS] ();
@@ -293,6 +294,7 @@ module sbk_llc
   logic                          init_done;
   sbk_umon_evt_t [NUM_BANKS-1:0] umon_evt;
   logic                          clean_busy;
+  sbk_pf_train_t [NUM_PORTS-1:0] pf_train;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
     assign bank_init_done[b] = bank_stat[b].init_done;
@@ -314,11 +316,13 @@ module sbk_llc
       .engine_q (engine_q),
       .fill_q   (fill_q),
       .correct_q(correct_q),
+      .pf_q     (pf_q),
       .wbuf     (wbuf),
       .xmon     (xmon),
       .bank_rsp (bank_rsp),
       .eb_rsp   (eb_rsp),
-      .evt      (evt_bus[EVT_FRONTEND])
+      .evt      (evt_bus[EVT_FRONTEND]),
+      .train    (pf_train)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -399,12 +403,18 @@ module sbk_llc
       .umon     (umon_bus)
   );
 
-  // prefetcher, not yet connected: its levels and counters read 0
+  // prefetcher, not yet connected: no prefetch is offered and the levels and counters read 0
   logic unused_prefetch;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_prefetch
+    assign pf_q[b].valid = 1'b0;
+    assign pf_q[b].req   = '0;
+  end
 
   assign pfctl.level = '0;
   assign pfctl.read_data = '0;
   assign unused_prefetch = ^{
+      pf_train,
       pfctl.enable,
       pfctl.high,
       pfctl.low,

@@ -22,6 +22,9 @@ module sbk_frontend_shared_layout
     input  logic     [NUM_BANKS-1:0] correct_q_valid,
     input  sbk_req_t [NUM_BANKS-1:0] correct_q_req,
     output logic     [NUM_BANKS-1:0] correct_q_issue,
+    input  logic     [NUM_BANKS-1:0] pf_q_valid,
+    input  sbk_req_t [NUM_BANKS-1:0] pf_q_req,
+    output logic     [NUM_BANKS-1:0] pf_q_issue,
 
     // arbiter winners into stage A
     output logic     [NUM_BANKS-1:0]            bank_req_valid,
@@ -57,6 +60,7 @@ module sbk_frontend_shared_layout
   sbk_queue_if engine_q[NUM_BANKS] ();
   sbk_queue_if fill_q[NUM_BANKS] ();
   sbk_queue_if correct_q[NUM_BANKS] ();
+  sbk_queue_if pf_q[NUM_BANKS] ();
   sbk_bank_req_if bank_req[NUM_BANKS] ();
   sbk_rsp_if bank_rsp[NUM_BANKS] ();
   sbk_rsp_if eb_rsp ();
@@ -73,6 +77,9 @@ module sbk_frontend_shared_layout
     assign correct_q[b].valid = correct_q_valid[b];
     assign correct_q[b].req   = correct_q_req[b];
     assign correct_q_issue[b] = correct_q[b].issue;
+    assign pf_q[b].valid      = pf_q_valid[b];
+    assign pf_q[b].req        = pf_q_req[b];
+    assign pf_q_issue[b]      = pf_q[b].issue;
 
     assign bank_req_valid[b]  = bank_req[b].valid;
     assign bank_req_src[b]    = bank_req[b].src;
@@ -105,6 +112,7 @@ module sbk_frontend_shared_layout
         .engine_q  (engine_q[b]),
         .fill_q    (fill_q[b]),
         .correct_q (correct_q[b]),
+        .pf_q      (pf_q[b]),
         .weight    (cfg_weight),
         .bank_req  (bank_req[b])
     );

@@ -68,7 +68,10 @@ module sbk_port_layout
     // partition errors
     output logic                   err_valid,
     output logic [LINE_ADDR_W-1:0] err_line,
-    input  logic                   err_ready
+    input  logic                   err_ready,
+
+    // prefetcher training
+    output sbk_pf_train_t train
 );
 
   sbk_axi_if #(
@@ -136,7 +139,8 @@ module sbk_port_layout
       .wbuf_strb  (wbuf_strb),
       .err_valid  (err_valid),
       .err_line   (err_line),
-      .err_ready  (err_ready)
+      .err_ready  (err_ready),
+      .train      (train)
   );
 
 endmodule

@@ -40,6 +40,7 @@ module tb_engine
   sbk_queue_if engine_q[NUM_BANKS] ();
   sbk_queue_if fill_q[NUM_BANKS] ();
   sbk_queue_if correct_q[NUM_BANKS] ();
+  sbk_queue_if pf_q[NUM_BANKS] ();
   sbk_bank_req_if bank_req[NUM_BANKS] ();
   sbk_bank_stat_if stat[NUM_BANKS] ();
 
@@ -122,6 +123,7 @@ module tb_engine
         .engine_q  (engine_q[b]),
         .fill_q    (fill_q[b]),
         .correct_q (correct_q[b]),
+        .pf_q      (pf_q[b]),
         .weight    (weight),
         .bank_req  (bank_req[b])
     );
@@ -141,7 +143,9 @@ module tb_engine
     assign fill_q[b].req = '0;
     assign correct_q[b].valid = 1'b0;
     assign correct_q[b].req = '0;
-    assign unused_issue = ^{port_issue, fill_q[b].issue, correct_q[b].issue};
+    assign pf_q[b].valid = 1'b0;
+    assign pf_q[b].req = '0;
+    assign unused_issue = ^{port_issue, fill_q[b].issue, correct_q[b].issue, pf_q[b].issue};
     assign rsp[b] = stat[b].eng;
 
     // port traffic that competes for the bank, each port read accepted at D

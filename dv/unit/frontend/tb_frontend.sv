@@ -30,11 +30,13 @@ module tb_frontend
   sbk_queue_if engine_q[NUM_BANKS] ();
   sbk_queue_if fill_q[NUM_BANKS] ();
   sbk_queue_if correct_q[NUM_BANKS] ();
+  sbk_queue_if pf_q[NUM_BANKS] ();
   sbk_wbuf_if wbuf[NUM_BANKS] ();
   sbk_xmon_if xmon[NUM_BANKS] ();
   sbk_rsp_if bank_rsp[NUM_BANKS] ();
   sbk_rsp_if eb_rsp ();
   sbk_evt_if evt ();
+  sbk_pf_train_t [NUM_PORTS-1:0] train;
 
   logic [NUM_BANKS-1:0] bank_init;
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
@@ -61,12 +63,20 @@ module tb_frontend
       .engine_q (engine_q),
       .fill_q   (fill_q),
       .correct_q(correct_q),
+      .pf_q     (pf_q),
       .wbuf     (wbuf),
       .xmon     (xmon),
       .bank_rsp (bank_rsp),
       .eb_rsp   (eb_rsp),
-      .evt      (evt)
+      .evt      (evt),
+      .train    (train)
   );
+
+  // no prefetch is offered here
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_no_prefetch
+    assign pf_q[b].valid = 1'b0;
+    assign pf_q[b].req   = '0;
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     tb_bank_model #(
