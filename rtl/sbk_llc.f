@@ -48,6 +48,11 @@ port/sbk_rsp_router.sv
 port/sbk_wbuf_mux.sv
 port/sbk_xmon.sv
 port/sbk_frontend.sv
+pf/sbk_pf_pkg.sv
+pf/sbk_pf_stream.sv
+pf/sbk_pf_queue.sv
+pf/sbk_pf_throttle.sv
+pf/sbk_pf.sv
 bank/sbk_bank_pkg.sv
 bank/sbk_repl.sv
 bank/sbk_mshr_entry.sv

@@ -1,0 +1,339 @@
+module sbk_pf_stream
+  import sbk_pkg::*;
+  import sbk_pf_pkg::*;
+#(
+    parameter  int unsigned PF_STREAMS = 8,
+    localparam int unsigned ENTRY_W    = $clog2(PF_STREAMS),
+    localparam int unsigned RANK_W     = $clog2(PF_STREAMS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // registered training record of the port
+    input sbk_pf_train_t train,
+
+    input logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] level,
+
+    // the candidate buffer held fewer than two lines at the start of the cycle
+    input logic room,
+
+    output logic              trigger,
+    output logic [PART_W-1:0] trigger_part,
+
+    output logic         send,
+    output sbk_pf_cand_t send_cand
+);
+
+  localparam logic [RANK_W-1:0] OLDEST = RANK_W'(PF_STREAMS - 1);
+  localparam logic [PF_CONF_W-1:0] FULL_CONF = '1;
+  localparam logic [PF_CONF_W-1:0] TRIGGER_CONF = PF_CONF_W'(2);
+
+  typedef struct packed {
+    logic                   valid;
+    logic [PF_PAGE_W-1:0]   page;
+    logic [PART_W-1:0]      part;
+    logic [PF_INDEX_W-1:0]  last;
+    logic [PF_STRIDE_W-1:0] stride;
+    logic [PF_CONF_W-1:0]   conf;
+    logic [PF_INDEX_W-1:0]  furthest;
+  } entry_t;
+
+  // lines still owed by the last trigger, from pos + stride on
+  typedef struct packed {
+    logic                   valid;
+    logic [ENTRY_W-1:0]     entry;
+    logic [PF_INDEX_W-1:0]  pos;
+    logic [PF_DEGREE_W-1:0] left;
+    logic [PF_INDEX_W-1:0]  limit;
+  } owed_t;
+
+  entry_t [PF_STREAMS-1:0] entry_q;
+  logic [PF_STREAMS-1:0][RANK_W-1:0] rank_q;
+  owed_t owed_q;
+
+  // A line is usable when it lies in the page and not beyond the limit, which is clipped to the
+  // page so that the owed list keeps only six bits of it.
+  function automatic logic line_ok(input logic signed [PF_POS_W-1:0] line,
+                                   input logic [PF_INDEX_W-1:0] limit,
+                                   input logic [PF_STRIDE_W-1:0] stride);
+    logic in_page;
+    in_page = line[PF_POS_W-1:PF_INDEX_W] == '0;
+    if (stride[PF_STRIDE_W-1]) begin
+      return in_page && line[PF_INDEX_W-1:0] >= limit;
+    end
+    return in_page && line[PF_INDEX_W-1:0] <= limit;
+  endfunction
+
+  function automatic logic [PF_INDEX_W-1:0] clip_limit(input logic signed [PF_LIMIT_W-1:0] limit);
+    if (limit < 0) begin
+      return '0;
+    end else if (limit > PF_LIMIT_W'(PF_PAGE_LINES - 1)) begin
+      return '1;
+    end
+    return limit[PF_INDEX_W-1:0];
+  endfunction
+
+  function automatic logic signed [PF_POS_W-1:0] position(input logic [PF_INDEX_W-1:0] index);
+    return $signed({2'b00, index});
+  endfunction
+
+  function automatic logic signed [PF_POS_W-1:0] step(input logic [PF_STRIDE_W-1:0] stride);
+    return PF_POS_W'($signed(stride));
+  endfunction
+
+  // access
+  logic [PF_PAGE_W-1:0] page;
+  logic [PF_INDEX_W-1:0] index;
+  logic [PF_PAGE_W:0] page_below;
+  logic [PF_PAGE_W:0] page_above;
+  logic [PF_LEVEL_W-1:0] trigger_level;
+
+  assign page          = train.line[LINE_ADDR_W-1:PF_INDEX_W];
+  assign index         = train.line[PF_INDEX_W-1:0];
+  assign page_below    = {1'b0, page} - 1'b1;
+  assign page_above    = {1'b0, page} + 1'b1;
+  assign trigger_level = level[train.part];
+
+  // per entry, all from registers
+  logic [PF_STREAMS-1:0] match;
+  logic [PF_STREAMS-1:0] takeover;
+  logic [PF_STREAMS-1:0] same_line;
+  logic [PF_STREAMS-1:0] same_stride;
+  logic [PF_STREAMS-1:0][PF_STRIDE_W-1:0] delta;
+  logic [PF_STREAMS-1:0][PF_CONF_W-1:0] conf_up;
+  logic [PF_STREAMS-1:0][PF_INDEX_W-1:0] base;
+  logic [PF_STREAMS-1:0][PF_POS_W-1:0] first;
+  logic [PF_STREAMS-1:0][PF_INDEX_W-1:0] limit;
+  logic [PF_STREAMS-1:0] first_ok;
+
+  for (genvar e = 0; e < PF_STREAMS; e++) begin : g_entry
+    logic signed [  PF_POS_W-1:0] next_pos;
+    logic                         part_equal;
+    logic                         beyond;
+    logic                         ran_up;
+    logic                         ran_down;
+    logic signed [PF_LIMIT_W-1:0] limit_full;
+
+    assign part_equal = entry_q[e].valid && entry_q[e].part == train.part;
+    assign match[e] = train.valid && part_equal && entry_q[e].page == page;
+
+    // takeover: the stream ran off its page onto this one
+    assign next_pos = position(entry_q[e].last) + step(entry_q[e].stride);
+    assign ran_up = next_pos[PF_POS_W-1:PF_INDEX_W] == 2'b01 && !page_below[PF_PAGE_W] &&
+        entry_q[e].page == page_below[PF_PAGE_W-1:0];
+    assign ran_down = next_pos[PF_POS_W-1] && !page_above[PF_PAGE_W] &&
+        entry_q[e].page == page_above[PF_PAGE_W-1:0];
+    assign takeover[e] = train.valid && part_equal && entry_q[e].stride != '0 &&
+        next_pos[PF_INDEX_W-1:0] == index && (ran_up || ran_down);
+
+    // training
+    // i - last lies within -63 to 63, so seven bits hold it
+    assign delta[e] = {1'b0, index} - {1'b0, entry_q[e].last};
+    assign same_line[e] = index == entry_q[e].last;
+    assign same_stride[e] = delta[e] == entry_q[e].stride;
+    assign conf_up[e] = (entry_q[e].conf == FULL_CONF) ? FULL_CONF : entry_q[e].conf + 1'b1;
+
+    // first line and limit, for a match and for a takeover
+    assign beyond = entry_q[e].stride[PF_STRIDE_W-1] ? entry_q[e].furthest < index :
+        entry_q[e].furthest > index;
+    assign base[e] = (match[e] && beyond) ? entry_q[e].furthest : index;
+    assign first[e] = position(base[e]) + step(entry_q[e].stride);
+    assign limit_full = PF_LIMIT_W'(position(index)) + pf_reach(entry_q[e].stride, trigger_level);
+    assign limit[e] = clip_limit(limit_full);
+    assign first_ok[e] = line_ok(first[e], limit[e], entry_q[e].stride);
+  end
+
+  // choice of entry
+  logic [PF_STREAMS-1:0] invalid;
+  logic [PF_STREAMS-1:0] oldest;
+  logic [PF_STREAMS-1:0] first_takeover;
+  logic [PF_STREAMS-1:0] first_invalid;
+  logic [PF_STREAMS-1:0] trained;
+  logic                  any_match;
+  logic                  any_takeover;
+
+  always_comb begin
+    for (int e = 0; e < PF_STREAMS; e++) begin
+      invalid[e] = !entry_q[e].valid;
+      oldest[e]  = rank_q[e] == OLDEST;
+    end
+    first_takeover = takeover & (~takeover + 1'b1);
+    first_invalid  = invalid & (~invalid + 1'b1);
+    any_match      = |match;
+    any_takeover   = |takeover;
+    if (!train.valid) begin
+      trained = '0;
+    end else if (any_match) begin
+      trained = match;
+    end else if (any_takeover) begin
+      trained = first_takeover;
+    end else if (|invalid) begin
+      trained = first_invalid;
+    end else begin
+      trained = oldest;
+    end
+  end
+
+  // outcome of the trained entry
+  logic [ENTRY_W-1:0] trained_entry;
+  logic [PF_STREAMS-1:0] triggers;
+  logic [PF_STRIDE_W-1:0] trained_stride;
+  logic [PF_INDEX_W-1:0] trained_base;
+  logic [PF_POS_W-1:0] trained_first;
+  logic [PF_INDEX_W-1:0] trained_limit;
+  logic trained_first_ok;
+  logic [RANK_W-1:0] trained_rank;
+
+  always_comb begin
+    trained_entry    = '0;
+    trained_stride   = '0;
+    trained_base     = '0;
+    trained_first    = '0;
+    trained_limit    = '0;
+    trained_first_ok = 1'b0;
+    trained_rank     = '0;
+    for (int e = 0; e < PF_STREAMS; e++) begin
+      if (match[e]) begin
+        triggers[e] = (same_line[e] && entry_q[e].conf >= TRIGGER_CONF) ||
+            (!same_line[e] && same_stride[e] && conf_up[e] >= TRIGGER_CONF);
+      end else begin
+        triggers[e] = !any_match && first_takeover[e] && conf_up[e] >= TRIGGER_CONF;
+      end
+      if (trained[e]) begin
+        trained_entry    = trained_entry | ENTRY_W'(e);
+        trained_stride   = trained_stride | entry_q[e].stride;
+        trained_base     = trained_base | base[e];
+        trained_first    = trained_first | first[e];
+        trained_limit    = trained_limit | limit[e];
+        trained_first_ok = trained_first_ok | first_ok[e];
+        trained_rank     = trained_rank | rank_q[e];
+      end
+    end
+  end
+
+  assign trigger      = |triggers;
+  assign trigger_part = train.part;
+
+  // sending
+  // A trigger at a level above 0 starts a new list. Otherwise the owed list goes on unless this
+  // cycle's training touched its entry.
+  logic                          fire;
+  logic                          owed_ended;
+  logic        [PF_STRIDE_W-1:0] owed_stride;
+  logic        [  PF_PAGE_W-1:0] owed_page;
+  logic        [     PART_W-1:0] owed_part;
+  logic signed [   PF_POS_W-1:0] owed_line;
+  logic                          owed_ok;
+  logic        [PF_DEGREE_W-1:0] degree;
+  logic        [ PF_INDEX_W-1:0] send_index;
+  owed_t                         owed_next;
+
+  assign fire        = trigger && trigger_level != '0;
+  assign owed_ended  = |(trained & (PF_STREAMS'(1) << owed_q.entry));
+  assign owed_stride = entry_q[owed_q.entry].stride;
+  assign owed_page   = entry_q[owed_q.entry].page;
+  assign owed_part   = entry_q[owed_q.entry].part;
+  assign owed_line   = position(owed_q.pos) + step(owed_stride);
+  assign owed_ok     = line_ok(owed_line, owed_q.limit, owed_stride);
+  assign degree      = pf_degree(trigger_level);
+
+  always_comb begin
+    send       = 1'b0;
+    send_index = '0;
+    send_cand  = '0;
+    owed_next  = owed_q;
+    if (fire) begin
+      send            = room && trained_first_ok;
+      send_index      = trained_first[PF_INDEX_W-1:0];
+      send_cand.line  = {page, send_index};
+      send_cand.part  = train.part;
+      owed_next.entry = trained_entry;
+      owed_next.limit = trained_limit;
+      if (send) begin
+        owed_next.valid = degree > PF_DEGREE_W'(1);
+        owed_next.pos   = send_index;
+        owed_next.left  = degree - 1'b1;
+      end else begin
+        owed_next.valid = trained_first_ok;
+        owed_next.pos   = trained_base;
+        owed_next.left  = degree;
+      end
+    end else if (owed_q.valid && owed_ended) begin
+      owed_next.valid = 1'b0;
+    end else if (owed_q.valid && !owed_ok) begin
+      owed_next.valid = 1'b0;
+    end else if (owed_q.valid && room) begin
+      send            = 1'b1;
+      send_index      = owed_line[PF_INDEX_W-1:0];
+      send_cand.line  = {owed_page, send_index};
+      send_cand.part  = owed_part;
+      owed_next.valid = owed_q.left > PF_DEGREE_W'(1);
+      owed_next.pos   = send_index;
+      owed_next.left  = owed_q.left - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_next;
+    end
+  end
+
+  // table update
+  logic [PF_STREAMS-1:0] sent_from;
+
+  assign sent_from = send ? (fire ? trained : PF_STREAMS'(1) << owed_q.entry) : '0;
+
+  for (genvar e = 0; e < PF_STREAMS; e++) begin : g_update
+    entry_t next_value;
+
+    always_comb begin
+      next_value = entry_q[e];
+      if (trained[e]) begin
+        next_value.last = index;
+        if (match[e]) begin
+          if (!same_line[e] && same_stride[e]) begin
+            next_value.conf = conf_up[e];
+          end else if (!same_line[e]) begin
+            next_value.stride   = delta[e];
+            next_value.conf     = '0;
+            next_value.furthest = index;
+          end
+        end else if (any_takeover) begin
+          next_value.page     = page;
+          next_value.conf     = conf_up[e];
+          next_value.furthest = index;
+        end else begin
+          next_value.valid    = 1'b1;
+          next_value.page     = page;
+          next_value.part     = train.part;
+          next_value.stride   = '0;
+          next_value.conf     = '0;
+          next_value.furthest = index;
+        end
+      end
+      if (sent_from[e]) begin
+        next_value.furthest = send_index;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_q[e] <= '0;
+        rank_q[e]  <= RANK_W'(e);
+      end else begin
+        if (trained[e] || sent_from[e]) begin
+          entry_q[e] <= next_value;
+        end
+        if (trained[e]) begin
+          rank_q[e] <= '0;
+        end else if (train.valid && rank_q[e] < trained_rank) begin
+          rank_q[e] <= rank_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
