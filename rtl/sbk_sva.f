@@ -28,6 +28,9 @@ checkers/sbk_port_rsp_sva.sv
 checkers/sbk_bank_way_sva.sv
 checkers/sbk_engine_sva.sv
 checkers/sbk_alloc_sva.sv
+checkers/sbk_pf_sva.sv
+checkers/sbk_pf_stream_sva.sv
+checkers/sbk_pf_queue_sva.sv
 checkers/sbk_bank_bind.sv
 checkers/sbk_bank_eng_bind.sv
 checkers/sbk_common_bind.sv
@@ -36,6 +39,7 @@ checkers/sbk_frontend_bind.sv
 checkers/sbk_umon_bind.sv
 checkers/sbk_engine_bind.sv
 checkers/sbk_alloc_bind.sv
+checkers/sbk_pf_bind.sv
 checkers/sbk_cover_bank.sv
 checkers/sbk_cover_bank_eng.sv
 checkers/sbk_cover_lock.sv

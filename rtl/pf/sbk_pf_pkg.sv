@@ -10,6 +10,17 @@ package sbk_pf_pkg;
   // lines owed by one trigger, up to the largest degree
   localparam int unsigned PF_DEGREE_W = 3;
 
+  // stream table entry
+  typedef struct packed {
+    logic                   valid;
+    logic [PF_PAGE_W-1:0]   page;
+    logic [PART_W-1:0]      part;
+    logic [PF_INDEX_W-1:0]  last;
+    logic [PF_STRIDE_W-1:0] stride;
+    logic [PF_CONF_W-1:0]   conf;
+    logic [PF_INDEX_W-1:0]  furthest;
+  } sbk_pf_entry_t;
+
   // a line waiting in a port's candidate buffer
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;

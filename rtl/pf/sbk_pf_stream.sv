@@ -28,16 +28,6 @@ module sbk_pf_stream
   localparam logic [PF_CONF_W-1:0] FULL_CONF = '1;
   localparam logic [PF_CONF_W-1:0] TRIGGER_CONF = PF_CONF_W'(2);
 
-  typedef struct packed {
-    logic                   valid;
-    logic [PF_PAGE_W-1:0]   page;
-    logic [PART_W-1:0]      part;
-    logic [PF_INDEX_W-1:0]  last;
-    logic [PF_STRIDE_W-1:0] stride;
-    logic [PF_CONF_W-1:0]   conf;
-    logic [PF_INDEX_W-1:0]  furthest;
-  } entry_t;
-
   // lines still owed by the last trigger, from pos + stride on
   typedef struct packed {
     logic                   valid;
@@ -47,7 +37,7 @@ module sbk_pf_stream
     logic [PF_INDEX_W-1:0]  limit;
   } owed_t;
 
-  entry_t [PF_STREAMS-1:0] entry_q;
+  sbk_pf_entry_t [PF_STREAMS-1:0] entry_q;
   logic [PF_STREAMS-1:0][RANK_W-1:0] rank_q;
   owed_t owed_q;
 
@@ -287,7 +277,7 @@ module sbk_pf_stream
   assign sent_from = send ? (fire ? trained : PF_STREAMS'(1) << owed_q.entry) : '0;
 
   for (genvar e = 0; e < PF_STREAMS; e++) begin : g_update
-    entry_t next_value;
+    sbk_pf_entry_t next_value;
 
     always_comb begin
       next_value = entry_q[e];
