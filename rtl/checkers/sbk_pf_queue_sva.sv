@@ -89,7 +89,7 @@ module sbk_pf_queue_sva
 
   no_push_of_filtered :
   assert property (push |-> !filtered)
-  else $error("sbk_pf_queue %0d: push of line %h that the filter holds", BANK_INDEX, push_line);
+  else $error("sbk_pf_queue %0d: filtered line %h pushed", BANK_INDEX, $sampled(push_line));
 
   known_controls :
   assert property (!$isunknown({valid, count, picked, push}))
