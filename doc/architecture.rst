@@ -25,7 +25,7 @@ Units
    * - Port front end
      - ``sbk_frontend``, ``sbk_port`` and its ``sbk_port_*`` parts, ``sbk_xmon``, ``sbk_bank_arb``, ``sbk_rsp_router``, ``sbk_wbuf_mux``
      - 1 front end holding 5 ports, 1 monitor, 1 arbiter per bank
-     - AXI slave, burst splitter, read return buffer (RRB), write collector and write buffer, B tracker, per-bank queues, exclusive monitor, weighted round-robin arbiter, response routing
+     - AXI slave, burst splitter, read return buffer (RRB), write collector and write buffer, B tracker, per-bank queues, prefetcher training records, exclusive monitor, weighted round-robin arbiter with the prefetch source, response routing
    * - Bank pipeline
      - ``sbk_bank`` and its ``sbk_bank_*`` parts
      - ``NUM_BANKS``
@@ -75,9 +75,9 @@ Units
      - codecs per array port, 1 scrubber
      - Hsiao codecs, patrol walker
    * - Registers and counters
-     - ``sbk_regs``, ``sbk_perf``
+     - ``sbk_regs``, ``sbk_regs_pf``, ``sbk_perf``
      - 1 each
-     - APB slave, configuration, command launch, status, error log, interrupts, per-partition counters
+     - APB slave, configuration, command launch, status, error log, interrupts, per-partition counters, prefetch settings and the reads of the prefetcher's levels and counters
    * - RAM wrappers and FIFO
      - ``sbk_sram_1p``, ``sbk_sram_2p``, ``sbk_fifo``
      - per array, per bank response queue
@@ -97,7 +97,7 @@ Interfaces between units
      - Between
      - Carries
    * - ``sbk_queue_if``
-     - port queue, engine input, fill and correction requesters to the bank arbiter
+     - port queue, engine input, fill and correction requesters and prefetch queue to the bank arbiter
      - request record, issue strobe
    * - ``sbk_bank_req_if``
      - arbiter to bank stage A
@@ -173,10 +173,16 @@ Each bank offers its response from an output register, which a line leaving E en
 The RRB hands read lines to R in order within each ID, and a line whose slot is next for its ID goes straight to the R output register.
 The B tracker counts performed line requests per burst and releases B in order within each ID.
 
+Each port registers a training record for the prefetcher (``sbk_pf_train_t``, line and partition) in the cycle after it pushes a line request into a bank queue.
+The splitter and the write collector mark each request that may train, which is one that is not exclusive and not from a FIXED burst.
+When a read and a write are pushed in the same cycle the record is the read's, and the write leaves none.
+Requests with a partition error are never pushed and leave no record.
+The record register takes the grants and requests that already feed the queues, so the hit path and the queue timing are unchanged.
+
 Bank arbiter
 ~~~~~~~~~~~~
 
-Each bank has eight sources.
+Each bank has nine sources.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +202,9 @@ Each bank has eight sources.
    * - port queues
      - 0 to 4
      - weighted round-robin
+   * - prefetch queue
+     - 8
+     - last, only when no other source is valid
 
 Corrections rank first so that fill passes can never starve a rewrite, and they are rare and bounded.
 The WRR gives each of the six round-robin sources up to its weight in grants per round, so maintenance progresses under full port load.
@@ -205,6 +214,11 @@ No request enters A in a cycle in which D writes the tag array.
 The search over the six round-robin sources starts at the turn while the turn has grants left, and after it otherwise.
 That order comes from registers, and the valid flags of the sources meet it in one step, so the winner's set index reaches the tag array address through a short path.
 The fill pass source offers an entry from a register, and the wake levels are registers (see `Rejects and blocking`_), so the only eligibility terms formed within the cycle are the bypasses of an empty port queue and an empty engine queue, which the hit latency and the engine rate need.
+
+The prefetch queue offers its oldest request from registers of ``sbk_pf_queue``.
+It is one more input of the shared select, taken when none of the six round-robin sources is valid and neither a correction nor a fill pass is, so the set index meets one more AND-OR term behind the round-robin winner.
+The prefetch valid reaches only the bank's valid, the source field and the prefetch issue strobe, never the grants or issue strobes of the other sources.
+A granted prefetch leaves the turn, its grant count and the registered search order as they were, so the weights and the rounds count only the round-robin sources.
 
 Pipeline
 ~~~~~~~~
@@ -708,6 +722,38 @@ Each port hands it a registered copy of the line request it pushes into a bank q
 Each bank reports prefetch allocations and useful prefetches in its performance event record (``pf_issued``, ``pf_useful``, ``pf_part``).
 The queue of each bank is a ninth source of that bank's arbiter (``SRC_PREFETCH``) through an ``sbk_queue_if``.
 
+Settings and counters
+~~~~~~~~~~~~~~~~~~~~~
+
+The prefetch registers sit in ``sbk_regs_pf`` inside the register block, which keeps the decode and the read select of PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL apart from the rest of the map.
+PF_CTRL and PF_CFG hold their fields as written, and the limits of the specification (values above 16 or 4, a MIN_LEVEL above MAX_LEVEL, a RESERVE of ``MSHRS_PER_BANK`` or more) are applied where the fields are used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Goes to
+     - Through
+   * - PF_CTRL.ENABLE, HIGH, LOW
+     - prefetcher
+     - ``sbk_pfctl_if`` (``enable``, ``high``, ``low``)
+   * - PF_CTRL.RESERVE
+     - every bank
+     - ``sbk_cfg_if.pf_reserve``
+   * - PF_CFG[p].MIN_LEVEL, MAX_LEVEL
+     - prefetcher
+     - ``sbk_pfctl_if`` (``min_level``, ``max_level``)
+   * - PF_CFG[p].MSHR_MAX
+     - every bank
+     - ``sbk_cfg_if.pf_mshr_max``
+   * - CNT_CLEAR.CLEAR
+     - prefetcher
+     - ``sbk_pfctl_if.cnt_clear``, in the cycle of the access phase that clears HIT, MISS and WB
+
+Entries of partitions at or above ``NUM_PARTITIONS`` are not built, read 0 and drive 0.
+PF_LEVEL is put together from ``sbk_pfctl_if.level``, with 0 in the fields of partitions that are not built.
+PF_ISSUED and PF_USEFUL are read like UMON_CNT: the word index of the address, {USEFUL, partition}, goes out as ``read_index`` in the setup phase, and the prefetcher's ``read_data`` of that cycle is registered as the read data.
+
 Unit timing
 ~~~~~~~~~~~
 
@@ -775,17 +821,17 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - bank, write buffer multiplexer, port
      - Stage C reads the collected write line of the request it holds. Moving the read to T was not examined.
      - 0.5
-   * - Counter read (``umon_read_*``)
-     - registers, counter block, registers
+   * - Counter reads (``umon_read_*``, ``pfctl_read_*``)
+     - registers, counter block or prefetcher, registers
      - APB accesses complete without wait states, and ``paddr`` arrives at 0.4 of the setup phase, in which the read data is registered.
      - 0.53, 0.81
    * - Wake levels and grant (``wake``, ``stat_wake``, ``eb_grant_ready``)
      - eviction buffer, bank, port, engines
      - The levels are registers. The free flag of the eviction buffer is one gate past its registered grant, and the bank passes it on through one gate.
      - 0.2, 0.3
-   * - Masks and quotas (``cfg_mask``, ``cfg_quota``)
+   * - Masks, quotas and prefetch limits (``cfg_mask``, ``cfg_quota``, ``cfg_pf_*``)
      - mask table, registers, bank
-     - The masks are registers, and the quota passes a clamp after its register. The one-cycle mask commit keeps the reallocation stall at 0.
+     - The masks and prefetch limits are registers, and the quota passes a clamp after its register. The one-cycle mask commit keeps the reallocation stall at 0.
      - 0.25
    * - Monitor update (``xmon_commit``, ``xmon_hold``)
      - bank, front end
