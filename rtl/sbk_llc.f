@@ -59,6 +59,7 @@ bank/sbk_bank_data.sv
 bank/sbk_bank_evt.sv
 bank/sbk_bank_rsp.sv
 bank/sbk_bank_rsv.sv
+bank/sbk_bank_pf.sv
 bank/sbk_bank_ctl.sv
 bank/sbk_bank_pipe.sv
 bank/sbk_bank.sv

@@ -17,6 +17,7 @@ module repl_formal
   logic [WAY_IDX_W-1:0]                victim;
   // only the victim choice is proved here
   logic [NUM_WAYS-1:0][RANK_W-1:0]     unused_touched;
+  logic [NUM_WAYS-1:0][RANK_W-1:0]     unused_demoted;
   logic [NUM_WAYS-1:0][RANK_W-1:0]     unused_released;
 
   sbk_repl #(
@@ -30,6 +31,7 @@ module repl_formal
       .victim_way    (victim_way),
       .touch_way     ('0),
       .touched_ranks (unused_touched),
+      .demoted_ranks (unused_demoted),
       .release_ways  ('0),
       .released_ranks(unused_released)
   );

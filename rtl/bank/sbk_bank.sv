@@ -25,6 +25,8 @@ module sbk_bank
     sbk_evt_if.source     evt
 );
 
+  localparam int unsigned FILL_SOURCE = 32'(SRC_FILL);
+
   if (NUM_PARTITIONS < 1 || NUM_PARTITIONS > MAX_PARTS) begin : g_bad_parts
     $error("sbk_bank: NUM_PARTITIONS must be 1 to %0d", MAX_PARTS);
   end
@@ -49,6 +51,7 @@ module sbk_bank
   stage_req_t                                         d_req;
   tag_entry_t   [      NUM_WAYS-1:0]                  d_row;
   logic         [      NUM_WAYS-1:0][     RANK_W-1:0] d_ranks;
+  logic         [      NUM_WAYS-1:0]                  d_flags;
   logic         [      NUM_WAYS-1:0]                  d_hit;
   logic         [      NUM_WAYS-1:0]                  d_bad;
   logic         [      NUM_WAYS-1:0]                  d_corr;
@@ -63,6 +66,9 @@ module sbk_bank
   logic                                               d_respec;
   logic                                               d_respec_queued;
   logic                                               d_mask_moved;
+  logic                                               d_holdable;
+  logic                                               c_valid;
+  stage_req_t                                         c_req;
   // stage status for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                               hold_c;
@@ -83,17 +89,22 @@ module sbk_bank
   tag_entry_t   [      NUM_WAYS-1:0]                  tag_write_row;
   logic                                               lru_write;
   logic         [      NUM_WAYS-1:0][     RANK_W-1:0] lru_write_ranks;
+  logic         [      NUM_WAYS-1:0]                  lru_write_flags;
 
   // miss entries
   logic         [MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] mshr_lines;
   logic         [MSHRS_PER_BANK-1:0]                  mshr_visible;
   logic         [MSHRS_PER_BANK-1:0]                  mshr_has_read;
   logic         [MSHRS_PER_BANK-1:0]                  mshr_full;
+  logic         [MSHRS_PER_BANK-1:0]                  mshr_idle;
+  logic         [MSHRS_PER_BANK-1:0]                  mshr_prefetch;
+  logic         [MSHRS_PER_BANK-1:0][     PART_W-1:0] mshr_parts;
   logic                                               mshr_free_any;
   logic         [        MSHR_W-1:0]                  mshr_free_idx;
   logic         [     MAX_PARTS-1:0]                  mshr_part_full;
   logic                                               mshr_alloc;
   logic                                               mshr_alloc_preload;
+  logic                                               mshr_alloc_pf;
   logic         [        MSHR_W-1:0]                  mshr_alloc_idx;
   line_source_e                                       mshr_alloc_source;
   logic         [          EB_W-1:0]                  mshr_alloc_eb_idx;
@@ -108,6 +119,7 @@ module sbk_bank
   mshr_target_t [   MAX_TARGETS-1:0]                  pass_targets;
   logic         [   MAX_TARGETS-1:0]                  pass_target_valid;
   logic                                               pass_preload;
+  logic                                               pass_prefetch;
   logic                                               pass_failed;
   logic                                               mshr_rsp_push;
   sbk_rsp_t                                           mshr_rsp_line;
@@ -178,10 +190,13 @@ module sbk_bank
       .c_port           (xmon.c_port),
       .c_axi_id         (xmon.c_axi_id),
       .c_line           (xmon.c_line),
+      .c_valid          (c_valid),
+      .c_req            (c_req),
       .d_valid          (d_valid),
       .d_req            (d_req),
       .d_row            (d_row),
       .d_ranks          (d_ranks),
+      .d_flags          (d_flags),
       .d_hit            (d_hit),
       .d_bad            (d_bad),
       .d_corr           (d_corr),
@@ -196,6 +211,7 @@ module sbk_bank
       .d_respec         (d_respec),
       .d_respec_queued  (d_respec_queued),
       .d_mask_moved     (d_mask_moved),
+      .d_holdable       (d_holdable),
       .hold_d           (hold_d),
       .hold_base        (hold_base),
       .kill             (kill),
@@ -205,6 +221,7 @@ module sbk_bank
       .tag_write_row    (tag_write_row),
       .lru_write        (lru_write),
       .lru_write_ranks  (lru_write_ranks),
+      .lru_write_flags  (lru_write_flags),
       .alloc            (mshr_alloc),
       .alloc_idx        (mshr_alloc_idx),
       .hold_c           (hold_c)
@@ -239,6 +256,31 @@ module sbk_bank
       .eb_done         (eb.done)
   );
 
+  // prefetch terms formed at C
+  logic d_pf_room;
+  // the request at D may allocate, for the checker of the prefetch limits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic d_may_alloc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sbk_bank_pf #(
+      .MSHRS_PER_BANK(MSHRS_PER_BANK)
+  ) u_pf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .c_valid        (c_valid),
+      .c_req          (c_req),
+      .hold_c         (hold_c),
+      .d_valid        (d_valid),
+      .mshr_idle      (mshr_idle),
+      .mshr_prefetch  (mshr_prefetch),
+      .mshr_parts     (mshr_parts),
+      .cfg_pf_reserve (cfg.pf_reserve),
+      .cfg_pf_mshr_max(cfg.pf_mshr_max),
+      .d_room         (d_pf_room),
+      .d_may_alloc    (d_may_alloc)
+  );
+
   sbk_bank_ctl #(
       .BANK_INDEX    (BANK_INDEX),
       .NUM_BANKS     (NUM_BANKS),
@@ -253,6 +295,7 @@ module sbk_bank
       .d_req             (d_req),
       .d_row             (d_row),
       .d_ranks           (d_ranks),
+      .d_flags           (d_flags),
       .d_hit             (d_hit),
       .d_bad             (d_bad),
       .d_corr            (d_corr),
@@ -267,6 +310,8 @@ module sbk_bank
       .d_respec          (d_respec),
       .d_respec_queued   (d_respec_queued),
       .d_mask_moved      (d_mask_moved),
+      .d_holdable        (d_holdable),
+      .d_pf_room         (d_pf_room),
       .cfg_mask          (cfg.mask),
       .mshr_visible      (mshr_visible),
       .mshr_has_read     (mshr_has_read),
@@ -274,12 +319,15 @@ module sbk_bank
       .mshr_free_any     (rsv_mshr_free_any),
       .mshr_free_idx     (mshr_free_idx),
       .mshr_part_full    (rsv_part_full),
+      .mshr_prefetch     (mshr_prefetch),
+      .mshr_parts        (mshr_parts),
       .pass_wr_bytes     (pass_wr_bytes),
       .pass_poison       (pass_poison),
       .pass_data         (pass_data),
       .pass_targets      (pass_targets),
       .pass_target_valid (pass_target_valid),
       .pass_preload      (pass_preload),
+      .pass_prefetch     (pass_prefetch),
       .pass_failed       (pass_failed),
       .eb_grant_ready    (rsv_eb_grant_ready),
       .eb_grant_idx      (eb.grant_idx),
@@ -317,8 +365,10 @@ module sbk_bank
       .tag_write_row     (tag_write_row),
       .lru_write         (lru_write),
       .lru_write_ranks   (lru_write_ranks),
+      .lru_write_flags   (lru_write_flags),
       .mshr_alloc        (mshr_alloc),
       .mshr_alloc_preload(mshr_alloc_preload),
+      .mshr_alloc_pf     (mshr_alloc_pf),
       .mshr_alloc_idx    (mshr_alloc_idx),
       .mshr_alloc_source (mshr_alloc_source),
       .mshr_alloc_eb_idx (mshr_alloc_eb_idx),
@@ -361,6 +411,9 @@ module sbk_bank
       .rst_n            (rst_n),
       .lines            (mshr_lines),
       .visible          (mshr_visible),
+      .idle             (mshr_idle),
+      .prefetch         (mshr_prefetch),
+      .parts            (mshr_parts),
       .has_read         (mshr_has_read),
       .full             (mshr_full),
       .free_any         (mshr_free_any),
@@ -374,6 +427,7 @@ module sbk_bank
       .alloc_line       (d_req.req.line),
       .alloc_part       (d_req.req.part),
       .alloc_preload    (mshr_alloc_preload),
+      .alloc_prefetch   (mshr_alloc_pf),
       .merge            (mshr_merge),
       .merge_idx        (mshr_merge_idx),
       .target           (mshr_target),
@@ -388,12 +442,13 @@ module sbk_bank
       .pass_targets     (pass_targets),
       .pass_target_valid(pass_target_valid),
       .pass_preload     (pass_preload),
+      .pass_prefetch    (pass_prefetch),
       .pass_failed      (pass_failed),
       .fill_valid       (fill_q.valid),
       .fill_req         (fill_q.req),
       .fill_issue       (fill_q.issue),
       .dres             (dres),
-      .eb_free          (eb_free && !rsv_behind[SRC_FILL]),
+      .eb_free          (eb_free && !rsv_behind[FILL_SOURCE]),
       .ar_valid         (fill.ar_valid),
       .ar_ready         (fill.ar_ready),
       .ar_line          (fill.ar_line),

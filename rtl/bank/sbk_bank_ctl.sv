@@ -17,6 +17,7 @@ module sbk_bank_ctl
     input stage_req_t                                  d_req,
     input tag_entry_t [      NUM_WAYS-1:0]             d_row,
     input logic       [      NUM_WAYS-1:0][RANK_W-1:0] d_ranks,
+    input logic       [      NUM_WAYS-1:0]             d_flags,
     input logic       [      NUM_WAYS-1:0]             d_hit,
     input logic       [      NUM_WAYS-1:0]             d_bad,
     input logic       [      NUM_WAYS-1:0]             d_corr,
@@ -32,17 +33,22 @@ module sbk_bank_ctl
     input logic                                        d_respec,
     input logic                                        d_respec_queued,
     input logic                                        d_mask_moved,
+    input logic                                        d_holdable,
+    // prefetch terms formed at C
+    input logic                                        d_pf_room,
 
     // active way masks
     input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
 
     // miss entries as they stand at D
-    input logic [MSHRS_PER_BANK-1:0] mshr_visible,
-    input logic [MSHRS_PER_BANK-1:0] mshr_has_read,
-    input logic [MSHRS_PER_BANK-1:0] mshr_full,
-    input logic                      mshr_free_any,
-    input logic [        MSHR_W-1:0] mshr_free_idx,
-    input logic [     MAX_PARTS-1:0] mshr_part_full,
+    input logic [MSHRS_PER_BANK-1:0]             mshr_visible,
+    input logic [MSHRS_PER_BANK-1:0]             mshr_has_read,
+    input logic [MSHRS_PER_BANK-1:0]             mshr_full,
+    input logic                                  mshr_free_any,
+    input logic [        MSHR_W-1:0]             mshr_free_idx,
+    input logic [     MAX_PARTS-1:0]             mshr_part_full,
+    input logic [MSHRS_PER_BANK-1:0]             mshr_prefetch,
+    input logic [MSHRS_PER_BANK-1:0][PART_W-1:0] mshr_parts,
 
     // entry making the fill pass at D
     input logic         [    LINE_BYTES-1:0] pass_wr_bytes,
@@ -51,6 +57,7 @@ module sbk_bank_ctl
     input mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
     input logic         [   MAX_TARGETS-1:0] pass_target_valid,
     input logic                              pass_preload,
+    input logic                              pass_prefetch,
     input logic                              pass_failed,
 
     // eviction buffer at D
@@ -98,10 +105,12 @@ module sbk_bank_ctl
     output tag_entry_t [NUM_WAYS-1:0]             tag_write_row,
     output logic                                  lru_write,
     output logic       [NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
+    output logic       [NUM_WAYS-1:0]             lru_write_flags,
 
     // miss entry updates
     output logic                      mshr_alloc,
     output logic                      mshr_alloc_preload,
+    output logic                      mshr_alloc_pf,
     output logic         [MSHR_W-1:0] mshr_alloc_idx,
     output line_source_e              mshr_alloc_source,
     output logic         [  EB_W-1:0] mshr_alloc_eb_idx,
@@ -135,6 +144,7 @@ module sbk_bank_ctl
   localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK_INDEX);
   localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
+  localparam int unsigned MSHR_IDX_W = $clog2(MSHRS_PER_BANK);
 
   function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
     logic [WAY_W-1:0] way;
@@ -175,6 +185,7 @@ module sbk_bank_ctl
   logic                          is_fill;
   logic                          is_correct;
   logic                          is_engine;
+  logic                          is_prefetch;
   logic     [      NUM_WAYS-1:0] mask;
   logic                          hit_any;
   logic                          bad_any;
@@ -200,6 +211,7 @@ module sbk_bank_ctl
   assign is_fill        = d_req.cls == CLS_FILL;
   assign is_correct     = d_req.cls == CLS_CORRECT;
   assign is_engine      = d_req.cls inside {CLS_PRELOAD, CLS_RELEASE, CLS_MAINT, CLS_SCRUB};
+  assign is_prefetch    = d_req.cls == CLS_PREFETCH;
   assign mask           = cfg_mask[req.part][NUM_WAYS-1:0];
   assign hit_any        = |d_hit;
   assign bad_any        = |d_bad;
@@ -244,8 +256,10 @@ module sbk_bank_ctl
   // The hold of D is the terms known early and the mask change, which comes late. The monitor
   // selects its lookup by the early terms alone, because only a fill or a preload holds for a
   // mask change and neither uses its answer. The first preload cycle holds whether or not D is
-  // blocked, so read_alt stands in for the engine's decision hold.
-  assign hold_base = d_valid && (hold_book || hold_set || hold_rsp || d_respec_queued || read_alt);
+  // blocked, so read_alt stands in for the engine's decision hold. A prefetch is dropped where
+  // another request would hold.
+  assign hold_base = d_holdable
+      && (hold_book || hold_set || hold_rsp || d_respec_queued || read_alt);
   assign hold_d    = hold_base || d_mask_moved;
 
   // the data RAM read at D is side-effect free, so it does not wait for the decision
@@ -265,6 +279,7 @@ module sbk_bank_ctl
   logic [    WAY_W-1:0]             repl_unused_victim;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ NUM_WAYS-1:0][RANK_W-1:0] touched_ranks;
+  logic [ NUM_WAYS-1:0][RANK_W-1:0] demoted_ranks;
   logic [ NUM_WAYS-1:0][RANK_W-1:0] released_ranks;
   logic [ NUM_WAYS-1:0]             row_valid;
   logic [ NUM_WAYS-1:0]             row_lock;
@@ -379,6 +394,7 @@ module sbk_bank_ctl
       .victim_way    (repl_unused_victim),
       .touch_way     (touch_way),
       .touched_ranks (touched_ranks),
+      .demoted_ranks (demoted_ranks),
       .release_ways  (eng_release_candidates),
       .released_ranks(released_ranks)
   );
@@ -401,6 +417,7 @@ module sbk_bank_ctl
   logic                      count_hit;
   logic                      count_miss;
   logic                      install;
+  logic                      prefetch_alloc;
 
   always_comb begin
     accept            = 1'b0;
@@ -579,6 +596,12 @@ module sbk_bank_ctl
           end
         end
 
+        // a prefetch never waits: it allocates or is dropped
+        CLS_PREFETCH: begin
+          accept     = 1'b1;
+          mshr_alloc = prefetch_alloc;
+        end
+
         CLS_CORRECT: begin
           accept   = 1'b1;
           data_op  = DOP_CORRECT;
@@ -629,6 +652,10 @@ module sbk_bank_ctl
   assign dirty_hit = touch_hit && is_write && !hit_dirty;
   assign install = leave && is_fill && !pass_failed && !repl_bypass && !(victim_dirty && !eb_ready);
 
+  // The room and the victim candidates were found at C, the rest are the gates of any miss.
+  assign prefetch_alloc = !blocked && !bad_any && !corr_any && !hit_any && !match_any
+      && !eb_lookup_hit && !d_bypass && d_pf_room && mshr_free_any && !mshr_part_full[req.part];
+
   always_comb begin
     decided_ways      = '0;
     tag_write_install = '0;
@@ -655,6 +682,7 @@ module sbk_bank_ctl
 
   // miss allocation and the eviction buffer lookup
   assign mshr_alloc_preload = is_engine;
+  assign mshr_alloc_pf      = is_prefetch;
   assign mshr_alloc_idx     = mshr_free_idx;
   assign mshr_alloc_eb_idx  = eb_lookup_idx;
   assign eb_claim_idx       = eb_lookup_idx;
@@ -684,7 +712,21 @@ module sbk_bank_ctl
   assign tag_write_row = new_row;
 
   assign lru_write = touch_hit || install || (is_engine && (eng_touch || |eng_release_ways));
-  assign lru_write_ranks = (d_req.cls == CLS_RELEASE) ? released_ranks : touched_ranks;
+  assign lru_write_ranks = (d_req.cls == CLS_RELEASE) ? released_ranks
+      : (is_fill && pass_prefetch) ? demoted_ranks : touched_ranks;
+
+  // prefetched flags: set by a prefetch install, cleared by any other install and by a port hit,
+  // and carried along by a relocation
+  always_comb begin
+    lru_write_flags = d_flags;
+    if (touch_hit) lru_write_flags[hit_index] = 1'b0;
+    if (install) lru_write_flags[victim_index] = pass_prefetch;
+    if (is_engine) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (eng_install_ways[way]) lru_write_flags[way] = d_flags[hit_index];
+      end
+    end
+  end
 
   // data stages
   assign data_valid           = (accept && (data_op != DOP_NONE || data_rsp.valid))
@@ -701,7 +743,9 @@ module sbk_bank_ctl
 
   always_comb begin
     kill = '0;
-    if (leave && !accept) kill[d_req.src] = 1'b1;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (leave && !accept && d_req.src == SRC_W'(source)) kill[source] = 1'b1;
+    end
   end
 
   // exclusive monitor
@@ -728,6 +772,13 @@ module sbk_bank_ctl
 
   assign preload_pass = leave && is_fill && accept && pass_preload;
 
+  // a demand that uses a prefetch: the first merge into its entry, or a hit on its line
+  logic useful_merge;
+  logic useful_hit;
+
+  assign useful_merge = mshr_merge && |(match_first & mshr_prefetch);
+  assign useful_hit   = touch_hit && d_flags[hit_index];
+
   // events and engine results, registered
   logic              tag_err_valid_q;
   logic              tag_err_uncorr_q;
@@ -751,6 +802,10 @@ module sbk_bank_ctl
       end
       perf.writeback      <= (install && victim_dirty) || (is_engine && eng_writeback);
       perf.writeback_part <= is_engine ? eng_writeback_part : victim_owner;
+      perf.pf_issued      <= is_prefetch && mshr_alloc;
+      perf.pf_useful      <= useful_merge || useful_hit;
+      perf.pf_part        <= useful_merge ? mshr_parts[match_idx[MSHR_IDX_W-1:0]]
+          : useful_hit ? d_row[hit_index].owner : req.part;
       tag_err_valid_q     <= leave && (bad_any || corr_any);
       eng.valid           <= eng_result_valid || preload_pass;
       eng.engine          <= preload_pass ? ENG_LOCK : req.port;

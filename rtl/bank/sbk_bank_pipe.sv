@@ -40,11 +40,16 @@ module sbk_bank_pipe
     output logic [     S_ID_W-1:0] c_axi_id,
     output logic [LINE_ADDR_W-1:0] c_line,
 
+    // request at C, for the prefetch terms formed there
+    output logic       c_valid,
+    output stage_req_t c_req,
+
     // stage D contents
     output logic                                        d_valid,
     output stage_req_t                                  d_req,
     output tag_entry_t [      NUM_WAYS-1:0]             d_row,
     output logic       [      NUM_WAYS-1:0][RANK_W-1:0] d_ranks,
+    output logic       [      NUM_WAYS-1:0]             d_flags,
     output logic       [      NUM_WAYS-1:0]             d_hit,
     output logic       [      NUM_WAYS-1:0]             d_bad,
     output logic       [      NUM_WAYS-1:0]             d_corr,
@@ -59,6 +64,8 @@ module sbk_bank_pipe
     output logic                                        d_respec,
     output logic                                        d_respec_queued,
     output logic                                        d_mask_moved,
+    // D holds a request that may hold, which a prefetch never does
+    output logic                                        d_holdable,
 
     // decisions at D
     input logic                                     hold_d,
@@ -70,6 +77,7 @@ module sbk_bank_pipe
     input tag_entry_t [   NUM_WAYS-1:0]             tag_write_row,
     input logic                                     lru_write,
     input logic       [   NUM_WAYS-1:0][RANK_W-1:0] lru_write_ranks,
+    input logic       [   NUM_WAYS-1:0]             lru_write_flags,
     input logic                                     alloc,
     input logic       [     MSHR_W-1:0]             alloc_idx,
 
@@ -83,11 +91,13 @@ module sbk_bank_pipe
   localparam int unsigned ENTRY_W = TAG_W + ENTRY_FLAGS_W;
   localparam int unsigned CODE_W = ENTRY_W + TAG_CHECK_W;
   localparam int unsigned TAG_ROW_W = NUM_WAYS * CODE_W;
-  localparam int unsigned LRU_ROW_W = NUM_WAYS * RANK_W;
+  localparam int unsigned RANKS_W = NUM_WAYS * RANK_W;
+  localparam int unsigned LRU_ROW_W = RANKS_W + NUM_WAYS;
 
   typedef tag_entry_t [NUM_WAYS-1:0] row_t;
   typedef logic [NUM_WAYS-1:0][TAG_CHECK_W-1:0] check_row_t;
   typedef logic [NUM_WAYS-1:0][RANK_W-1:0] ranks_t;
+  typedef logic [NUM_WAYS-1:0] flags_t;
 
   function automatic logic [ENTRY_W-1:0] pack_entry(input tag_entry_t entry);
     return {entry.owner, entry.lock, entry.dirty, entry.valid, entry.tag[TAG_W-1:0]};
@@ -116,6 +126,7 @@ module sbk_bank_pipe
   row_t                      skid_row_q;
   check_row_t                skid_check_q;
   ranks_t                    skid_ranks_q;
+  flags_t                    skid_flags_q;
 
   logic                      c_valid_q;
   stage_req_t                c_req_q;
@@ -124,6 +135,7 @@ module sbk_bank_pipe
   row_t                      c_row_q;
   check_row_t                c_check_q;
   ranks_t                    c_ranks_q;
+  flags_t                    c_flags_q;
   logic       [NUM_WAYS-1:0] c_bad_q;
   logic       [NUM_WAYS-1:0] c_corr_q;
 
@@ -137,9 +149,11 @@ module sbk_bank_pipe
   row_t                      tag_write_row_q;
   logic                      lru_write_q;
   ranks_t                    lru_write_ranks_q;
+  flags_t                    lru_write_flags_q;
   logic                      lru_prev_q;
   logic       [   SET_W-1:0] lru_prev_set_q;
   ranks_t                    lru_prev_ranks_q;
+  flags_t                    lru_prev_flags_q;
 
   logic                      a_fire;
   logic       [   SET_W-1:0] a_set;
@@ -215,7 +229,8 @@ module sbk_bank_pipe
       .read_data (tag_ram_rdata)
   );
 
-  // LRU RAM: read at A, write one cycle after D
+  // LRU RAM: read at A, write one cycle after D. The row holds the ranks and, above them, the
+  // prefetched flag of every way.
   logic   [LRU_ROW_W-1:0] lru_ram_wdata;
   logic   [LRU_ROW_W-1:0] lru_ram_rdata;
   ranks_t                 identity_ranks;
@@ -226,7 +241,8 @@ module sbk_bank_pipe
     end
   end
 
-  assign lru_ram_wdata = sweep_valid ? identity_ranks : lru_write_ranks_q;
+  assign lru_ram_wdata = sweep_valid ? {flags_t'('0), identity_ranks}
+                                     : {lru_write_flags_q, lru_write_ranks_q};
 
   // The macro corrupts a row that is read and written in one cycle, so that read is skipped and
   // the row comes from the write register instead.
@@ -254,10 +270,12 @@ module sbk_bank_pipe
   row_t       ram_row;
   check_row_t ram_check;
   ranks_t     ram_ranks;
+  flags_t     ram_flags;
   logic       ram_tag_patched;
   row_t       t_row;
   check_row_t t_check;
   ranks_t     t_ranks;
+  flags_t     t_flags;
   logic       t_clean;
 
   always_comb begin
@@ -270,14 +288,22 @@ module sbk_bank_pipe
   assign ram_tag_patched = tag_write_q && write_set_q == t_set;
 
   always_comb begin
-    ram_ranks = lru_ram_rdata;
-    if (lru_prev_q && lru_prev_set_q == t_set) ram_ranks = lru_prev_ranks_q;
-    if (lru_write_q && write_set_q == t_set) ram_ranks = lru_write_ranks_q;
+    ram_ranks = lru_ram_rdata[RANKS_W-1:0];
+    ram_flags = lru_ram_rdata[LRU_ROW_W-1:RANKS_W];
+    if (lru_prev_q && lru_prev_set_q == t_set) begin
+      ram_ranks = lru_prev_ranks_q;
+      ram_flags = lru_prev_flags_q;
+    end
+    if (lru_write_q && write_set_q == t_set) begin
+      ram_ranks = lru_write_ranks_q;
+      ram_flags = lru_write_flags_q;
+    end
   end
 
   assign t_row   = !t_first_q ? skid_row_q : ram_tag_patched ? tag_write_row_q : ram_row;
   assign t_check = t_first_q ? ram_check : skid_check_q;
   assign t_ranks = t_first_q ? ram_ranks : skid_ranks_q;
+  assign t_flags = t_first_q ? ram_flags : skid_flags_q;
   assign t_clean = t_first_q ? ram_tag_patched : skid_clean_q;
 
   // Tag errors are detected at T, on the row as read, so that the hold of C for a correction
@@ -366,16 +392,19 @@ module sbk_bank_pipe
   assign c_axi_id  = c_req_q.req.axi_id;
   assign c_line    = c_req_q.req.line;
 
+  assign c_valid   = c_valid_q;
+  assign c_req     = c_req_q;
+
   // stage A to T
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       t_valid_q <= 1'b0;
       t_first_q <= 1'b0;
     end else if (hold_c) begin
-      t_valid_q <= t_valid_q && !kill[t_req_q.src];
+      t_valid_q <= t_valid_q && !source_killed(kill, t_req_q.src);
       t_first_q <= 1'b0;
     end else begin
-      t_valid_q <= a_fire && !kill[req_src];
+      t_valid_q <= a_fire && !source_killed(kill, req_src);
       t_first_q <= a_fire;
     end
   end
@@ -399,6 +428,7 @@ module sbk_bank_pipe
       skid_clean_q <= t_clean || dec_tag_t;
       skid_err_q   <= t_err;
       skid_ranks_q <= dec_lru_t ? lru_write_ranks : t_ranks;
+      skid_flags_q <= dec_lru_t ? lru_write_flags : t_flags;
     end
   end
 
@@ -407,9 +437,9 @@ module sbk_bank_pipe
     if (!rst_n) begin
       c_valid_q <= 1'b0;
     end else if (hold_c) begin
-      c_valid_q <= c_valid_q && !kill[c_req_q.src];
+      c_valid_q <= c_valid_q && !source_killed(kill, c_req_q.src);
     end else begin
-      c_valid_q <= t_valid_q && !kill[t_req_q.src];
+      c_valid_q <= t_valid_q && !source_killed(kill, t_req_q.src);
     end
   end
 
@@ -420,6 +450,7 @@ module sbk_bank_pipe
       c_bad_q   <= dec_tag_c ? '0 : c_fix ? c_double : c_bad_q;
       c_corr_q  <= dec_tag_c ? '0 : c_fix ? c_single : c_corr_q;
       c_ranks_q <= dec_lru_c ? lru_write_ranks : c_ranks_q;
+      c_flags_q <= dec_lru_c ? lru_write_flags : c_flags_q;
     end else begin
       c_row_q   <= dec_tag_t ? tag_write_row : t_row;
       c_check_q <= t_check;
@@ -428,6 +459,7 @@ module sbk_bank_pipe
       c_bad_q   <= '0;
       c_corr_q  <= '0;
       c_ranks_q <= dec_lru_t ? lru_write_ranks : t_ranks;
+      c_flags_q <= dec_lru_t ? lru_write_flags : t_flags;
     end
   end
 
@@ -471,6 +503,7 @@ module sbk_bank_pipe
   // only the victim choice of the replacement unit is used here
   /* verilator lint_off UNUSEDSIGNAL */
   ranks_t                    way_touched;
+  ranks_t                    way_demoted;
   ranks_t                    way_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -498,8 +531,9 @@ module sbk_bank_pipe
       d_watch_q <= '0;
     end else if (!hold_d) begin
       d_watch_q <= '0;
-      if (c_valid_q && !hold_c && !kill[c_req_q.src]
-          && c_req_q.cls inside {CLS_FILL, CLS_PRELOAD}) begin
+      if (c_valid_q && !hold_c && !source_killed(
+              kill, c_req_q.src
+          ) && c_req_q.cls inside {CLS_FILL, CLS_PRELOAD}) begin
         d_watch_q[c_req_q.req.part] <= 1'b1;
       end
     end
@@ -514,7 +548,8 @@ module sbk_bank_pipe
       && d_req_q.req.line == c_req_q.req.line;
   assign c_reway = ((c_req_q.cls == CLS_FILL || c_req_q.cls == CLS_PRELOAD)
       && (dec_tag_c || dec_lru_c))
-      || (dec_tag_c && d_req_q.cls == CLS_PRELOAD && d_req_q.req.line == c_req_q.req.line);
+      || (dec_tag_c && d_req_q.cls == CLS_PRELOAD && d_req_q.req.line == c_req_q.req.line
+          && c_req_q.cls != CLS_PREFETCH);
 
   always_comb begin
     if (respec_from_d) begin
@@ -553,6 +588,7 @@ module sbk_bank_pipe
       .victim_way    (way_victim),
       .touch_way     ('0),
       .touched_ranks (way_touched),
+      .demoted_ranks (way_demoted),
       .release_ways  ('0),
       .released_ranks(way_released)
   );
@@ -595,7 +631,7 @@ module sbk_bank_pipe
     end else if (respec_from_d) begin
       d_reselect_q <= 1'b0;
     end else if (!hold_c) begin
-      d_reselect_q <= c_reway && c_valid_q && !kill[c_req_q.src];
+      d_reselect_q <= c_reway && c_valid_q && !source_killed(kill, c_req_q.src);
     end else begin
       d_reselect_q <= hold_d && d_valid_q && d_rechoose;
     end
@@ -629,9 +665,23 @@ module sbk_bank_pipe
     if (!rst_n) begin
       d_valid_q <= 1'b0;
     end else if (!hold_d) begin
-      d_valid_q <= c_valid_q && !hold_c && !kill[c_req_q.src];
+      d_valid_q <= c_valid_q && !hold_c && !source_killed(kill, c_req_q.src);
     end
   end
+
+  // A copy of d_valid_q without the prefetch, so that the hold of D gains no gate for it.
+  logic d_holdable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_holdable_q <= 1'b0;
+    end else if (!hold_d) begin
+      d_holdable_q <= c_valid_q && !hold_c && !source_killed(kill, c_req_q.src) &&
+          c_req_q.cls != CLS_PREFETCH;
+    end
+  end
+
+  assign d_holdable = d_holdable_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -656,6 +706,7 @@ module sbk_bank_pipe
       d_bad   <= dec_tag_c ? '0 : c_bad_q;
       d_corr  <= dec_tag_c ? '0 : c_corr_q;
       d_ranks <= dec_lru_c ? lru_write_ranks : c_ranks_q;
+      d_flags <= dec_lru_c ? lru_write_flags : c_flags_q;
       d_match <= c_match | alloc_match;
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (dec_tag_c) begin
@@ -690,8 +741,10 @@ module sbk_bank_pipe
     tag_write_ways_q  <= tag_write_ways;
     tag_write_row_q   <= tag_write_row;
     lru_write_ranks_q <= lru_write_ranks;
+    lru_write_flags_q <= lru_write_flags;
     lru_prev_set_q    <= write_set_q;
     lru_prev_ranks_q  <= lru_write_ranks_q;
+    lru_prev_flags_q  <= lru_write_flags_q;
   end
 
 endmodule

@@ -21,15 +21,16 @@ package sbk_bank_pkg;
 
   // what a request does in the bank, decoded once from source and opcode
   typedef enum logic [3:0] {
-    CLS_READ    = 4'd0,
-    CLS_WRITE   = 4'd1,
-    CLS_FILL    = 4'd2,
-    CLS_CORRECT = 4'd3,
-    CLS_PRELOAD = 4'd4,
-    CLS_RELEASE = 4'd5,
-    CLS_MAINT   = 4'd6,
-    CLS_SCRUB   = 4'd7,
-    CLS_INVALID = 4'd15
+    CLS_READ     = 4'd0,
+    CLS_WRITE    = 4'd1,
+    CLS_FILL     = 4'd2,
+    CLS_CORRECT  = 4'd3,
+    CLS_PRELOAD  = 4'd4,
+    CLS_RELEASE  = 4'd5,
+    CLS_MAINT    = 4'd6,
+    CLS_SCRUB    = 4'd7,
+    CLS_PREFETCH = 4'd8,
+    CLS_INVALID  = 4'd15
   } req_class_e;
 
   // request held in a pipeline stage
@@ -106,6 +107,8 @@ package sbk_bank_pkg;
       if (op == OP_FILL) cls = CLS_FILL;
     end else if (src == SRC_CORRECT) begin
       if (op == OP_CORRECT) cls = CLS_CORRECT;
+    end else if (src == SRC_PREFETCH) begin
+      if (op == OP_PREFETCH) cls = CLS_PREFETCH;
     end else if (src == SRC_ENGINE) begin
       case (op)
         OP_PRELOAD:                         cls = CLS_PRELOAD;
@@ -119,6 +122,16 @@ package sbk_bank_pkg;
       else if (op == OP_WRITE) cls = CLS_WRITE;
     end
     return cls;
+  endfunction
+
+  // Only the sources that can be refused are ever killed, and the kill vector has no bit for the
+  // prefetch source.
+  function automatic logic source_killed(input logic [NUM_SOURCES-1:0] kill,
+                                         input logic [SRC_W-1:0] src);
+    logic [(2**SRC_W)-1:0] wide;
+    wide = '0;
+    wide[NUM_SOURCES-1:0] = kill;
+    return wide[src];
   endfunction
 
   function automatic logic [TAG_MAX_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line,

@@ -14,6 +14,11 @@ module sbk_mshr
     output logic [MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] lines,
     output logic [MSHRS_PER_BANK-1:0]                  visible,
 
+    // entries for the prefetch terms at C and the prefetch events at D
+    output logic [MSHRS_PER_BANK-1:0]             idle,
+    output logic [MSHRS_PER_BANK-1:0]             prefetch,
+    output logic [MSHRS_PER_BANK-1:0][PART_W-1:0] parts,
+
     // state read at D
     output logic [MSHRS_PER_BANK-1:0]           has_read,
     output logic [MSHRS_PER_BANK-1:0]           full,
@@ -30,6 +35,7 @@ module sbk_mshr
     input logic         [LINE_ADDR_W-1:0] alloc_line,
     input logic         [     PART_W-1:0] alloc_part,
     input logic                           alloc_preload,
+    input logic                           alloc_prefetch,
     input logic                           merge,
     input logic         [     MSHR_W-1:0] merge_idx,
     input mshr_target_t                   target,
@@ -46,6 +52,7 @@ module sbk_mshr
     output mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
     output logic         [   MAX_TARGETS-1:0] pass_target_valid,
     output logic                              pass_preload,
+    output logic                              pass_prefetch,
     output logic                              pass_failed,
 
     // fill pass requester
@@ -157,6 +164,7 @@ module sbk_mshr
         .alloc            (alloc && alloc_idx == MSHR_W'(i)),
         .merge            (merge && merge_idx == MSHR_W'(i)),
         .alloc_preload    (alloc_preload),
+        .alloc_prefetch   (alloc_prefetch),
         .alloc_line       (alloc_line),
         .alloc_part       (alloc_part),
         .alloc_source     (alloc_source),
@@ -182,6 +190,7 @@ module sbk_mshr
         .part             (part[i]),
         .eb_idx           (eb_idx[i]),
         .preload          (preload[i]),
+        .prefetch         (prefetch[i]),
         .visible          (visible[i]),
         .has_read         (has_read[i]),
         .full             (full[i]),
@@ -200,7 +209,6 @@ module sbk_mshr
     );
   end
 
-  entry_vec_t idle;
   entry_vec_t allocated;
   entry_vec_t pass_wait;
   entry_vec_t fill_wait;
@@ -216,6 +224,7 @@ module sbk_mshr
   end
 
   assign allocated = ~idle;
+  assign parts     = part;
 
   // entry of the fill pass at D
   always_comb begin
@@ -225,6 +234,7 @@ module sbk_mshr
     pass_targets      = targets[pass_idx[IDX_W-1:0]];
     pass_target_valid = target_valid[pass_idx[IDX_W-1:0]];
     pass_preload      = preload[pass_idx[IDX_W-1:0]];
+    pass_prefetch     = prefetch[pass_idx[IDX_W-1:0]];
     pass_failed       = failed[pass_idx[IDX_W-1:0]];
   end
 

@@ -9,6 +9,7 @@ module sbk_mshr_entry
     input logic                           alloc,
     input logic                           merge,
     input logic                           alloc_preload,
+    input logic                           alloc_prefetch,
     input logic         [LINE_ADDR_W-1:0] alloc_line,
     input logic         [     PART_W-1:0] alloc_part,
     input line_source_e                   alloc_source,
@@ -42,6 +43,7 @@ module sbk_mshr_entry
     output logic         [        PART_W-1:0] part,
     output logic         [          EB_W-1:0] eb_idx,
     output logic                              preload,
+    output logic                              prefetch,
     output logic                              visible,
     output logic                              has_read,
     output logic                              full,
@@ -73,6 +75,7 @@ module sbk_mshr_entry
   logic                              failed_q;
   logic                              has_read_q;
   logic                              preload_q;
+  logic                              prefetch_q;
   logic         [       COUNT_W-1:0] count_q;
   logic         [       COUNT_W-1:0] writes_q;
   logic         [      TARGET_W-1:0] next_q;
@@ -80,17 +83,23 @@ module sbk_mshr_entry
   mshr_slot_t   [   MAX_TARGETS-1:0] targets_q;
 
   logic                              add;
+  logic                              no_target;
   logic                              add_target;
   logic         [    LINE_BYTES-1:0] add_bytes;
   logic                              failed_now;
+  logic                              fill_dropped;
   logic         [       COUNT_W-1:0] first_emit;
 
-  // a preload allocates with no target
+  // a preload or a prefetch allocates with no target
   assign add        = alloc || merge;
-  assign add_target = (alloc && !alloc_preload) || merge;
+  assign no_target  = alloc_preload || alloc_prefetch;
+  assign add_target = (alloc && !no_target) || merge;
   assign add_bytes  = (add && target.is_write) ? wstrb : '0;
   assign failed_now = failed_q || beat_err;
   assign first_emit = pass_bypass ? writes_q : '0;
+
+  // A prefetch whose fill fails frees at once, unless a demand merges in that very cycle.
+  assign fill_dropped = beat && beat_last && failed_now && prefetch_q && !merge;
 
   // Writes act on the line in merge order. A word written whole by one target is good for every
   // later write, so each target keeps only the words it leaves open to the fill's poison.
@@ -119,7 +128,11 @@ module sbk_mshr_entry
         MS_FILL_REQ: if (ar_done) state_q <= MS_FILL_WAIT;
         MS_FILL_WAIT: begin
           // A failed preload still makes its pass, which reports the failure.
-          if (beat && beat_last) state_q <= (failed_now && !preload_q) ? MS_RESPOND : MS_PASS;
+          if (fill_dropped) begin
+            state_q <= MS_IDLE;
+          end else if (beat && beat_last) begin
+            state_q <= (failed_now && !preload_q) ? MS_RESPOND : MS_PASS;
+          end
         end
         MS_FWD_WAIT: if (forward) state_q <= MS_PASS;
         MS_PASS: begin
@@ -139,6 +152,17 @@ module sbk_mshr_entry
     end
   end
 
+  // the first demand merge makes a prefetch entry a demand entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_q <= 1'b0;
+    end else if (alloc) begin
+      prefetch_q <= alloc_prefetch;
+    end else if (merge) begin
+      prefetch_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q    <= '0;
@@ -148,9 +172,9 @@ module sbk_mshr_entry
       next_q     <= '0;
       beat_q     <= '0;
     end else if (alloc) begin
-      count_q    <= COUNT_W'(!alloc_preload);
-      writes_q   <= COUNT_W'(target.is_write && !alloc_preload);
-      has_read_q <= !target.is_write && !alloc_preload;
+      count_q    <= COUNT_W'(!no_target);
+      writes_q   <= COUNT_W'(target.is_write && !no_target);
+      has_read_q <= !target.is_write && !no_target;
       failed_q   <= 1'b0;
       next_q     <= '0;
       beat_q     <= '0;
@@ -223,6 +247,7 @@ module sbk_mshr_entry
   assign part     = part_q;
   assign eb_idx   = eb_idx_q;
   assign preload  = preload_q;
+  assign prefetch = prefetch_q && state_q != MS_IDLE;
   assign visible  = state_q inside {MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS};
   assign has_read = has_read_q;
   assign full     = count_q == COUNT_W'(MAX_TARGETS);
@@ -255,7 +280,8 @@ module sbk_mshr_entry
   // target to answer is given for either kind of pass, because the pass itself is decided late.
   always_comb begin
     case (state_q)
-      MS_IDLE, MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS: leaving = 1'b0;
+      MS_IDLE, MS_WAIT_EB, MS_FILL_REQ, MS_FWD_WAIT, MS_PASS: leaving = 1'b0;
+      MS_FILL_WAIT: leaving = fill_dropped;
       MS_RESPOND: leaving = emit && emit_last;
       default: leaving = 1'b1;
     endcase
@@ -264,6 +290,6 @@ module sbk_mshr_entry
   assign pass_ends_bypass = state_q == MS_PASS && writes_q == count_q;
   assign pass_ends_install = state_q == MS_PASS && count_q == '0;
 
-  assign fill_failed = beat && beat_last && failed_now;
+  assign fill_failed = beat && beat_last && failed_now && !fill_dropped;
 
 endmodule

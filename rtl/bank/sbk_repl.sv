@@ -14,9 +14,10 @@ module sbk_repl
     output logic             bypass,
     output logic [WAY_W-1:0] victim_way,
 
-    // ranks after touching one way
+    // ranks after touching one way, or after moving it to the oldest rank instead
     input  logic [   WAY_W-1:0]             touch_way,
     output logic [NUM_WAYS-1:0][RANK_W-1:0] touched_ranks,
+    output logic [NUM_WAYS-1:0][RANK_W-1:0] demoted_ranks,
 
     // ranks after moving a group of ways to the oldest ranks
     input  logic [NUM_WAYS-1:0]             release_ways,
@@ -92,6 +93,18 @@ module sbk_repl
         touched_ranks[way] = ranks[way] + RANK_W'(1);
       end else begin
         touched_ranks[way] = ranks[way];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (WAY_W'(way) == touch_way) begin
+        demoted_ranks[way] = RANK_W'(NUM_WAYS - 1);
+      end else if (ranks[way] > touch_rank) begin
+        demoted_ranks[way] = ranks[way] - RANK_W'(1);
+      end else begin
+        demoted_ranks[way] = ranks[way];
       end
     end
   end

@@ -148,6 +148,7 @@ module sbk_bank_sva
   // victim that the D row gives, against the way chosen ahead of D
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_WAYS-1:0][RANK_W-1:0] unused_ranks;
+  logic [NUM_WAYS-1:0][RANK_W-1:0] unused_demoted;
   logic [NUM_WAYS-1:0][RANK_W-1:0] unused_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -162,6 +163,7 @@ module sbk_bank_sva
       .victim_way    (expected_victim),
       .touch_way     ('0),
       .touched_ranks (unused_ranks),
+      .demoted_ranks (unused_demoted),
       .release_ways  ('0),
       .released_ranks(unused_released)
   );
