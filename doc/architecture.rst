@@ -219,7 +219,7 @@ Pipeline
    * - T
      - arrays read, and the tag error flag of the row as read
    * - C
-     - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, write buffer read, exclusive monitor lookup
+     - tag syndromes for every way, compare on raw tag bits, hit vector, MSHR and eviction buffer compares, quota and free counts, victim candidates, prefetch room, write buffer read, exclusive monitor lookup
    * - D
      - accept or reject, data array access issued, MSHR allocate or merge, eviction buffer reservation, tag, state and directory writes, monitor update and counter events
    * - M
@@ -484,6 +484,73 @@ A software commit copies all shadow masks in one cycle, and the allocation engin
 When both arrive together the engine wins for its partitions.
 The active masks fan out to every bank as registers, so a commit takes effect everywhere in the same cycle.
 
+Prefetch requests in the bank
+-----------------------------
+
+A prefetch enters A as class ``CLS_PREFETCH`` when the arbiter has nothing else to grant, and passes T and C like a read.
+At D it either allocates an MSHR with no target or is dropped, and both leave D accepted, so it kills no younger request, is never retried and has no record in the wait order (``sbk_bank_rsv`` keeps records for the seven sources that can be refused).
+Its outcome carries ``SRC_PREFETCH``, which no port or engine takes for its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term of the allocation
+     - Formed
+   * - room: more than PF_RESERVE free MSHRs, and fewer than PF_MSHR_MAX prefetch MSHRs of the partition in this bank
+     - at C in ``sbk_bank_pf``, from the idle entries and the prefetch entries of the partition, registered for D
+   * - victim candidate: an invalid or unlocked way of the partition's active mask in the set
+     - at C, by the victim search every request makes (``d_bypass`` low)
+   * - line absent: no hit in any way, no visible MSHR of the line, no eviction buffer entry of the line
+     - at D, from the corrected C compares as for any request
+   * - a clean row and no hold: no tag syndrome in the set, no data array booking, set hold or respecification
+     - at D
+   * - a free MSHR and a free quota unit, as the wait order gates them
+     - at D, the gated ``mshr_free_any`` and ``mshr_part_full``
+
+The gated inputs already hide the MSHRs from a prefetch while any source is first of the MSHR order, and the quota units of a partition while its quota order has a first, so those rules need no term of their own.
+A prefetch holds nothing at D.
+The hold of D is qualified by ``d_holdable``, a copy of the D valid register that is low for a prefetch, so neither the hold nor the bank's ready gains a gate, and a prefetch that meets a hold term is dropped instead.
+A prefetch behind a preload of its own line does not ask for a respecification either, because it uses no way.
+A tag syndrome drops the prefetch, and the tag write of D corrects the set as for any request.
+
+The room is tested one entry tighter when the request at D in the cycle the prefetch leaves C may allocate.
+That request carries a registered flag from its own C stage, set for a port read or write, a preload, and a prefetch whose room held, and C then counts one free entry less and one prefetch entry of the partition more.
+Without it, prefetches entering A on consecutive idle cycles each find the room that the one ahead of them takes at D: at 4 MSHRs and PF_RESERVE 1, four prefetches of four partitions would all allocate and leave no entry free.
+Entries freed in that cycle are seen a cycle later, so the rule may drop a prefetch that would have fitted but lets none pass either limit.
+The quota needs no such rule, because its count at D already includes the allocation of the cycle before.
+
+MSHR entries keep a prefetch flag, set by a prefetch allocation.
+A prefetch entry counts in its partition's quota and fetches its line like a read miss.
+The first port read or write that merges into it clears the flag, and the entry then answers, installs and fails as a demand miss of the entry's partition.
+The fill pass of an entry still flagged chooses its victim as any fill pass, moves the installed way to the oldest rank instead of the newest, and sets its prefetched flag.
+When the victim search finds no way, the pass installs nothing and the entry frees, since it has no target.
+When the last beat of the fill of a flagged entry carries an error, the entry goes idle at the next edge, with no pass and no error log, and lookups stop matching it from that cycle on.
+A merge in the cycle of that beat clears the flag first, so the entry then fails as a demand entry, with SLVERR to its targets and a DN_FILL_ERR log entry.
+
+The prefetched flags of a set are kept in the state row, 16 bits above the 64 bits of ranks.
+Every port hit and every install already writes the row, so clearing or setting a flag costs no array cycle or port, and the same-set forwarding of the ranks into T, C and D carries the flags with them.
+A separate flag array would need its own write and forwarding paths, and at 256 x 16 bits the wrapper would build it from 4,096 flops per bank, where the wider row adds one 256 x 32 macro per bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass at D
+     - Prefetched flag of the way
+   * - fill pass of a prefetch entry
+     - set
+   * - any other install
+     - cleared
+   * - performed port read or write hit
+     - cleared, and counted useful for the line's owner when it was set
+   * - relocation of a preload
+     - moved with the line to its new way
+   * - engine requests, correction and scrub passes, failed exclusive writes
+     - unchanged
+
+A prefetch allocation raises ``pf_issued`` with ``pf_part`` its partition.
+The first merge into a prefetch entry raises ``pf_useful`` with the entry's partition, and a hit on a flagged line with the line's owner.
+A request does only one of these, so one event record per cycle carries them.
+
 Utility monitors
 ----------------
 
@@ -562,6 +629,7 @@ An eviction or clean marks uncorrectable words in the entry's poison mask, and `
 
 The state (LRU) array carries no ECC.
 A flipped rank bit can change the victim choice but never data, and the replacement logic stays correct for any rank values.
+A flipped prefetched flag can only add or lose one useful prefetch in the counters.
 
 RAM organisation
 ----------------
@@ -582,9 +650,9 @@ Macro outputs are registered at once, because their clock-to-output time at the 
    * - Tags
      - 256 x 16 entries of 38 to 40 bits
      - 10 x ``RM_IHPSG13_1P_256x64_c2_bm_bist`` with bit mask, so one way is written alone
-   * - LRU ranks
-     - 256 x 64
-     - 2 x ``RM_IHPSG13_2P_256x32_c2_bm_bist``
+   * - LRU ranks and prefetched flags
+     - 256 x 80
+     - 3 x ``RM_IHPSG13_2P_256x32_c2_bm_bist``
    * - Directory slice
      - 32 to 512 rows x 336
      - 11 x two-port x32 macros of 64, 256 or 512 rows (64 x 336 by default, ``RM_IHPSG13_2P_64x32_c2``)
@@ -605,7 +673,7 @@ The table gives the default build.
 Builds with fewer ways, sets or banks use fewer rows or narrower tag rows of the same macros.
 Every set and tag width is derived from ``SETS_PER_BANK`` and ``NUM_BANKS``.
 Set fields in the pipeline stay 8 bits wide with the unused high bits at zero, and ``tag_entry_t`` holds the widest tag, 32 bits at one bank and 4 sets, while each RAM stores only the build's own tag width.
-In the 2-bank, 4-set, 4-way build the tag array (4 x 180) and the LRU array (4 x 16) fall below the 4,096-bit threshold, so the wrappers build them from flops through the same code path as any other small array, while the data array (16 x 576) and the directory slice (64 x 336) still use macros.
+In the 2-bank, 4-set, 4-way build the tag array (4 x 180) and the state array (4 x 20) fall below the 4,096-bit threshold, so the wrappers build them from flops through the same code path as any other small array, while the data array (16 x 576) and the directory slice (64 x 336) still use macros.
 
 Row layouts are fixed, because error injection in the testbench relies on them:
 
