@@ -403,28 +403,26 @@ module sbk_llc
       .umon     (umon_bus)
   );
 
-  // prefetcher, not yet connected: no prefetch is offered and the levels and counters read 0
-  logic unused_prefetch;
+  // prefetcher, trained by the ports and fed the prefetch events of every bank
+  sbk_perf_evt_t [NUM_BANKS-1:0] bank_perf;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_prefetch
-    assign pf_q[b].valid = 1'b0;
-    assign pf_q[b].req   = '0;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_perf
+    assign bank_perf[b] = evt_bus[b].perf;
   end
 
-  assign pfctl.level = '0;
-  assign pfctl.read_data = '0;
-  assign unused_prefetch = ^{
-      pf_train,
-      pfctl.enable,
-      pfctl.high,
-      pfctl.low,
-      pfctl.min_level,
-      pfctl.max_level,
-      pfctl.cnt_clear,
-      pfctl.read_index,
-      cfg.pf_reserve,
-      cfg.pf_mshr_max
-  };
+  sbk_pf #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .PF_STREAMS    (PF_STREAMS)
+  ) u_pf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .train    (pf_train),
+      .perf     (bank_perf),
+      .epoch_end(umon_bus.epoch_end),
+      .ctl      (pfctl),
+      .pf_q     (pf_q)
+  );
 
   sbk_alloc #(
       .NUM_WAYS      (NUM_WAYS),
