@@ -109,7 +109,7 @@ module sbk_eng_queue
       RSN_TAG_ECC:      wake_select = stat.wake.correct_free;
       default:          wake_select = 1'b1;
     endcase
-    if (stat.wake.behind[SRC_ENGINE] && block_reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL}) begin
+    if (stat.wake.behind[$clog2(NUM_SOURCES)'(SRC_ENGINE)] && block_reason inside {RSN_MSHR_FULL, RSN_QUOTA, RSN_EB_FULL}) begin
       wake_select = 1'b0;
     end
   end

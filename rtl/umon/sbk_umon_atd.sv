@@ -376,7 +376,8 @@ module sbk_umon_atd
 
   logic unused_perf;
   assign unused_perf = ^{perf.occ_inc, perf.occ_inc_part, perf.occ_dec, perf.occ_dec_part,
-                         perf.writeback, perf.writeback_part};
+                         perf.writeback, perf.writeback_part, perf.pf_issued, perf.pf_useful,
+                         perf.pf_part};
 
   if (BANK_BITS > 0) begin : g_bank_bits
     logic unused_bank_bits;
