@@ -231,6 +231,14 @@ Top level
      - default
      - 1
      - read miss, write hit and read back on one port
+   * - ``top_pf_smoke``, ``top_pf_smoke_b2s4``
+     - default, b2s4
+     - 1301, 1302
+     - prefetching on for partition 3 (PF_CFG MIN_LEVEL 2, MAX_LEVEL 4) under paced stride streams of reads (strides 1 and -3) and a stride-2 stream of full-line writes read back, with partition 0 left at level 0, in free order: the scoreboard's data, PF_ISSUED of partition 3 above 0, PF_USEFUL not above it, both counters of partition 0 at 0, and both cleared a few cycles after CNT_CLEAR
+   * - ``top_pf_clear_timing``
+     - default
+     - 1303
+     - PF_ISSUED, PF_USEFUL and HIT of a prefetching partition, each read in the cycle after a CNT_CLEAR access phase, must read 0 (known failure, see `Known failures`_)
    * - ``top_directed``
      - default
      - 2
@@ -3370,7 +3378,7 @@ A run of ``top_alloc_epochs`` at seed 1001 was stopped after its third epoch to 
 Known failures
 --------------
 
-Two tests fail on the current design and are listed in ``dv/known_issues.txt``.
+Three tests fail on the current design and are listed in ``dv/known_issues.txt``.
 
 ``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
 Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still holds the single error (data bit 43) injected at cycle 8,021, so the check after the patrol fails at cycle 14,231.
@@ -3383,6 +3391,12 @@ In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 
 
 Both come from the bank's queue of two correction slots (microarchitecture manual, section ECC), which drops a correction request that finds both slots taken, because the next read of the word asks again.
 The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 1 finds an error in every cycle, so the requests of later ways are dropped and those words are rewritten only one patrol later.
+
+``top_pf_clear_timing`` reads each prefetch counter in the setup phase right after a CNT_CLEAR write, which the harness places in the cycle after the write's access phase.
+HIT reads 0 there, while PF_ISSUED and PF_USEFUL still read their old values (60 each at seed 1303), and read 0 a few cycles later (``top_pf_smoke``).
+The prefetcher registers CNT_CLEAR at its boundary with the bank events (microarchitecture manual, section Prefetcher, Unit timing) and clears its counters one cycle after the register block clears HIT, MISS and WB, and it also drops the events that the banks reported in the cycle of the access phase, which HIT counts.
+The specification (sections Prefetch counters and Access rules) gives the prefetch counters the clear timing of HIT, MISS and WB.
+With the prefetcher's counters cleared by the unregistered CNT_CLEAR of the register block, in a copy of the design that is not committed, the test passed.
 
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.

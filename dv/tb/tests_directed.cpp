@@ -358,7 +358,7 @@ static void test_regs(Harness& h) {
   const uint32_t build0 = uint32_t(h.build.num_ways) | uint32_t(h.build.num_banks) << 8 |
                           uint32_t(h.build.mshrs_per_bank) << 16 | uint32_t(h.build.num_partitions) << 24;
   const uint32_t build1 = uint32_t(h.build.umon_sampled_sets) | 8u << 8 | 16u << 16 | 5u << 24;
-  const uint32_t build2 = uint32_t(h.build.sets_per_bank) | uint32_t(h.build.pf_streams) << 16;
+  const uint32_t build2 = uint32_t(h.build.sets_per_bank) | uint32_t(h.build.pf_streams) << SBK_BUILD2_PF_STREAMS_SHIFT;
   std::vector<Want> wants = {
       {SBK_ID_OFFSET, 0x53424B01u, "ID"},
       {SBK_BUILD0_OFFSET, build0, "BUILD0"},
