@@ -26,6 +26,10 @@ Units
      - ``sbk_frontend``, ``sbk_port`` and its ``sbk_port_*`` parts, ``sbk_xmon``, ``sbk_bank_arb``, ``sbk_rsp_router``, ``sbk_wbuf_mux``
      - 1 front end holding 5 ports, 1 monitor, 1 arbiter per bank
      - AXI slave, burst splitter, read return buffer (RRB), write collector and write buffer, B tracker, per-bank queues, prefetcher training records, exclusive monitor, weighted round-robin arbiter with the prefetch source, response routing
+   * - Prefetcher
+     - ``sbk_pf``, ``sbk_pf_stream``, ``sbk_pf_queue``, ``sbk_pf_throttle``
+     - 1, with a stream table and candidate buffer per port and a queue per bank
+     - stream tables, candidate buffers, bank prefetch queues with their filters, throttle, levels and prefetch counters
    * - Bank pipeline
      - ``sbk_bank`` and its ``sbk_bank_*`` parts
      - ``NUM_BANKS``
@@ -873,8 +877,8 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - Units
      - Why it has no register
      - Split
-   * - Arbitration (``queue_valid``, ``queue_req`` and ``engine_q_*`` to ``bank_req_*``, and ``queue_issue``, ``engine_q_issue``)
-     - port, engines, front end, bank
+   * - Arbitration (``queue_valid``, ``queue_req``, ``engine_q_*`` and ``pf_q_*`` to ``bank_req_*``, and ``queue_issue``, ``engine_q_issue``, ``pf_q_issue``)
+     - port, engines, prefetcher, front end, bank
      - The 8-cycle hit latency. The first cycle holds the burst split, the queue bypass and stage A, so the arbiter's choice must reach the tag array address in that cycle.
      - 0.5, 0.7, issue 0.75
    * - Bank ready (``req_ready``)
