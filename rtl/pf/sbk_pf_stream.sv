@@ -63,6 +63,24 @@ module sbk_pf_stream
     return limit[PF_INDEX_W-1:0];
   endfunction
 
+  // Whether below + 1 equals above, without an increment. The two differ exactly in a run of low
+  // bits, in which below holds ones under a zero at the top of the run.
+  function automatic logic next_page(input logic [PF_PAGE_W-1:0] below,
+                                     input logic [PF_PAGE_W-1:0] above);
+    logic [PF_PAGE_W:0] differ;
+    logic               fits;
+    differ = {1'b0, below ^ above};
+    fits   = differ[0];
+    for (int bit_index = 0; bit_index < PF_PAGE_W; bit_index++) begin
+      if (differ[bit_index]) begin
+        fits = fits && below[bit_index] == differ[bit_index+1];
+      end else begin
+        fits = fits && !differ[bit_index+1];
+      end
+    end
+    return fits;
+  endfunction
+
   function automatic logic signed [PF_POS_W-1:0] position(input logic [PF_INDEX_W-1:0] index);
     return $signed({2'b00, index});
   endfunction
@@ -72,16 +90,12 @@ module sbk_pf_stream
   endfunction
 
   // access
-  logic [PF_PAGE_W-1:0] page;
+  logic [ PF_PAGE_W-1:0] page;
   logic [PF_INDEX_W-1:0] index;
-  logic [PF_PAGE_W:0] page_below;
-  logic [PF_PAGE_W:0] page_above;
   logic [PF_LEVEL_W-1:0] trigger_level;
 
   assign page          = train.line[LINE_ADDR_W-1:PF_INDEX_W];
   assign index         = train.line[PF_INDEX_W-1:0];
-  assign page_below    = {1'b0, page} - 1'b1;
-  assign page_above    = {1'b0, page} + 1'b1;
   assign trigger_level = level[train.part];
 
   // per entry, all from registers
@@ -97,39 +111,51 @@ module sbk_pf_stream
   logic [PF_STREAMS-1:0] first_ok;
 
   for (genvar e = 0; e < PF_STREAMS; e++) begin : g_entry
-    logic signed [  PF_POS_W-1:0] next_pos;
-    logic                         part_equal;
-    logic                         beyond;
-    logic                         ran_up;
-    logic                         ran_down;
-    logic signed [PF_LIMIT_W-1:0] limit_full;
+    logic signed [ PF_POS_W-1:0]                 next_pos;
+    logic                                        part_equal;
+    logic                                        beyond;
+    logic                                        ran_up;
+    logic                                        ran_down;
+    logic signed [ PF_POS_W-1:0]                 first_from_index;
+    logic signed [ PF_POS_W-1:0]                 first_from_furthest;
+    logic        [PF_LEVELS-1:1][PF_INDEX_W-1:0] limit_at;
 
     assign part_equal = entry_q[e].valid && entry_q[e].part == train.part;
     assign match[e] = train.valid && part_equal && entry_q[e].page == page;
 
     // takeover: the stream ran off its page onto this one
     assign next_pos = position(entry_q[e].last) + step(entry_q[e].stride);
-    assign ran_up = next_pos[PF_POS_W-1:PF_INDEX_W] == 2'b01 && !page_below[PF_PAGE_W] &&
-        entry_q[e].page == page_below[PF_PAGE_W-1:0];
-    assign ran_down = next_pos[PF_POS_W-1] && !page_above[PF_PAGE_W] &&
-        entry_q[e].page == page_above[PF_PAGE_W-1:0];
+    assign ran_up = next_pos[PF_POS_W-1:PF_INDEX_W] == 2'b01 && next_page(entry_q[e].page, page);
+    assign ran_down = next_pos[PF_POS_W-1] && next_page(page, entry_q[e].page);
     assign takeover[e] = train.valid && part_equal && entry_q[e].stride != '0 &&
         next_pos[PF_INDEX_W-1:0] == index && (ran_up || ran_down);
 
     // training
-    // i - last lies within -63 to 63, so seven bits hold it
+    // i - last lies within -63 to 63, so seven bits hold it. It equals the stride exactly when
+    // last + stride is the access's index, which needs no subtraction.
     assign delta[e] = {1'b0, index} - {1'b0, entry_q[e].last};
     assign same_line[e] = index == entry_q[e].last;
-    assign same_stride[e] = delta[e] == entry_q[e].stride;
+    assign same_stride[e] = next_pos[PF_POS_W-1:PF_INDEX_W] == '0 &&
+        next_pos[PF_INDEX_W-1:0] == index;
     assign conf_up[e] = (entry_q[e].conf == FULL_CONF) ? FULL_CONF : entry_q[e].conf + 1'b1;
 
     // first line and limit, for a match and for a takeover
+    // Both first lines and the limit of every level are formed from the registers, and the
+    // level and the comparison only select among them.
     assign beyond = entry_q[e].stride[PF_STRIDE_W-1] ? entry_q[e].furthest < index :
         entry_q[e].furthest > index;
     assign base[e] = (match[e] && beyond) ? entry_q[e].furthest : index;
-    assign first[e] = position(base[e]) + step(entry_q[e].stride);
-    assign limit_full = PF_LIMIT_W'(position(index)) + pf_reach(entry_q[e].stride, trigger_level);
-    assign limit[e] = clip_limit(limit_full);
+    assign first_from_index = position(index) + step(entry_q[e].stride);
+    assign first_from_furthest = position(entry_q[e].furthest) + step(entry_q[e].stride);
+    assign first[e] = (match[e] && beyond) ? first_from_furthest : first_from_index;
+
+    for (genvar level_index = 1; level_index < PF_LEVELS; level_index++) begin : g_level
+      assign limit_at[level_index] = clip_limit(
+          PF_LIMIT_W'(position(index)) + pf_reach(entry_q[e].stride, PF_LEVEL_W'(level_index))
+      );
+    end
+
+    assign limit[e] = (trigger_level == '0) ? '0 : limit_at[trigger_level];
     assign first_ok[e] = line_ok(first[e], limit[e], entry_q[e].stride);
   end
 
@@ -164,39 +190,38 @@ module sbk_pf_stream
     end
   end
 
-  // outcome of the trained entry
-  logic [ENTRY_W-1:0] trained_entry;
+  // trigger and its list, selected by the one-hot trigger
   logic [PF_STREAMS-1:0] triggers;
-  logic [PF_STRIDE_W-1:0] trained_stride;
-  logic [PF_INDEX_W-1:0] trained_base;
-  logic [PF_POS_W-1:0] trained_first;
-  logic [PF_INDEX_W-1:0] trained_limit;
-  logic trained_first_ok;
+  logic [ENTRY_W-1:0] trigger_entry;
+  logic [PF_INDEX_W-1:0] trigger_base;
+  logic [PF_POS_W-1:0] trigger_first;
+  logic [PF_INDEX_W-1:0] trigger_limit;
+  logic trigger_first_ok;
   logic [RANK_W-1:0] trained_rank;
 
   always_comb begin
-    trained_entry    = '0;
-    trained_stride   = '0;
-    trained_base     = '0;
-    trained_first    = '0;
-    trained_limit    = '0;
-    trained_first_ok = 1'b0;
+    trigger_entry    = '0;
+    trigger_base     = '0;
+    trigger_first    = '0;
+    trigger_limit    = '0;
+    trigger_first_ok = 1'b0;
     trained_rank     = '0;
     for (int e = 0; e < PF_STREAMS; e++) begin
       if (match[e]) begin
-        triggers[e] = (same_line[e] && entry_q[e].conf >= TRIGGER_CONF) ||
-            (!same_line[e] && same_stride[e] && conf_up[e] >= TRIGGER_CONF);
+        triggers[e] = same_line[e] ? entry_q[e].conf >= TRIGGER_CONF :
+            same_stride[e] && conf_up[e] >= TRIGGER_CONF;
       end else begin
         triggers[e] = !any_match && first_takeover[e] && conf_up[e] >= TRIGGER_CONF;
       end
+      if (triggers[e]) begin
+        trigger_entry    = trigger_entry | ENTRY_W'(e);
+        trigger_base     = trigger_base | base[e];
+        trigger_first    = trigger_first | first[e];
+        trigger_limit    = trigger_limit | limit[e];
+        trigger_first_ok = trigger_first_ok | first_ok[e];
+      end
       if (trained[e]) begin
-        trained_entry    = trained_entry | ENTRY_W'(e);
-        trained_stride   = trained_stride | entry_q[e].stride;
-        trained_base     = trained_base | base[e];
-        trained_first    = trained_first | first[e];
-        trained_limit    = trained_limit | limit[e];
-        trained_first_ok = trained_first_ok | first_ok[e];
-        trained_rank     = trained_rank | rank_q[e];
+        trained_rank = trained_rank | rank_q[e];
       end
     end
   end
@@ -206,59 +231,66 @@ module sbk_pf_stream
 
   // sending
   // A trigger at a level above 0 starts a new list. Otherwise the owed list goes on unless this
-  // cycle's training touched its entry.
+  // cycle's training touched its entry. Each entry forms its own send flag, so that the table
+  // update does not wait for the selected list.
+  logic                          level_on;
   logic                          fire;
+  logic        [ PF_STREAMS-1:0] fire_send;
   logic                          owed_ended;
+  logic                          owed_send;
+  logic        [ PF_STREAMS-1:0] owed_from;
   logic        [PF_STRIDE_W-1:0] owed_stride;
   logic        [  PF_PAGE_W-1:0] owed_page;
   logic        [     PART_W-1:0] owed_part;
   logic signed [   PF_POS_W-1:0] owed_line;
   logic                          owed_ok;
   logic        [PF_DEGREE_W-1:0] degree;
-  logic        [ PF_INDEX_W-1:0] send_index;
   owed_t                         owed_next;
 
-  assign fire        = trigger && trigger_level != '0;
-  assign owed_ended  = |(trained & (PF_STREAMS'(1) << owed_q.entry));
+  assign level_on    = trigger_level != '0;
+  assign fire        = trigger && level_on;
+  assign fire_send   = (level_on && room) ? triggers & first_ok : '0;
+  assign owed_from   = PF_STREAMS'(1) << owed_q.entry;
+  assign owed_ended  = |(trained & owed_from);
   assign owed_stride = entry_q[owed_q.entry].stride;
   assign owed_page   = entry_q[owed_q.entry].page;
   assign owed_part   = entry_q[owed_q.entry].part;
   assign owed_line   = position(owed_q.pos) + step(owed_stride);
   assign owed_ok     = line_ok(owed_line, owed_q.limit, owed_stride);
+  assign owed_send   = owed_q.valid && !fire && !owed_ended && owed_ok && room;
+  assign send        = |fire_send || owed_send;
   assign degree      = pf_degree(trigger_level);
 
   always_comb begin
-    send       = 1'b0;
-    send_index = '0;
-    send_cand  = '0;
-    owed_next  = owed_q;
+    send_cand = '0;
     if (fire) begin
-      send            = room && trained_first_ok;
-      send_index      = trained_first[PF_INDEX_W-1:0];
-      send_cand.line  = {page, send_index};
-      send_cand.part  = train.part;
-      owed_next.entry = trained_entry;
-      owed_next.limit = trained_limit;
-      if (send) begin
+      send_cand.line = {page, trigger_first[PF_INDEX_W-1:0]};
+      send_cand.part = train.part;
+    end else begin
+      send_cand.line = {owed_page, owed_line[PF_INDEX_W-1:0]};
+      send_cand.part = owed_part;
+    end
+  end
+
+  always_comb begin
+    owed_next = owed_q;
+    if (fire) begin
+      owed_next.entry = trigger_entry;
+      owed_next.limit = trigger_limit;
+      if (|fire_send) begin
         owed_next.valid = degree > PF_DEGREE_W'(1);
-        owed_next.pos   = send_index;
+        owed_next.pos   = trigger_first[PF_INDEX_W-1:0];
         owed_next.left  = degree - 1'b1;
       end else begin
-        owed_next.valid = trained_first_ok;
-        owed_next.pos   = trained_base;
+        owed_next.valid = trigger_first_ok;
+        owed_next.pos   = trigger_base;
         owed_next.left  = degree;
       end
-    end else if (owed_q.valid && owed_ended) begin
+    end else if (owed_q.valid && (owed_ended || !owed_ok)) begin
       owed_next.valid = 1'b0;
-    end else if (owed_q.valid && !owed_ok) begin
-      owed_next.valid = 1'b0;
-    end else if (owed_q.valid && room) begin
-      send            = 1'b1;
-      send_index      = owed_line[PF_INDEX_W-1:0];
-      send_cand.line  = {owed_page, send_index};
-      send_cand.part  = owed_part;
+    end else if (owed_send) begin
       owed_next.valid = owed_q.left > PF_DEGREE_W'(1);
-      owed_next.pos   = send_index;
+      owed_next.pos   = owed_line[PF_INDEX_W-1:0];
       owed_next.left  = owed_q.left - 1'b1;
     end
   end
@@ -274,7 +306,7 @@ module sbk_pf_stream
   // table update
   logic [PF_STREAMS-1:0] sent_from;
 
-  assign sent_from = send ? (fire ? trained : PF_STREAMS'(1) << owed_q.entry) : '0;
+  assign sent_from = fire_send | (owed_send ? owed_from : '0);
 
   for (genvar e = 0; e < PF_STREAMS; e++) begin : g_update
     sbk_pf_entry_t next_value;
@@ -304,8 +336,10 @@ module sbk_pf_stream
           next_value.furthest = index;
         end
       end
-      if (sent_from[e]) begin
-        next_value.furthest = send_index;
+      if (fire_send[e]) begin
+        next_value.furthest = first[e][PF_INDEX_W-1:0];
+      end else if (sent_from[e]) begin
+        next_value.furthest = owed_line[PF_INDEX_W-1:0];
       end
     end
 

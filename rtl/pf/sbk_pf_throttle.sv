@@ -33,46 +33,51 @@ module sbk_pf_throttle
   localparam logic [PF_THRESHOLD_W-1:0] WHOLE = PF_THRESHOLD_W'(16);
   localparam logic [PF_EPOCH_CNT_W-1:0] ENOUGH = PF_EPOCH_CNT_W'(PF_EPOCH_MIN);
 
-  // The amount enters the low bits, and the high bits take only a carry. Their increment and
-  // all-ones test come from the register, so only the low add follows the late events.
+  // Each counter keeps its upper half plus one in a register, picked by the carry of the lower
+  // half, because synthesis turns an increment formed in the same cycle into one long carry
+  // chain. That register lags by a cycle after a carry, a clear or an epoch end, when the lower
+  // half holds only the few events of one cycle and cannot carry again.
+  // The triggers of the cycle arrive late in it, so the epoch counts take a short lower half.
+  localparam int unsigned EPOCH_LOW_W = 8;
+  localparam int unsigned SOFT_LOW_W = 16;
+  localparam int unsigned EPOCH_HIGH_W = PF_EPOCH_CNT_W - EPOCH_LOW_W;
+  localparam int unsigned SOFT_HIGH_W = SOFT_W - SOFT_LOW_W;
+
   function automatic logic [PF_EPOCH_CNT_W-1:0] saturating_add(
-      input logic [PF_EPOCH_CNT_W-1:0] value, input logic [ADD_W-1:0] amount);
-    logic [ADD_W:0] low_sum;
-    logic [PF_EPOCH_CNT_W-ADD_W-1:0] upper;
-    low_sum = {1'b0, value[ADD_W-1:0]} + {1'b0, amount};
-    upper   = value[PF_EPOCH_CNT_W-1:ADD_W];
-    if (!low_sum[ADD_W]) begin
-      return {upper, low_sum[ADD_W-1:0]};
+      input logic [PF_EPOCH_CNT_W-1:0] value, input logic [EPOCH_HIGH_W-1:0] upper_next,
+      input logic [ADD_W-1:0] amount);
+    logic [EPOCH_LOW_W:0] low_sum;
+    logic [EPOCH_HIGH_W-1:0] upper;
+    low_sum = {1'b0, value[EPOCH_LOW_W-1:0]} + (EPOCH_LOW_W + 1)'(amount);
+    upper   = value[PF_EPOCH_CNT_W-1:EPOCH_LOW_W];
+    if (!low_sum[EPOCH_LOW_W]) begin
+      return {upper, low_sum[EPOCH_LOW_W-1:0]};
     end else if (&upper) begin
       return '1;
     end
-    return {upper + 1'b1, low_sum[ADD_W-1:0]};
+    return {upper_next, low_sum[EPOCH_LOW_W-1:0]};
   endfunction
 
   function automatic logic [SOFT_W-1:0] wrapping_add(input logic [SOFT_W-1:0] value,
+                                                     input logic [SOFT_HIGH_W-1:0] upper_next,
                                                      input logic [ADD_W-1:0] amount);
-    logic [ADD_W:0] low_sum;
-    logic [SOFT_W-ADD_W-1:0] upper;
-    low_sum = {1'b0, value[ADD_W-1:0]} + {1'b0, amount};
-    upper   = value[SOFT_W-1:ADD_W];
-    if (low_sum[ADD_W]) begin
-      return {upper + 1'b1, low_sum[ADD_W-1:0]};
-    end
-    return {upper, low_sum[ADD_W-1:0]};
+    logic [SOFT_LOW_W:0] low_sum;
+    low_sum = {1'b0, value[SOFT_LOW_W-1:0]} + (SOFT_LOW_W + 1)'(amount);
+    return {low_sum[SOFT_LOW_W] ? upper_next : value[SOFT_W-1:SOFT_LOW_W], low_sum[SOFT_LOW_W-1:0]};
   endfunction
 
   // count x threshold in sixteenths, the threshold held at 16
+  // The five gated copies are summed in one expression, so that synthesis adds them in a tree
+  // after the late threshold instead of in a chain.
   function automatic logic [PRODUCT_W-1:0] scaled(input logic [PF_EPOCH_CNT_W-1:0] count,
                                                   input logic [PF_THRESHOLD_W-1:0] threshold);
-    logic [PRODUCT_W-1:0] sum;
-    if (threshold >= WHOLE) begin
-      return {count, 4'b0000};
-    end
-    sum = '0;
-    for (int shift = 0; shift < 4; shift++) begin
-      if (threshold[shift]) sum = sum + (PRODUCT_W'(count) << shift);
-    end
-    return sum;
+    logic [PRODUCT_W-1:0] wide;
+    logic whole;
+    wide  = PRODUCT_W'(count);
+    whole = threshold >= WHOLE;
+    return ((threshold[0] && !whole) ? wide : '0) + ((threshold[1] && !whole) ? wide << 1 : '0) +
+        ((threshold[2] && !whole) ? wide << 2 : '0) + ((threshold[3] && !whole) ? wide << 3 : '0) +
+        (whole ? wide << 4 : '0);
   endfunction
 
   function automatic logic [PF_LEVEL_W-1:0] limited(input logic [PF_LEVEL_W-1:0] value);
@@ -102,6 +107,11 @@ module sbk_pf_throttle
       logic [PF_LEVEL_W-1:0] level_reg;
       logic [SOFT_W-1:0] issued_soft_q;
       logic [SOFT_W-1:0] useful_soft_q;
+      logic [EPOCH_HIGH_W-1:0] triggers_next_q;
+      logic [EPOCH_HIGH_W-1:0] issued_next_q;
+      logic [EPOCH_HIGH_W-1:0] useful_next_q;
+      logic [SOFT_HIGH_W-1:0] issued_soft_next_q;
+      logic [SOFT_HIGH_W-1:0] useful_soft_next_q;
 
       // events of the cycle
       always_comb begin
@@ -132,10 +142,18 @@ module sbk_pf_throttle
           issued_q   <= PF_EPOCH_CNT_W'(issued_add);
           useful_q   <= PF_EPOCH_CNT_W'(useful_add);
         end else begin
-          triggers_q <= saturating_add(triggers_q, trigger_add);
-          issued_q   <= saturating_add(issued_q, issued_add);
-          useful_q   <= saturating_add(useful_q, useful_add);
+          triggers_q <= saturating_add(triggers_q, triggers_next_q, trigger_add);
+          issued_q   <= saturating_add(issued_q, issued_next_q, issued_add);
+          useful_q   <= saturating_add(useful_q, useful_next_q, useful_add);
         end
+      end
+
+      always_ff @(posedge clk) begin
+        triggers_next_q    <= triggers_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
+        issued_next_q      <= issued_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
+        useful_next_q      <= useful_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
+        issued_soft_next_q <= issued_soft_q[SOFT_W-1:SOFT_LOW_W] + 1'b1;
+        useful_soft_next_q <= useful_soft_q[SOFT_W-1:SOFT_LOW_W] + 1'b1;
       end
 
       // software counters
@@ -147,8 +165,8 @@ module sbk_pf_throttle
           issued_soft_q <= '0;
           useful_soft_q <= '0;
         end else begin
-          issued_soft_q <= wrapping_add(issued_soft_q, issued_add);
-          useful_soft_q <= wrapping_add(useful_soft_q, useful_add);
+          issued_soft_q <= wrapping_add(issued_soft_q, issued_soft_next_q, issued_add);
+          useful_soft_q <= wrapping_add(useful_soft_q, useful_soft_next_q, useful_add);
         end
       end
 
