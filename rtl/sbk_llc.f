@@ -49,6 +49,7 @@ port/sbk_wbuf_mux.sv
 port/sbk_xmon.sv
 port/sbk_frontend.sv
 pf/sbk_pf_pkg.sv
+pf/sbk_pf_fifo.sv
 pf/sbk_pf_stream.sv
 pf/sbk_pf_queue.sv
 pf/sbk_pf_throttle.sv

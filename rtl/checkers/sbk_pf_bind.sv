@@ -1,3 +1,18 @@
+bind sbk_pf_fifo sbk_fifo_sva #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_fifo_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
 bind sbk_pf sbk_pf_sva #(
     .NUM_BANKS     (NUM_BANKS),
     .NUM_PARTITIONS(NUM_PARTITIONS)

@@ -88,7 +88,7 @@ module sbk_pf
         .send_cand   (send_cand[port])
     );
 
-    sbk_fifo #(
+    sbk_pf_fifo #(
         .DEPTH(PF_CANDIDATES),
         .WIDTH(CAND_W)
     ) u_candidates (

@@ -51,4 +51,18 @@ package sbk_pf_pkg;
     endcase
   endfunction
 
+  // stride x (D + G - 2), how far the limit lies beyond the first line sent from the index
+  function automatic logic signed [PF_LIMIT_W-1:0] pf_reach_past_first(
+      input logic signed [PF_STRIDE_W-1:0] stride, input logic [PF_LEVEL_W-1:0] level);
+    logic signed [PF_LIMIT_W-1:0] wide;
+    wide = PF_LIMIT_W'(stride);
+    case (level)
+      3'd1: return wide;
+      3'd2: return (wide <<< 1) + wide;
+      3'd3: return wide <<< 3;
+      3'd4: return (wide <<< 4) + (wide <<< 1);
+      default: return '0;
+    endcase
+  endfunction
+
 endpackage

@@ -27,8 +27,8 @@ module sbk_pf_queue
     logic [PORT_W-1:0]      port;
   } slot_t;
 
-  slot_t [PF_QUEUE_DEPTH-1:0] slot_q;
   logic [COUNT_W-1:0] count_q;
+  logic unused_ready;
   logic [PF_FILTER_LINES-1:0][LINE_ADDR_W-1:0] filter_q;
   logic [PF_FILTER_LINES-1:0] filter_valid_q;
   logic [PORT_W-1:0] pointer_q;
@@ -102,49 +102,31 @@ module sbk_pf_queue
     end
   end
 
-  // queue, oldest in slot 0
-  // The slots shift toward slot 0 on a pop, so that the offer comes straight from slot 0.
-  logic [COUNT_W-1:0] write_slot;
+  // queue
+  slot_t head_slot;
 
-  assign write_slot = pop ? count_q - 1'b1 : count_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_q + COUNT_W'(push) - COUNT_W'(pop);
-    end
-  end
-
-  for (genvar index = 0; index < PF_QUEUE_DEPTH; index++) begin : g_slot
-    slot_t shifted;
-
-    if (index + 1 < PF_QUEUE_DEPTH) begin : g_shift
-      assign shifted = pop ? slot_q[index+1] : slot_q[index];
-    end else begin : g_last
-      assign shifted = slot_q[index];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        slot_q[index] <= '0;
-      end else if (push && write_slot == COUNT_W'(index)) begin
-        slot_q[index] <= candidate;
-      end else begin
-        slot_q[index] <= shifted;
-      end
-    end
-  end
+  sbk_pf_fifo #(
+      .DEPTH(PF_QUEUE_DEPTH),
+      .WIDTH($bits(slot_t))
+  ) u_slots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (unused_ready),
+      .in_data  (candidate),
+      .out_valid(pf_q.valid),
+      .out_ready(pop),
+      .out_data (head_slot),
+      .count    (count_q)
+  );
 
   // offer
   always_comb begin
     pf_q.req      = '0;
     pf_q.req.op   = OP_PREFETCH;
-    pf_q.req.line = slot_q[0].line;
-    pf_q.req.part = slot_q[0].part;
-    pf_q.req.port = slot_q[0].port;
+    pf_q.req.line = head_slot.line;
+    pf_q.req.part = head_slot.part;
+    pf_q.req.port = head_slot.port;
   end
-
-  assign pf_q.valid = count_q != '0;
 
 endmodule

@@ -111,14 +111,18 @@ module sbk_pf_stream
   logic [PF_STREAMS-1:0] first_ok;
 
   for (genvar e = 0; e < PF_STREAMS; e++) begin : g_entry
-    logic signed [ PF_POS_W-1:0]                 next_pos;
-    logic                                        part_equal;
-    logic                                        beyond;
-    logic                                        ran_up;
-    logic                                        ran_down;
-    logic signed [ PF_POS_W-1:0]                 first_from_index;
-    logic signed [ PF_POS_W-1:0]                 first_from_furthest;
-    logic        [PF_LEVELS-1:1][PF_INDEX_W-1:0] limit_at;
+    logic signed [   PF_POS_W-1:0]                 next_pos;
+    logic                                          part_equal;
+    logic                                          beyond;
+    logic                                          ran_up;
+    logic                                          ran_down;
+    logic signed [   PF_POS_W-1:0]                 first_from_index;
+    logic signed [   PF_POS_W-1:0]                 first_from_furthest;
+    logic        [  PF_LEVELS-1:1][PF_INDEX_W-1:0] limit_at;
+    logic        [  PF_LEVELS-1:1]                 furthest_within;
+    logic        [PF_STRIDE_W-1:0]                 ahead;
+    logic                                          from_furthest;
+    logic                                          in_limit;
 
     assign part_equal = entry_q[e].valid && entry_q[e].part == train.part;
     assign match[e] = train.valid && part_equal && entry_q[e].page == page;
@@ -141,22 +145,35 @@ module sbk_pf_stream
 
     // first line and limit, for a match and for a takeover
     // Both first lines and the limit of every level are formed from the registers, and the
-    // level and the comparison only select among them.
-    assign beyond = entry_q[e].stride[PF_STRIDE_W-1] ? entry_q[e].furthest < index :
-        entry_q[e].furthest > index;
-    assign base[e] = (match[e] && beyond) ? entry_q[e].furthest : index;
+    // level and the comparison only select among them. The first line from the index always lies
+    // within the limit. The one from the furthest index does when furthest - index is no further
+    // than stride x (D + G - 2), which needs no sum with the index.
+    assign ahead = {1'b0, entry_q[e].furthest} - {1'b0, index};
+    assign beyond = entry_q[e].stride[PF_STRIDE_W-1] ? ahead[PF_STRIDE_W-1] :
+        !ahead[PF_STRIDE_W-1] && ahead != '0;
+    assign from_furthest = match[e] && beyond;
+    assign base[e] = from_furthest ? entry_q[e].furthest : index;
     assign first_from_index = position(index) + step(entry_q[e].stride);
     assign first_from_furthest = position(entry_q[e].furthest) + step(entry_q[e].stride);
-    assign first[e] = (match[e] && beyond) ? first_from_furthest : first_from_index;
+    assign first[e] = from_furthest ? first_from_furthest : first_from_index;
 
     for (genvar level_index = 1; level_index < PF_LEVELS; level_index++) begin : g_level
+      logic signed [PF_LIMIT_W-1:0] past_first;
+
       assign limit_at[level_index] = clip_limit(
           PF_LIMIT_W'(position(index)) + pf_reach(entry_q[e].stride, PF_LEVEL_W'(level_index))
       );
+      assign past_first = pf_reach_past_first(entry_q[e].stride, PF_LEVEL_W'(level_index));
+      assign furthest_within[level_index] = entry_q[e].stride[PF_STRIDE_W-1] ? PF_LIMIT_W'($signed(
+          ahead
+      )) >= past_first : PF_LIMIT_W'($signed(
+          ahead
+      )) <= past_first;
     end
 
     assign limit[e] = (trigger_level == '0) ? '0 : limit_at[trigger_level];
-    assign first_ok[e] = line_ok(first[e], limit[e], entry_q[e].stride);
+    assign in_limit = !from_furthest || (trigger_level != '0 && furthest_within[trigger_level]);
+    assign first_ok[e] = first[e][PF_POS_W-1:PF_INDEX_W] == '0 && in_limit;
   end
 
   // choice of entry

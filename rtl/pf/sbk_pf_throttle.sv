@@ -33,12 +33,16 @@ module sbk_pf_throttle
   localparam logic [PF_THRESHOLD_W-1:0] WHOLE = PF_THRESHOLD_W'(16);
   localparam logic [PF_EPOCH_CNT_W-1:0] ENOUGH = PF_EPOCH_CNT_W'(PF_EPOCH_MIN);
 
+  // The rules compare the trigger count with 16 alone, so it is kept only up to 16. The triggers
+  // arrive late in the cycle, and a five-bit count leaves them a short add.
+  localparam int unsigned TRIGGER_CNT_W = $clog2(PF_EPOCH_MIN) + 1;
+  localparam logic [TRIGGER_CNT_W-1:0] TRIGGERS_ENOUGH = TRIGGER_CNT_W'(PF_EPOCH_MIN);
+
   // Each counter keeps its upper half plus one in a register, picked by the carry of the lower
   // half, because synthesis turns an increment formed in the same cycle into one long carry
   // chain. That register lags by a cycle after a carry, a clear or an epoch end, when the lower
   // half holds only the few events of one cycle and cannot carry again.
-  // The triggers of the cycle arrive late in it, so the epoch counts take a short lower half.
-  localparam int unsigned EPOCH_LOW_W = 8;
+  localparam int unsigned EPOCH_LOW_W = 16;
   localparam int unsigned SOFT_LOW_W = 16;
   localparam int unsigned EPOCH_HIGH_W = PF_EPOCH_CNT_W - EPOCH_LOW_W;
   localparam int unsigned SOFT_HIGH_W = SOFT_W - SOFT_LOW_W;
@@ -93,7 +97,8 @@ module sbk_pf_throttle
       logic [ADD_W-1:0] trigger_add;
       logic [ADD_W-1:0] issued_add;
       logic [ADD_W-1:0] useful_add;
-      logic [PF_EPOCH_CNT_W-1:0] triggers_q;
+      logic [TRIGGER_CNT_W-1:0] triggers_q;
+      logic [TRIGGER_CNT_W:0] triggers_sum;
       logic [PF_EPOCH_CNT_W-1:0] issued_q;
       logic [PF_EPOCH_CNT_W-1:0] useful_q;
       logic [PF_LEVEL_W-1:0] stepped;
@@ -107,7 +112,6 @@ module sbk_pf_throttle
       logic [PF_LEVEL_W-1:0] level_reg;
       logic [SOFT_W-1:0] issued_soft_q;
       logic [SOFT_W-1:0] useful_soft_q;
-      logic [EPOCH_HIGH_W-1:0] triggers_next_q;
       logic [EPOCH_HIGH_W-1:0] issued_next_q;
       logic [EPOCH_HIGH_W-1:0] useful_next_q;
       logic [SOFT_HIGH_W-1:0] issued_soft_next_q;
@@ -132,24 +136,26 @@ module sbk_pf_throttle
       end
 
       // epoch counts
+      assign triggers_sum = {1'b0, triggers_q} + (TRIGGER_CNT_W + 1)'(trigger_add);
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           triggers_q <= '0;
           issued_q   <= '0;
           useful_q   <= '0;
         end else if (epoch_end) begin
-          triggers_q <= PF_EPOCH_CNT_W'(trigger_add);
+          triggers_q <= TRIGGER_CNT_W'(trigger_add);
           issued_q   <= PF_EPOCH_CNT_W'(issued_add);
           useful_q   <= PF_EPOCH_CNT_W'(useful_add);
         end else begin
-          triggers_q <= saturating_add(triggers_q, triggers_next_q, trigger_add);
-          issued_q   <= saturating_add(issued_q, issued_next_q, issued_add);
-          useful_q   <= saturating_add(useful_q, useful_next_q, useful_add);
+          triggers_q <= triggers_sum >= (TRIGGER_CNT_W + 1)'(PF_EPOCH_MIN) ? TRIGGERS_ENOUGH :
+              triggers_sum[TRIGGER_CNT_W-1:0];
+          issued_q <= saturating_add(issued_q, issued_next_q, issued_add);
+          useful_q <= saturating_add(useful_q, useful_next_q, useful_add);
         end
       end
 
       always_ff @(posedge clk) begin
-        triggers_next_q    <= triggers_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
         issued_next_q      <= issued_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
         useful_next_q      <= useful_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
         issued_soft_next_q <= issued_soft_q[SOFT_W-1:SOFT_LOW_W] + 1'b1;
@@ -181,8 +187,8 @@ module sbk_pf_throttle
       always_comb begin
         stepped = level_reg;
         if (level_reg == '0) begin
-          if (triggers_q >= ENOUGH) stepped = PF_LEVEL_W'(1);
-        end else if (triggers_q < ENOUGH || below_low) begin
+          if (triggers_q >= TRIGGERS_ENOUGH) stepped = PF_LEVEL_W'(1);
+        end else if (triggers_q < TRIGGERS_ENOUGH || below_low) begin
           stepped = level_reg - 1'b1;
         end else if (issued_q >= ENOUGH && at_high && level_reg != PF_TOP_LEVEL) begin
           stepped = level_reg + 1'b1;
