@@ -739,19 +739,21 @@ The boundary registers are the only stage ahead of T1, and every result of T1 is
 Structure
 ~~~~~~~~~
 
-Each port has one ``sbk_pf_stream`` and one candidate buffer, an ``sbk_fifo`` of 2 lines that the stream writes and the bank queues read.
+Each port has one ``sbk_pf_stream`` and one candidate buffer of 2 lines that the stream writes and the bank queues read.
 Each bank has one ``sbk_pf_queue``, and one ``sbk_pf_throttle`` serves all partitions.
-The stream table, recency ranks, owed lists, queues and filters are flops, since every entry is compared or may change in every cycle.
+The stream table, recency ranks, owed lists, buffers, queues and filters are flops, since every entry is compared or may change in every cycle.
 ``sbk_pf_pkg`` holds the entry and candidate records and the degree and stride-times-reach functions of the levels.
+
+The candidate buffers and the bank queues are ``sbk_pf_fifo``, which keeps its oldest word in slot 0 and shifts on each pop, so that the head comes straight from a register.
+Its first free slot takes the input in every cycle, pushed or not, and only the count follows the push, so the slot writes do not wait for the send decision or the filter.
+Both outcomes of a pop are formed ahead of it, because the arbiter's issue arrives late in the cycle.
+The filter of a bank queue is a shift register of the last 8 lines taken into the queue, with a valid bit each.
+The round-robin pick over the 5 candidate heads comes first, and only the picked head is compared with the 8 lines of the filter.
 
 The owed list of a port holds the entry that owes lines, the index of the last line sent (or the trigger's base before its first line is sent), the number of lines left and the limit, clipped to the page.
 Its page, partition and stride are read from the entry, which no training changes while the list lives, since any training of that entry ends the list.
 Each entry keeps a recency rank from 0 to ``PF_STREAMS`` - 1, reset to its index.
 A trained entry takes rank 0 and the entries ranked above it move down by one, so the ranks stay a permutation and the least recently trained entry is the one of the highest rank once every entry is valid.
-
-A bank queue keeps its oldest request in slot 0 and shifts the slots on each pop, so that ``pf_q.valid`` and ``pf_q.req`` come straight from registers.
-The filter is a shift register of the last 8 lines taken into the queue, with a valid bit each.
-The round-robin pick over the 5 candidate heads comes first, and the one picked head is compared with the 8 lines of the filter.
 
 The register bits below are counted from the RTL at the default build (4 banks, 16 partitions, ``PF_STREAMS`` = 8).
 They are not a synthesis figure.
@@ -774,11 +776,11 @@ They are not a synthesis figure.
      - 8 entries of 54 bits (valid, page, partition, last, stride, confidence, furthest), 8 ranks of 3 bits, an owed list of 19 bits
      - 475
      - 2,375
-   * - candidate buffer (``sbk_fifo``)
+   * - candidate buffer (``sbk_pf_fifo``)
      - 5
-     - 2 lines of 38 bits (line, partition), pointers and count
-     - 80
-     - 400
+     - 2 lines of 38 bits (line, partition) and a count
+     - 78
+     - 390
    * - ``sbk_pf_queue``
      - 4
      - 4 requests of 41 bits (line, partition, port), count, 8 filter lines of 34 bits with valid bits, round-robin pointer
@@ -786,30 +788,33 @@ They are not a synthesis figure.
      - 1,800
    * - ``sbk_pf_throttle``
      - 1
-     - per partition a level of 3 bits, 3 epoch counts of 24 bits, 2 software counters of 32 bits and 80 bits of incremented upper halves
-     - 3,504
-     - 3,504
+     - per partition a level of 3 bits, a trigger count of 5 bits, issued and useful counts of 24 bits, 2 software counters of 32 bits and 48 bits of incremented upper halves
+     - 2,688
+     - 2,688
 
-The unit holds 8,300 register bits in all.
-The incremented upper halves of the counters take 1,280 of them and the filters 1,088.
+The unit holds 7,474 register bits in all.
+The filters take 1,088 of them and the incremented upper halves of the counters 768.
+The trigger count is kept only up to 16, because the rules compare it with 16 alone, so it behaves as the 24-bit count of the specification.
 
 Critical path
 ~~~~~~~~~~~~~
 
 The longest path of T1 starts at a registered training record.
-It compares the page and partition with every entry of the port, picks the trained entry (a match, else the lowest-numbered takeover, else the replacement), forms the trigger from that entry's confidence and ends at the write enables of the entry, the owed list and the candidate buffer, and at the trigger counts of the throttle.
+It compares the page and partition with every entry of the port, picks the trained entry (a match, else the lowest-numbered takeover, else the replacement), forms the trigger from that entry's confidence and ends at the write enables of the entry and the owed list, at the candidate buffer's line and count, and at the trigger counts of the throttle.
+The queueing path of the same cycle starts at the candidate buffers' heads, picks a port per bank, compares the picked line with the 8 lines of the filter and ends at the bank queue's count and the filter.
 Whatever does not depend on that choice is formed beside it from registers, and the choice only selects among the results:
 
-* per entry, last + stride, which gives both the same-stride test and the takeover's line, so no subtraction lies on the path;
-* the takeover's page test, which checks that the entry's page and the access's page differ in a run of low bits as an increment by one would leave them, without an incrementer;
-* per entry, the first line from the index and from the furthest index, the limit of each level clipped to the page, and the check of the first line against the page and the limit of the access partition's level;
-* the level of the access's partition, the replacement candidate and the line owed from the previous trigger.
+* Per entry, last + stride gives both the same-stride test and the takeover's line, so no subtraction lies on the path.
+* The takeover's page test checks that the entry's page and the access's page differ in a run of low bits as an increment by one would leave them, without an incrementer.
+* Per entry, the first line from the index and from the furthest index are formed and checked against the page and the limit of each level. A first line from the index always lies within its limit, and one from the furthest index does when furthest - index is no further than stride x (D + G - 2), so the check needs no sum with the index. The limit itself, clipped to the page, goes only into the owed list.
+* The level of the access's partition, the replacement candidate and the line owed from the previous trigger are ready early.
 
 Each entry forms its own send flag from its trigger, its check and the buffer's space, so the update of its furthest index does not wait for the selected list.
 
-Every counter adds the events of its cycle to its lower half, 8 bits for the epoch counts and 16 for the software counters, and the carry picks the upper half plus one from a register formed in the cycle before.
-Only the short lower sum follows the late triggers.
-A carry, a clear or an epoch end leaves the lower half with the few events of one cycle, so the register, which lags by a cycle after them, is never needed in that cycle.
+The triggers of a cycle reach only the five-bit trigger count.
+The issued, useful and software counters take their events from the boundary registers.
+Each of them adds the events to its lower 16 bits, and the carry picks the upper half plus one from a register formed in the cycle before.
+A carry, a clear or an epoch end leaves the lower half with the few events of one cycle, so that register, which lags by a cycle after them, is never needed in that cycle.
 
 The throttle's step is register to register.
 The products I x LOW and I x HIGH are sums of copies of I shifted by the threshold's bits, compared with U x 16, and the rule and the clamp follow.
