@@ -33,46 +33,55 @@ module sbk_pf_throttle
   localparam logic [PF_THRESHOLD_W-1:0] WHOLE = PF_THRESHOLD_W'(16);
   localparam logic [PF_EPOCH_CNT_W-1:0] ENOUGH = PF_EPOCH_CNT_W'(PF_EPOCH_MIN);
 
-  // The amount enters the low bits, and the high bits take only a carry. Their increment and
-  // all-ones test come from the register, so only the low add follows the late events.
+  // The rules compare the trigger count with 16 alone, so it is kept only up to 16. The triggers
+  // arrive late in the cycle, and a five-bit count leaves them a short add.
+  localparam int unsigned TRIGGER_CNT_W = $clog2(PF_EPOCH_MIN) + 1;
+  localparam logic [TRIGGER_CNT_W-1:0] TRIGGERS_ENOUGH = TRIGGER_CNT_W'(PF_EPOCH_MIN);
+
+  // Each counter keeps its upper half plus one in a register, picked by the carry of the lower
+  // half, because synthesis turns an increment formed in the same cycle into one long carry
+  // chain. That register lags by a cycle after a carry, a clear or an epoch end, when the lower
+  // half holds only the few events of one cycle and cannot carry again.
+  localparam int unsigned EPOCH_LOW_W = 16;
+  localparam int unsigned SOFT_LOW_W = 16;
+  localparam int unsigned EPOCH_HIGH_W = PF_EPOCH_CNT_W - EPOCH_LOW_W;
+  localparam int unsigned SOFT_HIGH_W = SOFT_W - SOFT_LOW_W;
+
   function automatic logic [PF_EPOCH_CNT_W-1:0] saturating_add(
-      input logic [PF_EPOCH_CNT_W-1:0] value, input logic [ADD_W-1:0] amount);
-    logic [ADD_W:0] low_sum;
-    logic [PF_EPOCH_CNT_W-ADD_W-1:0] upper;
-    low_sum = {1'b0, value[ADD_W-1:0]} + {1'b0, amount};
-    upper   = value[PF_EPOCH_CNT_W-1:ADD_W];
-    if (!low_sum[ADD_W]) begin
-      return {upper, low_sum[ADD_W-1:0]};
+      input logic [PF_EPOCH_CNT_W-1:0] value, input logic [EPOCH_HIGH_W-1:0] upper_next,
+      input logic [ADD_W-1:0] amount);
+    logic [EPOCH_LOW_W:0] low_sum;
+    logic [EPOCH_HIGH_W-1:0] upper;
+    low_sum = {1'b0, value[EPOCH_LOW_W-1:0]} + (EPOCH_LOW_W + 1)'(amount);
+    upper   = value[PF_EPOCH_CNT_W-1:EPOCH_LOW_W];
+    if (!low_sum[EPOCH_LOW_W]) begin
+      return {upper, low_sum[EPOCH_LOW_W-1:0]};
     end else if (&upper) begin
       return '1;
     end
-    return {upper + 1'b1, low_sum[ADD_W-1:0]};
+    return {upper_next, low_sum[EPOCH_LOW_W-1:0]};
   endfunction
 
   function automatic logic [SOFT_W-1:0] wrapping_add(input logic [SOFT_W-1:0] value,
+                                                     input logic [SOFT_HIGH_W-1:0] upper_next,
                                                      input logic [ADD_W-1:0] amount);
-    logic [ADD_W:0] low_sum;
-    logic [SOFT_W-ADD_W-1:0] upper;
-    low_sum = {1'b0, value[ADD_W-1:0]} + {1'b0, amount};
-    upper   = value[SOFT_W-1:ADD_W];
-    if (low_sum[ADD_W]) begin
-      return {upper + 1'b1, low_sum[ADD_W-1:0]};
-    end
-    return {upper, low_sum[ADD_W-1:0]};
+    logic [SOFT_LOW_W:0] low_sum;
+    low_sum = {1'b0, value[SOFT_LOW_W-1:0]} + (SOFT_LOW_W + 1)'(amount);
+    return {low_sum[SOFT_LOW_W] ? upper_next : value[SOFT_W-1:SOFT_LOW_W], low_sum[SOFT_LOW_W-1:0]};
   endfunction
 
   // count x threshold in sixteenths, the threshold held at 16
+  // The five gated copies are summed in one expression, so that synthesis adds them in a tree
+  // after the late threshold instead of in a chain.
   function automatic logic [PRODUCT_W-1:0] scaled(input logic [PF_EPOCH_CNT_W-1:0] count,
                                                   input logic [PF_THRESHOLD_W-1:0] threshold);
-    logic [PRODUCT_W-1:0] sum;
-    if (threshold >= WHOLE) begin
-      return {count, 4'b0000};
-    end
-    sum = '0;
-    for (int shift = 0; shift < 4; shift++) begin
-      if (threshold[shift]) sum = sum + (PRODUCT_W'(count) << shift);
-    end
-    return sum;
+    logic [PRODUCT_W-1:0] wide;
+    logic whole;
+    wide  = PRODUCT_W'(count);
+    whole = threshold >= WHOLE;
+    return ((threshold[0] && !whole) ? wide : '0) + ((threshold[1] && !whole) ? wide << 1 : '0) +
+        ((threshold[2] && !whole) ? wide << 2 : '0) + ((threshold[3] && !whole) ? wide << 3 : '0) +
+        (whole ? wide << 4 : '0);
   endfunction
 
   function automatic logic [PF_LEVEL_W-1:0] limited(input logic [PF_LEVEL_W-1:0] value);
@@ -88,7 +97,8 @@ module sbk_pf_throttle
       logic [ADD_W-1:0] trigger_add;
       logic [ADD_W-1:0] issued_add;
       logic [ADD_W-1:0] useful_add;
-      logic [PF_EPOCH_CNT_W-1:0] triggers_q;
+      logic [TRIGGER_CNT_W-1:0] triggers_q;
+      logic [TRIGGER_CNT_W:0] triggers_sum;
       logic [PF_EPOCH_CNT_W-1:0] issued_q;
       logic [PF_EPOCH_CNT_W-1:0] useful_q;
       logic [PF_LEVEL_W-1:0] stepped;
@@ -102,6 +112,10 @@ module sbk_pf_throttle
       logic [PF_LEVEL_W-1:0] level_reg;
       logic [SOFT_W-1:0] issued_soft_q;
       logic [SOFT_W-1:0] useful_soft_q;
+      logic [EPOCH_HIGH_W-1:0] issued_next_q;
+      logic [EPOCH_HIGH_W-1:0] useful_next_q;
+      logic [SOFT_HIGH_W-1:0] issued_soft_next_q;
+      logic [SOFT_HIGH_W-1:0] useful_soft_next_q;
 
       // events of the cycle
       always_comb begin
@@ -122,20 +136,30 @@ module sbk_pf_throttle
       end
 
       // epoch counts
+      assign triggers_sum = {1'b0, triggers_q} + (TRIGGER_CNT_W + 1)'(trigger_add);
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           triggers_q <= '0;
           issued_q   <= '0;
           useful_q   <= '0;
         end else if (epoch_end) begin
-          triggers_q <= PF_EPOCH_CNT_W'(trigger_add);
+          triggers_q <= TRIGGER_CNT_W'(trigger_add);
           issued_q   <= PF_EPOCH_CNT_W'(issued_add);
           useful_q   <= PF_EPOCH_CNT_W'(useful_add);
         end else begin
-          triggers_q <= saturating_add(triggers_q, trigger_add);
-          issued_q   <= saturating_add(issued_q, issued_add);
-          useful_q   <= saturating_add(useful_q, useful_add);
+          triggers_q <= triggers_sum >= (TRIGGER_CNT_W + 1)'(PF_EPOCH_MIN) ? TRIGGERS_ENOUGH :
+              triggers_sum[TRIGGER_CNT_W-1:0];
+          issued_q <= saturating_add(issued_q, issued_next_q, issued_add);
+          useful_q <= saturating_add(useful_q, useful_next_q, useful_add);
         end
+      end
+
+      always_ff @(posedge clk) begin
+        issued_next_q      <= issued_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
+        useful_next_q      <= useful_q[PF_EPOCH_CNT_W-1:EPOCH_LOW_W] + 1'b1;
+        issued_soft_next_q <= issued_soft_q[SOFT_W-1:SOFT_LOW_W] + 1'b1;
+        useful_soft_next_q <= useful_soft_q[SOFT_W-1:SOFT_LOW_W] + 1'b1;
       end
 
       // software counters
@@ -147,8 +171,8 @@ module sbk_pf_throttle
           issued_soft_q <= '0;
           useful_soft_q <= '0;
         end else begin
-          issued_soft_q <= wrapping_add(issued_soft_q, issued_add);
-          useful_soft_q <= wrapping_add(useful_soft_q, useful_add);
+          issued_soft_q <= wrapping_add(issued_soft_q, issued_soft_next_q, issued_add);
+          useful_soft_q <= wrapping_add(useful_soft_q, useful_soft_next_q, useful_add);
         end
       end
 
@@ -163,8 +187,8 @@ module sbk_pf_throttle
       always_comb begin
         stepped = level_reg;
         if (level_reg == '0) begin
-          if (triggers_q >= ENOUGH) stepped = PF_LEVEL_W'(1);
-        end else if (triggers_q < ENOUGH || below_low) begin
+          if (triggers_q >= TRIGGERS_ENOUGH) stepped = PF_LEVEL_W'(1);
+        end else if (triggers_q < TRIGGERS_ENOUGH || below_low) begin
           stepped = level_reg - 1'b1;
         end else if (issued_q >= ENOUGH && at_high && level_reg != PF_TOP_LEVEL) begin
           stepped = level_reg + 1'b1;
