@@ -1,6 +1,7 @@
 checkers/sbk_bank_arb_sva.sv
 checkers/sbk_bank_sva.sv
 checkers/sbk_bank_rsv_sva.sv
+checkers/sbk_bank_pf_sva.sv
 checkers/sbk_bank_data_sva.sv
 checkers/sbk_bank_eng_sva.sv
 checkers/sbk_dnm_sva.sv

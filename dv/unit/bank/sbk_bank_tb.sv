@@ -34,6 +34,8 @@ module sbk_bank_tb;
   assign cfg.mask = ctl.mask;
   assign cfg.quota = ctl.quota;
   assign cfg.weight = ctl.weight;
+  assign cfg.pf_reserve = ctl.pf_reserve;
+  assign cfg.pf_mshr_max = ctl.pf_mshr_max;
 
   sbk_bank #(
       .BANK_INDEX    (BANK_INDEX),
@@ -90,6 +92,9 @@ module sbk_bank_tb;
         fail($sformatf("partition %0d counter events: hit %0d miss %0d writeback %0d, expected %0d %0d %0d", p,
                        env.perf_hit[p], env.perf_miss[p], env.perf_writeback[p], model.cnt_hit[p], model.cnt_miss[p],
                        model.cnt_writeback[p]));
+      if (env.perf_pf_issued[p] != model.cnt_pf_issued[p] || env.perf_pf_useful[p] != model.cnt_pf_useful[p])
+        fail($sformatf("partition %0d prefetch events: issued %0d useful %0d, expected %0d %0d", p, env.perf_pf_issued[p],
+                       env.perf_pf_useful[p], model.cnt_pf_issued[p], model.cnt_pf_useful[p]));
       if (env.perf_occ_inc[p] != model.cnt_occ_inc[p] || env.perf_occ_dec[p] != model.cnt_occ_dec[p])
         fail($sformatf("partition %0d occupancy events: %0d up %0d down, expected %0d up %0d down", p,
                        env.perf_occ_inc[p], env.perf_occ_dec[p], model.cnt_occ_inc[p], model.cnt_occ_dec[p]));
@@ -117,7 +122,9 @@ module sbk_bank_tb;
     for (int p = 0; p < MAX_PARTS; p++) begin
       ctl.mask[p] = MAX_WAYS'((32'h1 << NUM_WAYS) - 1);
       ctl.quota[p] = (MSHR_W + 1)'(MSHRS_PER_BANK);
+      ctl.pf_mshr_max[p] = (MSHR_W + 1)'(MSHRS_PER_BANK);
     end
+    ctl.pf_reserve = '0;
     for (int i = 0; i <= NUM_PORTS; i++) ctl.weight[i] = WEIGHT_W'(1);
     $display("bank testbench: test %s seed %0d, %0d banks (index %0d), %0d ways, %0d MSHRs", test, seed, NUM_BANKS,
              BANK_INDEX, NUM_WAYS, MSHRS_PER_BANK);

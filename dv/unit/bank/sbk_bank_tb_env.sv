@@ -36,6 +36,8 @@ module sbk_bank_tb_env
   logic [MSHR_W-1:0] eng_rsn_mshr_q;
   logic [PART_W-1:0] eng_rsn_part_q;
   int unsigned       wrr_ptr_q;
+  bit                pf_pending_q;
+  sbk_req_t          pf_next_q;
   bit                xm_valid_q     [XMON_ENTRIES];
   logic [PORT_W-1:0] xm_port_q      [XMON_ENTRIES];
   logic [S_ID_W-1:0] xm_id_q        [XMON_ENTRIES];
@@ -92,7 +94,8 @@ module sbk_bank_tb_env
     for (int k = 0; k < EB_ENTRIES; k++) eb.busy[k] = eb_valid_q[k];
   end
 
-  // bank arbiter: correction, fill, then weighted round-robin over the ports
+  // bank arbiter: correction, fill, then weighted round-robin over the ports, and the prefetch
+  // source only when none of them is eligible
   logic                 arb_valid;
   logic [    SRC_W-1:0] arb_src;
   sbk_req_t             arb_req;
@@ -130,6 +133,11 @@ module sbk_bank_tb_env
             arb_src = SRC_ENGINE;
             arb_req = eng_next_q;
           end
+        end
+        if (!arb_valid && pf_pending_q) begin
+          arb_valid = 1'b1;
+          arb_src = SRC_PREFETCH;
+          arb_req = pf_next_q;
         end
       end
     end
@@ -222,6 +230,8 @@ module sbk_bank_tb_env
     eng_rsn_mshr_q <= env.out_eng_rsn_mshr;
     eng_rsn_part_q <= env.out_eng_rsn_part;
     wrr_ptr_q <= env.out_wrr_ptr;
+    pf_pending_q <= env.out_pf_pending;
+    pf_next_q <= env.out_pf_next;
     for (int k = 0; k < XMON_ENTRIES; k++) begin
       xm_valid_q[k] <= env.xm_valid[k];
       xm_port_q[k] <= env.xm_port[k];

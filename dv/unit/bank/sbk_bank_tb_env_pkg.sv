@@ -92,8 +92,9 @@ package sbk_bank_tb_env_pkg;
     bit port_gate[NUM_PORTS];
     // a gated port opens this many cycles after the next fill pass issue (-1: not armed)
     int gate_on_fill[NUM_PORTS];
-    // the same, after the next engine request issue
+    // the same, after the next engine request issue, or after the next prefetch issue
     int gate_on_engine[NUM_PORTS];
+    int gate_on_prefetch[NUM_PORTS];
     int unsigned ungate_at[NUM_PORTS];
 
     bank_pins pin;
@@ -121,6 +122,13 @@ package sbk_bank_tb_env_pkg;
     bit eng_stall = 0;
     sbk_req_t fill_fly[$];
     sbk_req_t corr_fly[$];
+    // prefetch source: offered only when nothing else is eligible, taken once and never retried
+    sbk_req_t pf_q[$];
+    sbk_req_t pf_fly[$];
+    bit pf_stall = 0;
+    pf_snap_t pf_snap_prev;
+    int unsigned prev_d_cycle;
+    bit prev_alloc_min, prev_alloc_max;
     int unsigned wrr_ptr;
     int unsigned wrr_count;
 
@@ -156,6 +164,8 @@ package sbk_bank_tb_env_pkg;
     int unsigned job_ready[$];
     int job_beat[$];
     int unsigned fill_interleave_pct = 30;
+    // beats with an error for the next fill of a line, set by a test
+    beats_t fill_err_once[line_t];
     int wire_beat;
     int unsigned quarantine[line_t];
 
@@ -191,6 +201,8 @@ package sbk_bank_tb_env_pkg;
     int unsigned err_events[16];
     int unsigned perf_hit[MAX_PARTS], perf_miss[MAX_PARTS], perf_writeback[MAX_PARTS];
     int unsigned perf_occ_inc[MAX_PARTS], perf_occ_dec[MAX_PARTS];
+    int unsigned perf_pf_issued[MAX_PARTS], perf_pf_useful[MAX_PARTS];
+    int unsigned n_prefetches;
     int unsigned last_port_cycle;
     line_t last_port_line;
     logic [PART_W-1:0] last_port_part;
@@ -211,6 +223,8 @@ package sbk_bank_tb_env_pkg;
     logic [MSHR_W-1:0] out_eng_rsn_mshr;
     logic [PART_W-1:0] out_eng_rsn_part;
     int unsigned out_wrr_ptr;
+    bit out_pf_pending;
+    sbk_req_t out_pf_next;
     logic out_grant_valid;
     logic [EB_W-1:0] out_grant_idx;
     logic out_data_ready;
@@ -236,6 +250,7 @@ package sbk_bank_tb_env_pkg;
         port_gate[p] = 0;
         gate_on_fill[p] = -1;
         gate_on_engine[p] = -1;
+        gate_on_prefetch[p] = -1;
         ungate_at[p] = 0;
       end
       reset();
@@ -264,6 +279,11 @@ package sbk_bank_tb_env_pkg;
       eng_rsn_part = '0;
       fill_fly.delete();
       corr_fly.delete();
+      pf_q.delete();
+      pf_fly.delete();
+      pf_snap_prev = model.pf_snapshot();
+      prev_d_cycle = 0;
+      model.pf_pending = 0;
       wrr_ptr = 0;
       wrr_count = 0;
       for (int k = 0; k < XMON_ENTRIES; k++) xm_valid[k] = 0;
@@ -380,9 +400,21 @@ package sbk_bank_tb_env_pkg;
       eng_q.push_back(r);
     endfunction
 
+    // queue a prefetch of the trigger's line, partition and port
+    function void push_pf(line_t line, int part, int port);
+      sbk_req_t r;
+      r = '0;
+      r.op = OP_PREFETCH;
+      r.line = line;
+      r.part = PART_W'(part);
+      r.port = PORT_W'(port);
+      pf_q.push_back(r);
+    endfunction
+
     function int outstanding();
       int n;
       n = model.pending.size() + eng_q.size() + model.eng_due.size() + model.preloads_waiting();
+      n += pf_q.size() + model.prefetches_waiting() + model.pf_pending;
       for (int p = 0; p < NUM_PORTS; p++) n += port_q[p].size();
       for (int k = 0; k < EB_ENTRIES; k++) if (ebs_state[k] != EB_FREE) n++;
       n += job_line.size();
@@ -391,7 +423,7 @@ package sbk_bank_tb_env_pkg;
 
     function bit pipeline_idle();
       for (int p = 0; p < NUM_PORTS; p++) if (port_inflight[p] != 0) return 0;
-      return fill_fly.size() == 0 && corr_fly.size() == 0 && eng_inflight == 0;
+      return fill_fly.size() == 0 && corr_fly.size() == 0 && eng_inflight == 0 && pf_fly.size() == 0;
     endfunction
 
     function void clear_logs();
@@ -556,6 +588,7 @@ package sbk_bank_tb_env_pkg;
       else if (src == int'(SRC_ENGINE) && eng_q.size() != 0) dlog_line.push_back(eng_q[0].line);
       else if (src == int'(SRC_FILL) && fill_fly.size() != 0) dlog_line.push_back(fill_fly[0].line);
       else if (src == int'(SRC_CORRECT) && corr_fly.size() != 0) dlog_line.push_back(corr_fly[0].line);
+      else if (src == int'(SRC_PREFETCH) && pf_fly.size() != 0) dlog_line.push_back(pf_fly[0].line);
       else dlog_line.push_back('0);
 
       if (src < NUM_PORTS) begin
@@ -602,6 +635,31 @@ package sbk_bank_tb_env_pkg;
         return src;
       end
       if (pin.xmon_commit) fail("monitor commit for an internal pass");
+      if (src == int'(SRC_PREFETCH)) begin
+        bit near_set;
+        int tight_min, tight_max;
+        if (pf_fly.size() == 0) begin
+          fail("stage D decision for the prefetch source, which has nothing in flight");
+          return -1;
+        end
+        fr = pf_fly.pop_front();
+        o = observe_d(fr.line, src, int'(fr.part));
+        last_progress = cycle;
+        n_prefetches++;
+        if (!d.accept) fail($sformatf("prefetch of line %h refused with %s", fr.line, reason_name(d.reason)));
+        if (pin.xmon_valid) fail($sformatf("monitor lookup for the prefetch of line %h", fr.line));
+        if (pin.eb_done) fail("buffer done at the decision of a prefetch");
+        near_set = 0;
+        for (int i = 0; i < int'(dlog_cycle.size()) - 1; i++) begin
+          if (dlog_cycle[i] + 5 >= cycle && model.set_of(dlog_line[i]) == model.set_of(fr.line)) near_set = 1;
+        end
+        tight_min = (prev_d_cycle + 1 == cycle) ? prev_alloc_min : 0;
+        tight_max = (prev_d_cycle + 1 == cycle) ? prev_alloc_max : 0;
+        model.pf_decide(fr, o, pf_snap_prev, tight_min, tight_max, near_set);
+        prev_alloc_min = model.pf_room_min;
+        prev_alloc_max = model.pf_room_max;
+        return -1;
+      end
       if (src == int'(SRC_ENGINE)) begin
         if (eng_inflight == 0 || eng_q.size() == 0) begin
           fail("stage D decision for the engine input, which has nothing in flight");
@@ -712,6 +770,13 @@ package sbk_bank_tb_env_pkg;
       end else if (src == int'(SRC_CORRECT)) begin
         if (pin.req_req.op != OP_CORRECT) fail($sformatf("correction requester issued opcode %0d", pin.req_req.op));
         corr_fly.push_back(pin.req_req);
+      end else if (src == int'(SRC_PREFETCH)) begin
+        if (pf_q.size() == 0) begin
+          fail("issued the prefetch source with nothing queued");
+          return;
+        end
+        if (pin.req_req != pf_q[0]) fail("issued prefetch is not the oldest");
+        pf_fly.push_back(pf_q.pop_front());
       end
       if (src <= int'(SRC_ENGINE)) begin
         if (src == int'(wrr_ptr)) begin
@@ -730,7 +795,10 @@ package sbk_bank_tb_env_pkg;
     function void start_fill_job(line_t line, int mshr);
       beats_t errs;
       errs = '0;
-      if (fill_err_pct != 0 && rng_percent(fill_err_pct)) begin
+      if (fill_err_once.exists(line)) begin
+        errs = fill_err_once[line];
+        fill_err_once.delete(line);
+      end else if (fill_err_pct != 0 && rng_percent(fill_err_pct)) begin
         bit others;
         others = 0;
         for (int p = 0; p < NUM_PORTS; p++) begin
@@ -880,6 +948,8 @@ package sbk_bank_tb_env_pkg;
       out_eng_rsn_mshr = eng_rsn_mshr;
       out_eng_rsn_part = eng_rsn_part;
       out_wrr_ptr = wrr_ptr;
+      out_pf_pending = pf_q.size() != 0 && !pf_stall;
+      out_pf_next = (pf_q.size() != 0) ? pf_q[0] : '0;
     endfunction
 
     // The bank's want of buffer ownership and its behind levels against the order as it stands
@@ -910,6 +980,7 @@ package sbk_bank_tb_env_pkg;
 
     function void step();
       int dropped;
+      pf_snap_t snap_now;
       cycle++;
       check_known();
 
@@ -925,13 +996,26 @@ package sbk_bank_tb_env_pkg;
       if (pin.perf.occ_inc) perf_occ_inc[pin.perf.occ_inc_part]++;
       for (int w = 0; w < MAX_WAYS; w++) if (pin.perf.occ_dec[w]) perf_occ_dec[pin.perf.occ_dec_part[w]]++;
       if (pin.perf.writeback) perf_writeback[pin.perf.writeback_part]++;
+      if (pin.perf.pf_issued) perf_pf_issued[pin.perf.pf_part]++;
+      if (pin.perf.pf_useful) perf_pf_useful[pin.perf.pf_part]++;
+      if (pin.perf.pf_issued && pin.perf.pf_useful) fail("prefetch event both issued and useful");
+      model.pf_resolve(pin.perf.pf_issued, pin.perf.pf_part);
       model.check_result(pin.eng);
       check_order_levels();
 
-      // stage D and issue
+      // stage D and issue; the prefetch terms of C saw the MSHRs of the cycle before
       dropped = -1;
+      snap_now = model.pf_snapshot();
       if (pin.dres.valid) begin
+        bit may_alloc;
+        may_alloc = int'(pin.dres.src) < NUM_PORTS
+            || (pin.dres.src == SRC_ENGINE && eng_q.size() != 0 && eng_q[0].op == OP_PRELOAD);
         dropped = handle_dres();
+        if (pin.dres.src != SRC_PREFETCH) begin
+          prev_alloc_min = may_alloc;
+          prev_alloc_max = may_alloc;
+        end
+        prev_d_cycle = cycle;
       end else if (pin.alloc && eng_inflight != 0 && eng_q.size() != 0) begin
         if (model.order.eb_hidden(int'(SRC_ENGINE)))
           fail($sformatf("relocating preload took a buffer entry while source %0d is first of the buffer order (order:%s)",
@@ -947,6 +1031,7 @@ package sbk_bank_tb_env_pkg;
         if (pin.claim) fail("eviction buffer claim without a stage D decision");
         if (pin.xmon_commit) fail("monitor commit without a stage D decision");
       end
+      pf_snap_prev = snap_now;
       handle_issue(dropped);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (pin.req_valid && pin.req_ready && pin.req_src == SRC_FILL && gate_on_fill[p] >= 0) begin
@@ -956,6 +1041,10 @@ package sbk_bank_tb_env_pkg;
         if (pin.req_valid && pin.req_ready && pin.req_src == SRC_ENGINE && gate_on_engine[p] >= 0) begin
           ungate_at[p] = cycle + gate_on_engine[p];
           gate_on_engine[p] = -1;
+        end
+        if (pin.req_valid && pin.req_ready && pin.req_src == SRC_PREFETCH && gate_on_prefetch[p] >= 0) begin
+          ungate_at[p] = cycle + gate_on_prefetch[p];
+          gate_on_prefetch[p] = -1;
         end
         if (ungate_at[p] != 0 && cycle >= ungate_at[p]) begin
           port_gate[p] = 0;

@@ -238,6 +238,8 @@ package sbk_bank_tb_pkg;
     logic [WAY_W-1:0]  rank;
     logic [1:0]        tag_err;
     poison_t           flip1;
+    // prefetched flag
+    logic              pf;
   } way_t;
 
   typedef enum int {
@@ -308,7 +310,18 @@ package sbk_bank_tb_pkg;
     int          alloc_cycle;
     int          data_cycle = -1;
     bit          preload;
+    // allocated by a prefetch and not yet merged into by a demand
+    bit          prefetch;
   endclass
+
+  // MSHRs as the prefetch terms at C saw them: the surely and possibly held entries, and per
+  // partition the surely and possibly held prefetch entries
+  typedef struct packed {
+    int                        busy_min;
+    int                        busy_max;
+    logic [MAX_PARTS-1:0][7:0] pf_min;
+    logic [MAX_PARTS-1:0][7:0] pf_max;
+  } pf_snap_t;
 
   // expected contents of one eviction buffer entry, known when it is reserved
   class eb_exp_c;
@@ -345,6 +358,23 @@ package sbk_bank_tb_pkg;
     // counter events the bank owes, per partition, per the counter rules of the specification
     int      cnt_hit[MAX_PARTS], cnt_miss[MAX_PARTS], cnt_writeback[MAX_PARTS];
     int      cnt_occ_inc[MAX_PARTS], cnt_occ_dec[MAX_PARTS];
+    int      cnt_pf_issued[MAX_PARTS], cnt_pf_useful[MAX_PARTS];
+    // prefetch limits as written, the decision awaiting its event, and what became of prefetches
+    int      pf_reserve;
+    int      pf_mshr_max[MAX_PARTS];
+    // a prefetch decided at D, whose allocation the bank reports with its event a cycle later,
+    // with the rules that make it drop and those that may
+    bit       pf_pending;
+    sbk_req_t pf_req;
+    int       pf_cycle;
+    string    pf_must;
+    string    pf_may;
+    // bounds of the room that the last prefetch found at C, which makes the one behind it tighter
+    bit      pf_room_min, pf_room_max;
+    int      stat_pf_issued, stat_pf_dropped, stat_pf_installs, stat_pf_bypass, stat_pf_fill_drops;
+    int      stat_pf_useful_merges, stat_pf_useful_hits;
+    // the rules that could have dropped the last dropped prefetch
+    string   pf_last_drop;
     // engine results the bank owes, in order, each due in the cycle after its decision
     int      eng_due[$];
     int      eng_engine[$];
@@ -397,7 +427,10 @@ package sbk_bank_tb_pkg;
       for (int p = 0; p < MAX_PARTS; p++) begin
         mask[p]  = '1;
         quota[p] = num_mshrs;
+        pf_mshr_max[p] = num_mshrs;
       end
+      pf_reserve = 0;
+      pf_pending = 0;
       order_reset();
     endfunction
 
@@ -525,6 +558,16 @@ package sbk_bank_tb_pkg;
         if (ways[s][x].rank < r) ways[s][x].rank++;
       end
       ways[s][w].rank = '0;
+    endfunction
+
+    // a prefetch install takes the oldest rank, and the ways older than it move up by one
+    function void demote(int s, int w);
+      logic [WAY_W-1:0] r;
+      r = ways[s][w].rank;
+      for (int x = 0; x < num_ways; x++) begin
+        if (ways[s][x].rank > r) ways[s][x].rank--;
+      end
+      ways[s][w].rank = WAY_W'(num_ways - 1);
     endfunction
 
     // victim of a fill pass, -1 for a bypass
@@ -679,6 +722,11 @@ package sbk_bank_tb_pkg;
           e.poison = ways[s][w].poison;
           e.resp = read_resp(r.excl, e.poison);
         end
+        if (ways[s][w].pf) begin
+          cnt_pf_useful[ways[s][w].owner]++;
+          stat_pf_useful_hits++;
+          ways[s][w].pf = 0;
+        end
         touch(s, w);
         return 1;
       end
@@ -686,6 +734,11 @@ package sbk_bank_tb_pkg;
       if (m != null) begin
         stat_merges++;
         expect_no_eb(o, where);
+        if (m.prefetch) begin
+          cnt_pf_useful[m.part]++;
+          stat_pf_useful_merges++;
+          m.prefetch = 0;
+        end
         if (m.ntargets >= MAX_TARGETS) fail($sformatf("%s: merged into a full target list", where));
         if (is_write && m.has_read) fail($sformatf("%s: write merged behind a read target", where));
         e = new_expect(t, is_write);
@@ -913,6 +966,7 @@ package sbk_bank_tb_pkg;
       end
       if (v < 0) begin
         stat_bypass_fills++;
+        if (m.prefetch) stat_pf_bypass++;
         trace($sformatf("%s: bypass", where));
         if (m.wmask != '0) begin
           reserve_eb(o, m.line, EB_BYPASS, &m.wmask, d, m.wmask, p & touched_words(m.wmask), '0, where);
@@ -950,7 +1004,13 @@ package sbk_bank_tb_pkg;
       ways[s][v].poison = p;
       ways[s][v].tag_err = '0;
       ways[s][v].flip1 = '0;
-      touch(s, v);
+      ways[s][v].pf = m.prefetch;
+      if (m.prefetch) begin
+        demote(s, v);
+        stat_pf_installs++;
+      end else begin
+        touch(s, v);
+      end
       stat_installs++;
       install_set.push_back(s);
       install_way.push_back(v);
@@ -1036,6 +1096,14 @@ package sbk_bank_tb_pkg;
       if (!last) return;
       m.data_ready = 1;
       m.data_cycle = cycle;
+      if (m.err && m.prefetch) begin
+        // nothing asked for the line: the entry is freed at once, with no pass and no log
+        stat_pf_fill_drops++;
+        m.state = M_RESPOND;
+        m.retire_after = cycle;
+        trace($sformatf("prefetch fill of line %h failed, MSHR %0d freed", m.line, idx));
+        return;
+      end
       if (m.err && m.preload) begin
         stat_fill_errors++;
         return;
@@ -1227,6 +1295,146 @@ package sbk_bank_tb_pkg;
       m.rsp_left = 0;
       mshrs.push_back(m);
       stat_preload_misses++;
+    endfunction
+
+    // prefetches
+
+    function pf_snap_t pf_snapshot();
+      pf_snap_t snap;
+      snap.busy_min = count_busy(-1, 1);
+      snap.busy_max = count_busy(-1, 0);
+      snap.pf_min = '0;
+      snap.pf_max = '0;
+      foreach (mshrs[i]) begin
+        if (!mshrs[i].prefetch) continue;
+        if (mshrs[i].state == M_ACTIVE) snap.pf_min[mshrs[i].part] += 8'd1;
+        if (possibly_busy(mshrs[i])) snap.pf_max[mshrs[i].part] += 8'd1;
+      end
+      return snap;
+    endfunction
+
+    function string pf_why(string list, string reason);
+      return (list == "") ? reason : {list, ", ", reason};
+    endfunction
+
+    // A prefetch at D, against the rules of the specification. The terms formed at C saw the MSHRs
+    // of the cycle before (snap), tested one entry tighter when the request decided then could
+    // allocate (tight_min and tight_max bound that flag), and the bench cannot see every hold of
+    // the set, so some drops are only possible ones. near_set tells that a decision of the last
+    // few cycles was on the same set.
+    function void pf_decide(sbk_req_t r, d_obs_t o, pf_snap_t snap, int tight_min, int tight_max, bit near_set);
+      int s, w, part, limit, pf_low, pf_high;
+      bit bad, corr;
+      mshr_c m;
+      string where, must, may, held;
+      s = set_of(r.line);
+      part = int'(r.part);
+      where = $sformatf("prefetch line %h part %0d", r.line, part);
+      if (pf_pending) fail($sformatf("%s: decided while the prefetch of line %h awaits its event", where,
+                                           pf_req.line));
+      pf_pending = 1;
+      pf_req = r;
+      pf_cycle = cycle;
+      if (r.op != OP_PREFETCH) fail($sformatf("%s: opcode %0d", where, r.op));
+      expect_no_eb(o, where);
+
+      must = "";
+      may = "";
+      bad = set_tag_uncorrectable(s);
+      corr = 0;
+      for (int x = 0; x < num_ways; x++) if (ways[s][x].tag_err == 1) corr = 1;
+      if (bad) must = pf_why(must, "uncorrectable tag");
+      if (corr) may = pf_why(may, "tag syndrome");
+      drop_uncorrectable(s, where);
+      w = find_way(r.line);
+      m = find_active(r.line);
+      if (w >= 0) must = pf_why(must, $sformatf("line in way %0d", w));
+      if (m != null) must = pf_why(must, "miss entry of the line");
+      if (o.eb_hit) must = pf_why(must, "eviction buffer entry of the line");
+      if (choose_victim(s, part) < 0) begin
+        if (near_set) may = pf_why(may, "no victim candidate");
+        else must = pf_why(must, "no victim candidate");
+      end
+      if (near_set) may = pf_why(may, "set held");
+
+      // more than PF_RESERVE free entries, after the request ahead may have taken one
+      held = $sformatf("(held %0d..%0d)", snap.busy_min, snap.busy_max);
+      if (num_mshrs - snap.busy_min - tight_min <= pf_reserve || num_mshrs - count_busy(-1, 1) - 1 < pf_reserve)
+        must = pf_why(must, $sformatf("reserve %0d %s", pf_reserve, held));
+      if (num_mshrs - snap.busy_max - tight_max <= pf_reserve)
+        may = pf_why(may, $sformatf("reserve %0d %s", pf_reserve, held));
+      limit = pf_mshr_max[part];
+      pf_low = int'(snap.pf_min[part]);
+      pf_high = int'(snap.pf_max[part]);
+      held = $sformatf("(prefetch entries %0d..%0d)", pf_low, pf_high);
+      if (pf_low + tight_min >= limit || count_pf(part) + 1 > limit)
+        must = pf_why(must, $sformatf("prefetch limit %0d %s", limit, held));
+      if (pf_high + tight_max >= limit) may = pf_why(may, $sformatf("prefetch limit %0d %s", limit, held));
+
+      // waiters and the quota, as the wait order gates them
+      if (order.mshr_hidden_must(int'(SRC_PREFETCH))) must = pf_why(must, "MSHR waiter");
+      if (order.mshr_hidden_may(int'(SRC_PREFETCH))) may = pf_why(may, "MSHR waiter");
+      if (order.quota_hidden(int'(SRC_PREFETCH), part)) must = pf_why(must, "quota waiter");
+      if (count_busy(part, 1) >= eff_quota(part)) must = pf_why(must, "quota");
+      if (count_busy(part, 0) >= eff_quota(part)) may = pf_why(may, "quota");
+      if (count_busy(-1, 1) >= num_mshrs) must = pf_why(must, "no free MSHR");
+      if (count_busy(-1, 0) >= num_mshrs) may = pf_why(may, "no free MSHR");
+      pf_must = must;
+      pf_may = may;
+      pf_room_min = num_mshrs - snap.busy_max - tight_max > pf_reserve && pf_high + tight_max < limit;
+      pf_room_max = num_mshrs - snap.busy_min - tight_min > pf_reserve && pf_low + tight_min < limit;
+    endfunction
+
+    function int count_pf(int part);
+      int n;
+      n = 0;
+      foreach (mshrs[i]) if (mshrs[i].prefetch && mshrs[i].part == part && mshrs[i].state == M_ACTIVE) n++;
+      return n;
+    endfunction
+
+    // the event of the prefetch decided a cycle ago: an allocation becomes a miss entry with no target
+    function void pf_resolve(bit issued, logic [PART_W-1:0] issued_part);
+      mshr_c m;
+      string where;
+      if (!pf_pending) begin
+        if (issued) fail($sformatf("prefetch issued event for partition %0d with no prefetch decided", issued_part));
+        return;
+      end
+      pf_pending = 0;
+      where = $sformatf("prefetch line %h part %0d decided @%0d", pf_req.line, pf_req.part,
+                        pf_cycle);
+      if (!issued) begin
+        stat_pf_dropped++;
+        pf_last_drop = (pf_must != "") ? pf_must : (pf_may != "") ? {"possibly ", pf_may} : "";
+        if (pf_last_drop == "") fail($sformatf("%s: dropped, with none of the drop rules holding", where));
+        else trace($sformatf("%s: dropped (%s)", where, pf_last_drop));
+        return;
+      end
+      if (pf_must != "") fail($sformatf("%s: allocated an MSHR although %s", where, pf_must));
+      if (issued_part != pf_req.part)
+        fail($sformatf("%s: issued event for partition %0d", where, issued_part));
+      stat_pf_issued++;
+      cnt_pf_issued[pf_req.part]++;
+      m = new();
+      m.ref_id = next_ref++;
+      m.line = pf_req.line;
+      m.part = int'(pf_req.part);
+      m.alloc_cycle = pf_cycle;
+      m.need_fill = 1;
+      m.prefetch = 1;
+      m.base = backing.read_data(m.line);
+      m.base_poison = backing.read_poison(m.line);
+      m.ntargets = 0;
+      m.rsp_left = 0;
+      mshrs.push_back(m);
+      trace($sformatf("%s: allocated", where));
+    endfunction
+
+    function int prefetches_waiting();
+      int n;
+      n = 0;
+      foreach (mshrs[i]) if (mshrs[i].prefetch && mshrs[i].state == M_ACTIVE) n++;
+      return n;
     endfunction
 
     // the way a maintenance or scrub request acts on, -1 for none
@@ -1502,6 +1710,9 @@ package sbk_bank_tb_pkg;
       $display("model: preload locks %0d relocations %0d misses %0d fails %0d; releases %0d cleans %0d invalidations %0d scrubs %0d",
                stat_preload_locks, stat_relocations, stat_preload_misses, stat_preload_fails, stat_releases, stat_cleans,
                stat_invalidations, stat_scrubs);
+      $display("model: prefetches issued %0d dropped %0d installed %0d bypassed %0d failed fills %0d; useful merges %0d hits %0d",
+               stat_pf_issued, stat_pf_dropped, stat_pf_installs, stat_pf_bypass, stat_pf_fill_drops,
+               stat_pf_useful_merges, stat_pf_useful_hits);
     endfunction
   endclass
 

@@ -1,5 +1,6 @@
 package sbk_bank_tb_test_pkg;
   import sbk_pkg::*;
+  import sbk_bank_tb_order_pkg::*;
   import sbk_bank_tb_pkg::*;
   import sbk_bank_tb_env_pkg::*;
 
@@ -1721,6 +1722,392 @@ package sbk_bank_tb_test_pkg;
       readback();
     endtask
 
+    // prefetches
+
+    task prefetch(line_t line, int part, int port = 0);
+      touched[line] = 1;
+      env.push_pf(line, part, port);
+    endtask
+
+    task set_pf_limits(int reserve, int mshr_max);
+      quiesce();
+      ctl.pf_reserve = (MSHR_W + 1)'(reserve);
+      model.pf_reserve = reserve;
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        ctl.pf_mshr_max[p] = (MSHR_W + 1)'(mshr_max);
+        model.pf_mshr_max[p] = mshr_max;
+      end
+      tick(2);
+      resume();
+    endtask
+
+    function bit has_text(string text, string part);
+      for (int i = 0; i + part.len() <= text.len(); i++) begin
+        if (text.substr(i, i + part.len() - 1) == part) return 1;
+      end
+      return 0;
+    endfunction
+
+    // a prefetch that must be dropped for the given reason, with no MSHR taken, and the rule the
+    // model names for it when one is given
+    task expect_pf_drop(line_t line, int part, string reason, string rule = "");
+      int issued, dropped;
+      issued = model.stat_pf_issued;
+      dropped = model.stat_pf_dropped;
+      prefetch(line, part);
+      while (env.pf_q.size() != 0 || env.pf_fly.size() != 0 || model.pf_pending) tick();
+      tick();
+      if (model.stat_pf_issued != issued || model.stat_pf_dropped != dropped + 1)
+        fail($sformatf("prefetch of line %h (%s) was not dropped", line, reason));
+      else if (model.pf_last_drop == "" || (rule != "" && !has_text(model.pf_last_drop, rule)))
+        fail($sformatf("prefetch of line %h (%s) dropped for %s", line, reason, model.pf_last_drop));
+      else note($sformatf("prefetch of line %h dropped (%s): %s", line, reason, model.pf_last_drop));
+    endtask
+
+    // the set filled with dirty lines of partition 0, oldest first
+    task fill_set_dirty(int set, int tag0, output line_t l[MAX_WAYS]);
+      for (int w = 0; w < num_ways; w++) begin
+        l[w] = ln(tag0 + w, set);
+        wr(w % NUM_PORTS, l[w], rng_data(), '1, 0);
+        wait_idle();
+      end
+    endtask
+
+    task test_pf_basic();
+      line_t l[MAX_WAYS];
+      line_t x, y;
+      int issued, installs, useful, evictions, misses, pass_count;
+
+      // prefetches into an idle bank install, and the first demand hit on each is useful
+      issued = model.stat_pf_issued;
+      for (int i = 0; i < 6; i++) begin
+        prefetch(ln(4000 + i, 50 + i), i % 3, i % NUM_PORTS);
+        wait_idle();
+      end
+      if (model.stat_pf_issued != issued + 6 || model.stat_pf_installs != 6)
+        fail($sformatf("pf_basic: %0d of 6 prefetches issued, %0d installed", model.stat_pf_issued - issued,
+                       model.stat_pf_installs));
+      for (int i = 0; i < 6; i++) rd(i % NUM_PORTS, ln(4000 + i, 50 + i), 4);
+      wait_idle();
+      for (int i = 0; i < 6; i++) rd(i % NUM_PORTS, ln(4000 + i, 50 + i), 4);
+      wait_idle();
+      if (model.stat_pf_useful_hits != 6) fail($sformatf("pf_basic: %0d useful hits, expected 6", model.stat_pf_useful_hits));
+
+      // a prefetch install takes the oldest rank: the next miss of the set evicts it, clean
+      fill_set_dirty(60, 4100, l);
+      x = ln(4200, 60);
+      evictions = model.stat_evictions;
+      prefetch(x, 1);
+      wait_idle();
+      if (model.stat_evictions != evictions + 1) fail("pf_basic: the prefetch fill did not write back its dirty victim");
+      if (model.find_way(l[0]) >= 0) fail("pf_basic: the prefetch fill did not evict the oldest line");
+      evictions = model.stat_evictions;
+      y = ln(4201, 60);
+      wr(0, y, rng_data(), '1, 0);
+      wait_idle();
+      if (model.find_way(x) >= 0) fail("pf_basic: the miss after the prefetch install kept the prefetched line");
+      if (model.stat_evictions != evictions) fail("pf_basic: the miss after the prefetch install wrote back a dirty line");
+      misses = model.stat_misses;
+      rd(1, x, 1);
+      wait_idle();
+      if (model.stat_misses != misses + 1) fail("pf_basic: the evicted prefetched line hit");
+
+      // a hit on the prefetched line makes it the newest and clears its flag
+      fill_set_dirty(61, 4300, l);
+      x = ln(4400, 61);
+      prefetch(x, 2);
+      wait_idle();
+      useful = model.stat_pf_useful_hits;
+      rd(2, x, 3);
+      wait_idle();
+      rd(3, x, 3);
+      wait_idle();
+      if (model.stat_pf_useful_hits != useful + 1) fail("pf_basic: the prefetched line was not useful exactly once");
+      wr(0, ln(4401, 61), rng_data(), '1, 0);
+      wait_idle();
+      if (model.find_way(x) < 0) fail("pf_basic: the line hit after its prefetch was evicted as the oldest");
+
+      // drops: the line in a way, in a miss entry, in the eviction buffer
+      expect_pf_drop(x, 2, "line in a way", "line in way");
+      expect_pf_drop(l[3], 5, "line in a way of another owner", "line in way");
+      env.hold_fill = 1;
+      rd(0, ln(4500, 62), 0);
+      wait_fill_read(ln(4500, 62));
+      expect_pf_drop(ln(4500, 62), 0, "miss entry", "miss entry");
+      env.hold_fill = 0;
+      wait_idle();
+      env.hold_b = 1;
+      fill_set_dirty(63, 4600, l);
+      wr(1, ln(4700, 63), rng_data(), '1, 0);
+      tick(40);
+      expect_pf_drop(l[0], 0, "eviction buffer entry", "eviction buffer");
+      env.hold_b = 0;
+      wait_idle();
+
+      // drops: an empty mask, a mask whose ways are locked in the set
+      set_mask(6, '0);
+      expect_pf_drop(ln(4800, 64), 6, "empty mask", "no victim");
+      set_mask(6, 16'h0003);
+      preload(ln(4801, 65), 6);
+      preload(ln(4802, 65), 6);
+      wait_idle();
+      expect_pf_drop(ln(4803, 65), 6, "mask locked in the set", "no victim");
+      release_set(65, 6);
+      wait_idle();
+      set_mask(6, all_ways());
+
+      // drops: the partition at its quota, a source waiting for an MSHR
+      set_quota(7, 1);
+      env.hold_fill = 1;
+      rd(0, ln(4900, 66), 7);
+      wait_fill_read(ln(4900, 66));
+      expect_pf_drop(ln(4901, 67), 7, "quota", "quota");
+      env.hold_fill = 0;
+      wait_idle();
+      set_quota(7, mshrs_per_bank);
+
+      // drops: a source waits for an MSHR, or for a quota unit, while the unit is free; the waiter
+      // is gated so that it keeps its record
+      env.hold_fill = 1;
+      for (int i = 0; i < mshrs_per_bank; i++) rd(1 + i % (NUM_PORTS - 1), ln(5000 + i, 70 + i % 8), i % 4);
+      tick(60);
+      rd(0, ln(5100, 80), 0);
+      tick(20);
+      if (!model.order.waits(0, WAIT_MSHR)) fail("pf_basic: port 0 does not wait for an MSHR");
+      env.port_gate[0] = 1;
+      env.hold_fill = 0;
+      while (model.count_busy(-1, 0) != 0) tick();
+      expect_pf_drop(ln(5101, 81), 1, "source waiting for a free MSHR", "MSHR waiter");
+      env.port_gate[0] = 0;
+      wait_idle();
+      set_quota(8, 1);
+      env.hold_fill = 1;
+      rd(0, ln(5200, 82), 8);
+      wait_fill_read(ln(5200, 82));
+      rd(1, ln(5201, 83), 8);
+      tick(20);
+      if (!model.order.waits(1, WAIT_QUOTA)) fail("pf_basic: port 1 does not wait for a quota unit");
+      env.port_gate[1] = 1;
+      env.hold_fill = 0;
+      while (model.count_busy(8, 0) != 0) tick();
+      expect_pf_drop(ln(5202, 84), 8, "source waiting for a free quota unit", "quota waiter");
+      env.port_gate[1] = 0;
+      wait_idle();
+      set_quota(8, mshrs_per_bank);
+
+      // the prefetch takes no hit, miss or monitor event: the counters are checked at the end
+      pass_count = model.stat_pf_issued;
+      note($sformatf("pf_basic: %0d prefetches issued, %0d dropped", pass_count, model.stat_pf_dropped));
+      readback();
+    endtask
+
+    // Four prefetches entering A on consecutive idle cycles meet the limits one tighter. At 4 MSHRs
+    // and PF_RESERVE 1 the prefetches of four partitions take 3 MSHRs and those of one partition
+    // with PF_MSHR_MAX 2 take 2. A larger bank keeps the same number free.
+    task pf_burst(int parts, int reserve, int mshr_max, int expected, int tag0);
+      int issued, first;
+      set_pf_limits(reserve, mshr_max);
+      quiesce();
+      env.hold_fill = 1;
+      env.clear_logs();
+      issued = model.stat_pf_issued;
+      for (int i = 0; i < 4; i++) prefetch(ln(tag0 + i, 90 + i), (parts == 1) ? 3 : i, i);
+      resume();
+      tick(30);
+      first = ilog_find(int'(SRC_PREFETCH), ln(tag0, 90), 0);
+      for (int i = 1; i < 4; i++) begin
+        int k;
+        k = ilog_find(int'(SRC_PREFETCH), ln(tag0 + i, 90 + i), 0);
+        if (first < 0 || k < 0 || env.ilog_cycle[k] != env.ilog_cycle[first] + i)
+          fail($sformatf("pf_limits: prefetch %0d did not enter A on the cycle after the one before", i));
+      end
+      if (model.stat_pf_issued - issued != expected)
+        fail($sformatf("pf_limits: %0d of 4 prefetches (%0d partitions, PF_RESERVE %0d, PF_MSHR_MAX %0d) issued, expected %0d",
+                       model.stat_pf_issued - issued, parts, reserve, mshr_max, expected));
+      else
+        note($sformatf("pf_limits: %0d of 4 prefetches issued (%0d partitions, PF_RESERVE %0d, PF_MSHR_MAX %0d)",
+                       expected, parts, reserve, mshr_max));
+      env.hold_fill = 0;
+      wait_idle();
+    endtask
+
+    task test_pf_limits();
+      int r;
+      r = mshrs_per_bank - 3;
+      pf_burst(4, r, 2, 3, 6000);
+      pf_burst(1, r, 2, 2, 6100);
+      pf_burst(4, r - 1, mshrs_per_bank, 4, 6200);
+      pf_burst(1, 0, 3, 3, 6300);
+      // the limits against demand misses and prefetches mixed
+      set_pf_limits(1, 2);
+      for (int i = 0; i < 200; i++) begin
+        if (rng_percent(50)) prefetch(ln(6400 + rng_below(40), 100 + rng_below(4)), rng_below(3), rng_below(NUM_PORTS));
+        else rd(rng_below(NUM_PORTS), ln(6400 + rng_below(40), 100 + rng_below(4)), rng_below(3));
+        if (rng_percent(30)) tick(rng_below(4));
+      end
+      wait_idle();
+      set_pf_limits(0, mshrs_per_bank);
+      readback();
+    endtask
+
+    // demand requests that merge into a prefetch entry, in the cycle after it allocated and later
+    task test_pf_merge();
+      line_t x;
+      int merges, fills;
+      for (int k = 0; k < 8; k++) begin
+        x = ln(7000 + k, 110 + k);
+        merges = model.stat_pf_useful_merges;
+        fills = env.n_fill_reads;
+        env.port_gate[k % NUM_PORTS] = 1;
+        env.gate_on_prefetch[k % NUM_PORTS] = k;
+        if (k % 3 == 2) wr(k % NUM_PORTS, x, rng_data(), rand_strb(20), 1 + k % 2);
+        else rd(k % NUM_PORTS, x, 1 + k % 2, 0, k % 3 == 1);
+        prefetch(x, 1);
+        wait_idle();
+        if (model.stat_pf_useful_merges + model.stat_pf_useful_hits == merges)
+          note($sformatf("pf_merge: the request %0d cycles behind the prefetch of line %h did not use it", k, x));
+        if (env.n_fill_reads != fills + 1) fail($sformatf("pf_merge: line %h fetched %0d times", x, env.n_fill_reads - fills));
+      end
+      // several merges, of which only the first is useful, then a hit that is not
+      x = ln(7100, 120);
+      env.hold_fill = 1;
+      prefetch(x, 2);
+      wait_fill_read(x);
+      merges = model.stat_pf_useful_merges;
+      rd(0, x, 0);
+      wr(1, ln(7101, 121), rng_data(), '1, 0);
+      rd(2, x, 5);
+      tick(20);
+      env.hold_fill = 0;
+      wait_idle();
+      rd(3, x, 0);
+      wait_idle();
+      if (model.stat_pf_useful_merges != merges + 1) fail("pf_merge: merges into one prefetch entry were not useful once");
+      // a write merged into a prefetch entry installs the line dirty, and an exclusive pair succeeds
+      x = ln(7200, 122);
+      env.hold_fill = 1;
+      prefetch(x, 2);
+      wait_fill_read(x);
+      rd(0, x, 2, 3, 1);
+      tick(8);
+      wr(0, x, rng_data(), strb_at(5), 2, 3, 1);
+      tick(8);
+      env.hold_fill = 0;
+      wait_idle();
+      if (model.stat_failed_excl != 0) fail("pf_merge: the exclusive write after a prefetch failed");
+      wr(1, ln(7201, 122), rng_data(), '1, 0);
+      wait_idle();
+      readback();
+    endtask
+
+    // A prefetch fill that fails frees its entry with no log. A read that merged before is
+    // answered SLVERR and logged, one that comes in the cycle of the free or later fetches the line.
+    task test_pf_fill_error();
+      line_t x;
+      int drops, logged, refetched;
+      env.fill_lat_min = 0;
+      env.fill_lat_max = 0;
+      refetched = 0;
+      for (int k = 0; k < 12; k++) begin
+        int fills;
+        x = ln(8000 + k, 130 + k);
+        env.fill_err_once[x] = beats_t'(1 << rng_below(BEATS_PER_LINE));
+        env.hold_fill = 1;
+        prefetch(x, 1);
+        wait_fill_read(x);
+        fills = env.n_fill_reads;
+        env.port_gate[0] = 1;
+        rd(0, x, 0);
+        env.ungate_at[0] = cycle + k;
+        env.hold_fill = 0;
+        wait_idle();
+        if (env.n_fill_reads != fills) refetched++;
+      end
+      drops = model.stat_pf_fill_drops;
+      logged = model.stat_fill_errors;
+      note($sformatf("pf_fill_error: %0d failed prefetch fills freed, %0d failed after a merge, %0d reads fetched again",
+                     drops, logged, refetched));
+      if (drops == 0 || logged == 0 || refetched == 0)
+        fail("pf_fill_error: the reads did not fall on both sides of the free");
+      if (env.err_events[ERR_DN_FILL] != logged)
+        fail($sformatf("pf_fill_error: %0d failed fills logged, expected %0d", env.err_events[ERR_DN_FILL], logged));
+      // a failed prefetch fill alone logs nothing, and a preload behind it fetches its own line
+      x = ln(8100, 150);
+      env.fill_err_once[x] = beats_t'(1);
+      env.hold_fill = 1;
+      prefetch(x, 3);
+      wait_fill_read(x);
+      preload(x, 3);
+      tick(20);
+      env.hold_fill = 0;
+      wait_idle();
+      if (env.err_events[ERR_DN_FILL] != model.stat_fill_errors) fail("pf_fill_error: a failed prefetch fill was logged");
+      if (model.find_way(x) < 0 || !model.ways[model.set_of(x)][model.find_way(x)].lock)
+        fail("pf_fill_error: the preload behind a failed prefetch did not lock its line");
+      release_set(150, 3);
+      env.fill_lat_min = 8;
+      env.fill_lat_max = 30;
+      readback();
+    endtask
+
+    // demand traffic with prefetches in its gaps, random limits, masks and fill errors
+    task test_pf_rand(bit errors);
+      int sets[$];
+      int s;
+      random_knobs();
+      if (errors) env.fill_err_pct = 6;
+      for (int i = 0; i < 3; i++) begin
+        do s = rng_below(SETS_PER_BANK); while (s inside {sets});
+        sets.push_back(s);
+      end
+      for (int round = 0; round < 8; round++) begin
+        set_pf_limits(rng_below(3), 1 + rng_below(mshrs_per_bank));
+        if (round % 3 == 2) set_mask(rng_below(4), MAX_WAYS'(rng64()) & all_ways());
+        for (int i = 0; i < 300; i++) begin
+          line_t l;
+          s = sets[rng_below(sets.size())];
+          l = ln(1 + rng_below(num_ways * 3) + 5000 * (s % 3), s);
+          if (env.line_quarantined(l)) continue;
+          case (rng_below(10))
+            0, 1, 2: begin
+              // a stream reads the line it prefetched a little later, or never
+              prefetch(l, rng_below(4), rng_below(NUM_PORTS));
+              if (rng_percent(50)) begin
+                tick(rng_below(12));
+                rd(rng_below(NUM_PORTS), l, rng_below(4), rng_below(4));
+              end
+            end
+            3, 4, 5: wr(rng_below(NUM_PORTS), l, rng_data(), rand_strb(30), rng_below(4), rng_below(4));
+            6: if (rng_percent(20)) preload(l, rng_below(4));
+            7: if (rng_percent(20)) release_set(s, rng_below(4));
+            default: rd(rng_below(NUM_PORTS), l, rng_below(4), rng_below(4));
+          endcase
+          if (rng_percent(40)) tick(rng_below(4));
+        end
+        // a quieter stretch, in which the prefetches find free MSHRs
+        wait_idle(60000);
+        for (int i = 0; i < 40; i++) begin
+          line_t l;
+          s = sets[rng_below(sets.size())];
+          l = ln(1 + rng_below(num_ways * 3) + 5000 * (s % 3), s);
+          if (env.line_quarantined(l)) continue;
+          prefetch(l, rng_below(4), rng_below(NUM_PORTS));
+          tick(rng_below(6));
+          if (rng_percent(60)) rd(rng_below(NUM_PORTS), l, rng_below(4), rng_below(4));
+          tick(rng_below(24));
+        end
+        wait_idle(60000);
+      end
+      env.fill_err_pct = 0;
+      for (int p = 0; p < 4; p++) set_mask(p, all_ways());
+      for (int s2 = 0; s2 < sets.size(); s2++) for (int p = 0; p < 4; p++) release_set(sets[s2], p);
+      wait_idle();
+      note($sformatf("pf_rand: %0d prefetches issued, %0d dropped, %0d installed, %0d useful", model.stat_pf_issued,
+                     model.stat_pf_dropped, model.stat_pf_installs, model.stat_pf_useful_merges + model.stat_pf_useful_hits));
+      if (model.stat_pf_issued == 0 || model.stat_pf_dropped == 0) fail("pf_rand: prefetches were not both issued and dropped");
+      readback();
+    endtask
+
     task run(string test);
       case (test)
         "smoke": test_smoke();
@@ -1755,6 +2142,12 @@ package sbk_bank_tb_test_pkg;
         "scrub": test_scrub();
         "rand_engine": test_rand_engine(3000);
         "rand_engine_ecc": test_rand_engine_ecc();
+        "pf_basic": test_pf_basic();
+        "pf_limits": test_pf_limits();
+        "pf_merge": test_pf_merge();
+        "pf_fill_error": test_pf_fill_error();
+        "pf_rand": test_pf_rand(0);
+        "pf_rand_errors": test_pf_rand(1);
         default: fail($sformatf("unknown test %s", test));
       endcase
       wait_idle();

@@ -77,6 +77,17 @@ $(eval $(call bank_test,rand_engine,rand_engine,10,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_engine_small,rand_engine,11,$(BANK_SMALL)))
 $(eval $(call bank_test,rand_engine_ecc,rand_engine_ecc,12,$(BANK_DEFAULT)))
 $(eval $(call bank_test,rand_engine_ecc_small,rand_engine_ecc,13,$(BANK_SMALL)))
+$(eval $(call bank_test,pf_basic,pf_basic,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,pf_basic_small,pf_basic,2,$(BANK_SMALL)))
+$(eval $(call bank_test,pf_limits,pf_limits,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,pf_limits_small,pf_limits,2,$(BANK_SMALL)))
+$(eval $(call bank_test,pf_merge,pf_merge,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,pf_fill_error,pf_fill_error,1,$(BANK_DEFAULT)))
+$(eval $(call bank_test,pf_fill_error_small,pf_fill_error,2,$(BANK_SMALL)))
+$(eval $(call bank_test,pf_rand,pf_rand,14,$(BANK_DEFAULT)))
+$(eval $(call bank_test,pf_rand_small,pf_rand,15,$(BANK_SMALL)))
+$(eval $(call bank_test,pf_rand_errors,pf_rand_errors,16,$(BANK_DEFAULT)))
+$(eval $(call bank_test,pf_rand_errors_small,pf_rand_errors,17,$(BANK_SMALL)))
 
 # the same bench built by Verilator, which the coverage run needs
 TESTS += bank_verilator
