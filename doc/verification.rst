@@ -1221,6 +1221,14 @@ A refusal on ``RSN_TAG_ECC``, which the bank never raises, is taken as a wait fo
 Each test prints the joins, the refusals of a hidden resource, the refusals of a first, the units taken by a waiter while others waited, the ``eb_done`` pulses and the cycles of ``eb_want`` it saw.
 The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches 43 and 44 and ``bank_rand_engine`` catches 45 through these checks.
 
+The bench offers a prefetch source below every other source, and judges each prefetch at D against the drop rules and limits of the specification (section In the bank).
+The bank reports an allocation only by its event a cycle later, so the decision is judged then.
+A drop is certain when a rule surely holds and possible when it may hold, and the bench fails an allocation in spite of a certain drop and a drop with no possible one.
+The rules on the line, the miss entries, the buffer, the tag errors and the wait order are exact.
+The limits are exact when every MSHR's state is sure, as on an idle bank, and otherwise bound by the few cycles after its last response in which the bench cannot tell whether an MSHR is still held.
+The holds of the set are not visible to the bench, so a drop within five cycles of another decision on the same set is always possible, and the victim candidates are then possible too.
+The bench model also keeps each line's prefetched flag and each MSHR's prefetch flag, and compares the issued and useful events per partition with it at the end of every test.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 62
@@ -1324,6 +1332,24 @@ The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches
    * - ``bank_rand_engine_ecc``, ``bank_rand_engine_ecc_small``
      - 12, 13
      - ``bank_rand_engine`` under random knobs, with data and tag bits flipped between rounds
+   * - ``bank_pf_basic``, ``bank_pf_basic_small``
+     - 1, 2
+     - prefetches into an idle bank installed and used once each, a prefetch install evicted clean by the next miss of its set, a prefetched line kept after its hit, and drops on a line in a way of any owner, a miss entry, an eviction buffer entry, an empty or fully locked mask, the quota, and a source waiting for a free MSHR or quota unit
+   * - ``bank_pf_limits``, ``bank_pf_limits_small``
+     - 1, 2
+     - four prefetches entering A on consecutive cycles with every fill held: 3 issued of four partitions and 2 of one partition at PF_RESERVE of the MSHRs less 3 and PF_MSHR_MAX 2, 4 at one reserve less, 3 at PF_RESERVE 0 and PF_MSHR_MAX 3, then prefetches and misses mixed at PF_RESERVE 1 and PF_MSHR_MAX 2
+   * - ``bank_pf_merge``
+     - 1
+     - reads, exclusive reads and writes 0 to 7 cycles behind a prefetch of their line, each line fetched once, merges of which only the first is useful, a write merged into a prefetch entry and an exclusive pair around it
+   * - ``bank_pf_fill_error``, ``bank_pf_fill_error_small``
+     - 1, 2
+     - failed prefetch fills with a read of the line let into A 0 to 11 cycles after the beats start. Expect both reads answered SLVERR and logged and reads that fetch the line again, no log for a failed prefetch alone, and a preload behind a failed prefetch that locks its own fill
+   * - ``bank_pf_rand``, ``bank_pf_rand_small``
+     - 14, 15
+     - prefetches among random reads, writes, preloads and releases on three sets, with random limits, masks and knobs, and quieter stretches in which prefetches find free MSHRs
+   * - ``bank_pf_rand_errors``, ``bank_pf_rand_errors_small``
+     - 16, 17
+     - ``bank_pf_rand`` with 6% fill errors
    * - ``bank_verilator``
      - 1
      - the bench built by Verilator, running ``smoke``, ``dr1`` and ``dr4``
