@@ -122,6 +122,9 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
    * - ``dv/unit/alloc_smoke``
      - ``sbk_alloc``
      - Directed cases worked by hand from the specification, and random cases against a behavioural model in the bench.
+   * - ``dv/unit/pf_smoke``
+     - ``sbk_pf``
+     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52).
    * - ``dv/unit/engine``
      - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the engine queues
      - Bank models with random acceptance, rejects with wake levels, preload misses with fill passes, and cleans with slow write responses. Every accepted request is checked against the set of requests the command must make, each exactly once, with the status, completion and LOCK_FAIL_CNT outputs.
@@ -231,6 +234,14 @@ Top level
      - default
      - 1
      - read miss, write hit and read back on one port
+   * - ``top_pf_smoke``, ``top_pf_smoke_b2s4``
+     - default, b2s4
+     - 1301, 1302
+     - prefetching on for partition 3 (PF_CFG MIN_LEVEL 2, MAX_LEVEL 4) under paced stride streams of reads (strides 1 and -3) and a stride-2 stream of full-line writes read back, with partition 0 left at level 0, in free order: the scoreboard's data, PF_ISSUED of partition 3 above 0, PF_USEFUL not above it, both counters of partition 0 at 0, and both cleared a few cycles after CNT_CLEAR
+   * - ``top_pf_clear_timing``
+     - default
+     - 1303
+     - PF_ISSUED, PF_USEFUL and HIT of a prefetching partition, each read in the cycle after a CNT_CLEAR access phase, must read 0 (known failure, see `Known failures`_)
    * - ``top_directed``
      - default
      - 2
@@ -1245,6 +1256,14 @@ A refusal on ``RSN_TAG_ECC``, which the bank never raises, is taken as a wait fo
 Each test prints the joins, the refusals of a hidden resource, the refusals of a first, the units taken by a waiter while others waited, the ``eb_done`` pulses and the cycles of ``eb_want`` it saw.
 The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches 43 and 44 and ``bank_rand_engine`` catches 45 through these checks.
 
+The bench offers a prefetch source below every other source, and judges each prefetch at D against the drop rules and limits of the specification (section In the bank).
+The bank reports an allocation only by its event a cycle later, so the decision is judged then.
+A drop is certain when a rule surely holds and possible when it may hold, and the bench fails an allocation in spite of a certain drop and a drop with no possible one.
+The rules on the line, the miss entries, the buffer, the tag errors and the wait order are exact.
+The limits are exact when every MSHR's state is sure, as on an idle bank, and otherwise bound by the few cycles after its last response in which the bench cannot tell whether an MSHR is still held.
+The holds of the set are not visible to the bench, so a drop within five cycles of another decision on the same set is always possible, and the victim candidates are then possible too.
+The bench model also keeps each line's prefetched flag and each MSHR's prefetch flag, and compares the issued and useful events per partition with it at the end of every test.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 62
@@ -1348,6 +1367,24 @@ The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches
    * - ``bank_rand_engine_ecc``, ``bank_rand_engine_ecc_small``
      - 12, 13
      - ``bank_rand_engine`` under random knobs, with data and tag bits flipped between rounds
+   * - ``bank_pf_basic``, ``bank_pf_basic_small``
+     - 1, 2
+     - prefetches into an idle bank installed and used once each, a prefetch install evicted clean by the next miss of its set, a prefetched line kept after its hit, and drops on a line in a way of any owner, a miss entry, an eviction buffer entry, an empty or fully locked mask, the quota, and a source waiting for a free MSHR or quota unit
+   * - ``bank_pf_limits``, ``bank_pf_limits_small``
+     - 1, 2
+     - four prefetches entering A on consecutive cycles with every fill held: 3 issued of four partitions and 2 of one partition at PF_RESERVE of the MSHRs less 3 and PF_MSHR_MAX 2, 4 at one reserve less, 3 at PF_RESERVE 0 and PF_MSHR_MAX 3, then prefetches and misses mixed at PF_RESERVE 1 and PF_MSHR_MAX 2
+   * - ``bank_pf_merge``
+     - 1
+     - reads, exclusive reads and writes 0 to 7 cycles behind a prefetch of their line, each line fetched once, merges of which only the first is useful, a write merged into a prefetch entry and an exclusive pair around it
+   * - ``bank_pf_fill_error``, ``bank_pf_fill_error_small``
+     - 1, 2
+     - failed prefetch fills with a read of the line let into A 0 to 11 cycles after the beats start. Expect both reads answered SLVERR and logged and reads that fetch the line again, no log for a failed prefetch alone, and a preload behind a failed prefetch that locks its own fill
+   * - ``bank_pf_rand``, ``bank_pf_rand_small``
+     - 14, 15
+     - prefetches among random reads, writes, preloads and releases on three sets, with random limits, masks and knobs, and quieter stretches in which prefetches find free MSHRs
+   * - ``bank_pf_rand_errors``, ``bank_pf_rand_errors_small``
+     - 16, 17
+     - ``bank_pf_rand`` with 6% fill errors
    * - ``bank_verilator``
      - 1
      - the bench built by Verilator, running ``smoke``, ``dr1`` and ``dr4``
@@ -1505,6 +1542,9 @@ Registers and shared leaves
    * - ``regs_counters``
      - 40
      - OCC, HIT, MISS and WB against the counter model under random bank events, every way of every bank leaving in one cycle, CNT_CLEAR under traffic and the wrap at 2\ :sup:`32`
+   * - ``regs_prefetch``
+     - 41
+     - PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL at reset, read in random order with the prefetcher's levels and counters changed between reads, and 2,000 random writes and reads with byte strobes and fields past their limits, with the settings at the outputs. In every test of the bench the prefetcher's clear must go out in exactly the cycles of a CNT_CLEAR access phase with bit 0 written
    * - ``regs_minima``
      - 36
      - every register test at the smallest build, 4 sets per bank included
@@ -3391,29 +3431,12 @@ A run of ``top_alloc_epochs`` at seed 1001 was stopped after its third epoch to 
 Known failures
 --------------
 
-Five tests fail on the current design and are listed in ``dv/known_issues.txt``.
+No test is listed in ``dv/known_issues.txt`` on the current design.
 
-``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
-Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still holds the single error (data bit 43) injected at cycle 8,021, so the check after the patrol fails at cycle 14,231.
-A probe not kept in the repository, a copy of the test that read and cleared the error log during the patrol, saw that word logged as a correctable data error at about cycle 10,175 and left in the array, and corrected at the next visit one patrol later.
-The specification (section Scrubbing) has each scrub request correct what it can, and one patrol visit every way.
-
-``top_scrub_every_way`` reduces the case to one set with a single error in word 0 of every way.
-After one patrol the errors of ways 5, 8, 11 and 14 are still in the array, while those of the other twelve ways are corrected and every line reads back with correct data.
-In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 of dirty lines and of clean lines, ways 8 and 13, ways 2 and 3, ways 4 and 6) were all corrected, so the loss seems to need a longer run of corrections in one set.
-
-Both come from the bank's queue of two correction slots (microarchitecture manual, section ECC), which drops a correction request that finds both slots taken, because the next read of the word asks again.
-The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 1 finds an error in every cycle, so the requests of later ways are dropped and those words are rewritten only one patrol later.
-
-``top_scrub_every_way_reads`` and its b2s4 form show the same loss beside port reads of the set.
-At the default build the first patrol corrects ways 4, 5, 8, 10, 11 and 13 of set 5 and passes ways 6, 7, 9, 12, 14 and 15, which are corrected about 5,900 cycles later, one patrol on (``make test-top_scrub_every_way_reads``).
-At the proof build it passes way 3 of set 1 (``make test-top_scrub_every_way_reads_b2s4``).
-
-``top_scrub_stuck_bit`` (DR-21) fails at the default build because the ports' reads of the two lines with stuck bits keep the correction slots taken.
-The patrol corrects the errors of sets 0 to 28 of bank 0 in its first 2,807 cycles and then only five more, the last 86,411 cycles after SCRUB_EN, so 222 of the 256 planted errors are still in the array when the test's limit ends at cycle 98,743 (``make test-top_scrub_stuck_bit``).
-Both cleans set DONE, in 308 and 41,052 cycles, no watchdog fired, and every read returned the model's data.
-The refused patrol of DR-21, which would leave DONE unset, did not occur, since the current design drops the correction instead of holding the scrub request (microarchitecture manual, section ECC).
-Its b2s4 form, ``top_scrub_from_reset`` and ``top_scrub_from_reset_b2s4`` pass on the current design.
+``top_release_mix_kept_3``, ``top_scrub_every_way``, ``top_scrub_every_way_reads`` (with its b2s4 form) and ``top_scrub_stuck_bit`` failed on release 1.0, whose bank dropped a correction request that found both correction slots taken, so a patrol at SCRUB_INTERVAL 1, or one beside port reads of lines with stuck bits, left single errors for the next patrol.
+They pass since one of the two slots is kept for the patrol and a scrub request is refused at D while that slot is held (microarchitecture manual, section ECC).
+``top_pf_clear_timing`` and the prefetcher's own ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` failed on the first prefetcher, which registered CNT_CLEAR at its boundary and showed a level outside a PF_CFG range just written for one cycle.
+They pass since the prefetcher takes CNT_CLEAR as it comes and shows PF_LEVEL clamped into the current range (microarchitecture manual, section Prefetcher).
 
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.

@@ -27,6 +27,7 @@ common/sbk_sram_2p.sv
 common/sbk_fifo.sv
 regs/sbk_mask.sv
 regs/sbk_perf.sv
+regs/sbk_regs_pf.sv
 regs/sbk_regs.sv
 alloc/sbk_alloc_pkg.sv
 alloc/sbk_alloc_search.sv
@@ -48,6 +49,12 @@ port/sbk_rsp_router.sv
 port/sbk_wbuf_mux.sv
 port/sbk_xmon.sv
 port/sbk_frontend.sv
+pf/sbk_pf_pkg.sv
+pf/sbk_pf_fifo.sv
+pf/sbk_pf_stream.sv
+pf/sbk_pf_queue.sv
+pf/sbk_pf_throttle.sv
+pf/sbk_pf.sv
 bank/sbk_bank_pkg.sv
 bank/sbk_repl.sv
 bank/sbk_mshr_entry.sv
@@ -59,6 +66,7 @@ bank/sbk_bank_data.sv
 bank/sbk_bank_evt.sv
 bank/sbk_bank_rsp.sv
 bank/sbk_bank_rsv.sv
+bank/sbk_bank_pf.sv
 bank/sbk_bank_ctl.sv
 bank/sbk_bank_pipe.sv
 bank/sbk_bank.sv

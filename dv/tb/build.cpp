@@ -20,6 +20,9 @@
 #ifndef SBK_NUM_PARTITIONS
 #define SBK_NUM_PARTITIONS 16
 #endif
+#ifndef SBK_PF_STREAMS
+#define SBK_PF_STREAMS 8
+#endif
 
 namespace sbk {
 
@@ -31,6 +34,7 @@ Build compiled_build() {
   build.mshrs_per_bank = SBK_MSHRS_PER_BANK;
   build.umon_sampled_sets = SBK_UMON_SAMPLED_SETS;
   build.num_partitions = SBK_NUM_PARTITIONS;
+  build.pf_streams = SBK_PF_STREAMS;
   return build;
 }
 

@@ -33,6 +33,7 @@ struct Build {
   int mshrs_per_bank;
   int umon_sampled_sets;
   int num_partitions;
+  int pf_streams;
   std::string name() const;
 };
 

@@ -37,10 +37,11 @@ TB_BUILDS := default m4 p8 min max b2s4
 TB_PARAMS_default :=
 TB_PARAMS_m4 := MSHRS_PER_BANK=4
 TB_PARAMS_p8 := NUM_PARTITIONS=8
-TB_PARAMS_min := NUM_BANKS=1 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
+TB_PARAMS_min := NUM_BANKS=1 NUM_WAYS=8 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8 \
+  PF_STREAMS=4
 TB_PARAMS_max := UMON_SAMPLED_SETS=64
 TB_PARAMS_b2s4 := NUM_BANKS=2 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 \
-  NUM_PARTITIONS=8
+  NUM_PARTITIONS=8 PF_STREAMS=4
 
 # A compiler cache, where one is installed, hands the objects of the harness and of the simulator's
 # run-time library from one build to the next, because only build.cpp reads the build's parameters.

@@ -6,7 +6,8 @@ module sbk_llc
     parameter int unsigned SETS_PER_BANK     = 256,
     parameter int unsigned MSHRS_PER_BANK    = 16,
     parameter int unsigned UMON_SAMPLED_SETS = 32,
-    parameter int unsigned NUM_PARTITIONS    = 16
+    parameter int unsigned NUM_PARTITIONS    = 16,
+    parameter int unsigned PF_STREAMS        = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -150,6 +151,9 @@ module sbk_llc
   if (NUM_PARTITIONS < 8 || NUM_PARTITIONS > MAX_PARTS) begin : g_bad_parts
     $error("NUM_PARTITIONS must be 8 to 16");
   end
+  if (PF_STREAMS < 4 || PF_STREAMS > PF_MAX_STREAMS) begin : g_bad_streams
+    $error("PF_STREAMS must be 4 to 8");
+  end
 
   // flat ports to interfaces
   sbk_axi_if #(
@@ -268,6 +272,7 @@ module sbk_llc
   sbk_mask_if mask_bus ();
   sbk_umon_if umon_bus ();
   sbk_engctl_if engctl ();
+  sbk_pfctl_if pfctl ();
   sbk_evt_if evt_bus[NUM_EVT_SOURCES] ();
 
   sbk_bank_req_if bank_req[NUM_BANKS] ();
@@ -275,6 +280,7 @@ module sbk_llc
   sbk_queue_if engine_q[NUM_BANKS] ();
   sbk_queue_if fill_q[NUM_BANKS] ();
   sbk_queue_if correct_q[NUM_BANKS] ();
+  sbk_queue_if pf_q[NUM_BANKS] ();
   sbk_wbuf_if wbuf[NUM_BANKS] ();
   sbk_xmon_if xmon[NUM_BANKS] ();
   sbk_rsp_if bank_rsp[NUM_BANKS] ();
@@ -288,6 +294,7 @@ module sbk_llc
   logic                          init_done;
   sbk_umon_evt_t [NUM_BANKS-1:0] umon_evt;
   logic                          clean_busy;
+  sbk_pf_train_t [NUM_PORTS-1:0] pf_train;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
     assign bank_init_done[b] = bank_stat[b].init_done;
@@ -309,11 +316,13 @@ module sbk_llc
       .engine_q (engine_q),
       .fill_q   (fill_q),
       .correct_q(correct_q),
+      .pf_q     (pf_q),
       .wbuf     (wbuf),
       .xmon     (xmon),
       .bank_rsp (bank_rsp),
       .eb_rsp   (eb_rsp),
-      .evt      (evt_bus[EVT_FRONTEND])
+      .evt      (evt_bus[EVT_FRONTEND]),
+      .train    (pf_train)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -392,6 +401,27 @@ module sbk_llc
       .init_done(init_done),
       .evt      (umon_evt),
       .umon     (umon_bus)
+  );
+
+  // prefetcher, trained by the ports and fed the prefetch events of every bank
+  sbk_perf_evt_t [NUM_BANKS-1:0] bank_perf;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_perf
+    assign bank_perf[b] = evt_bus[b].perf;
+  end
+
+  sbk_pf #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .PF_STREAMS    (PF_STREAMS)
+  ) u_pf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .train    (pf_train),
+      .perf     (bank_perf),
+      .epoch_end(umon_bus.epoch_end),
+      .ctl      (pfctl),
+      .pf_q     (pf_q)
   );
 
   sbk_alloc #(
@@ -475,6 +505,7 @@ module sbk_llc
       .MSHRS_PER_BANK   (MSHRS_PER_BANK),
       .UMON_SAMPLED_SETS(UMON_SAMPLED_SETS),
       .NUM_PARTITIONS   (NUM_PARTITIONS),
+      .PF_STREAMS       (PF_STREAMS),
       .NUM_EVT_SOURCES  (NUM_EVT_SOURCES)
   ) u_regs (
       .clk      (clk),
@@ -485,6 +516,7 @@ module sbk_llc
       .mask     (mask_bus),
       .umon     (umon_bus),
       .ctl      (engctl),
+      .pfctl    (pfctl),
       .evt      (evt_bus),
       .irq_err  (irq_err),
       .irq_epoch(irq_epoch),
