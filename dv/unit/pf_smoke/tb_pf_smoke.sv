@@ -25,7 +25,7 @@ module tb_pf_smoke;
   sbk_pf_train_t [NUM_PORTS-1:0] train;
   sbk_perf_evt_t [NUM_BANKS-1:0] perf;
   logic                          epoch_end;
-  logic [NUM_BANKS-1:0]          issue_enable;
+  logic          [NUM_BANKS-1:0] issue_enable;
 
   sbk_pf #(
       .NUM_BANKS     (NUM_BANKS),
@@ -64,8 +64,8 @@ module tb_pf_smoke;
     repeat (count) @(posedge clk);
   endtask
 
-  task automatic access(input int port, input logic [PF_PAGE_W-1:0] page,
-                        input logic [PF_INDEX_W-1:0] index, input logic [PART_W-1:0] part);
+  task automatic access (input int port, input logic [PF_PAGE_W-1:0] page,
+                         input logic [PF_INDEX_W-1:0] index, input logic [PART_W-1:0] part);
     @(negedge clk);
     train[port].valid = 1'b1;
     train[port].line  = {page, index};
@@ -102,19 +102,35 @@ module tb_pf_smoke;
     logic [LINE_ADDR_W-1:0] per_bank[NUM_BANKS][$];
     foreach (lines[index]) per_bank[line_bank(lines[index], BANK_BITS)].push_back(lines[index]);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      check(issued_list[bank].size() == per_bank[bank].size(),
-            $sformatf("%s: bank %0d took %0d prefetches, expected %0d", name, bank,
-                      issued_list[bank].size(), per_bank[bank].size()));
-      for (int index = 0; index < issued_list[bank].size() && index < per_bank[bank].size();
-           index++) begin
+      check(issued_list[bank].size() == per_bank[bank].size(), $sformatf(
+            "%s: bank %0d took %0d prefetches, expected %0d",
+            name,
+            bank,
+            issued_list[bank].size(),
+            per_bank[bank].size()
+            ));
+      for (
+          int index = 0; index < issued_list[bank].size() && index < per_bank[bank].size(); index++
+      ) begin
         sbk_req_t req;
         req = issued_list[bank][index];
-        check(req.line == per_bank[bank][index],
-              $sformatf("%s: bank %0d prefetch %0d line %h, expected %h", name, bank, index,
-                        req.line, per_bank[bank][index]));
-        check(req.op == OP_PREFETCH && req.part == part && req.port == port,
-              $sformatf("%s: bank %0d prefetch %0d op %0d part %0d port %0d", name, bank, index,
-                        req.op, req.part, req.port));
+        check(req.line == per_bank[bank][index], $sformatf(
+              "%s: bank %0d prefetch %0d line %h, expected %h",
+              name,
+              bank,
+              index,
+              req.line,
+              per_bank[bank][index]
+              ));
+        check(req.op == OP_PREFETCH && req.part == part && req.port == port, $sformatf(
+              "%s: bank %0d prefetch %0d op %0d part %0d port %0d",
+              name,
+              bank,
+              index,
+              req.op,
+              req.part,
+              req.port
+              ));
       end
     end
     clear_lists();
@@ -144,6 +160,48 @@ module tb_pf_smoke;
     wait_cycles(2);
   endtask
 
+  // Register timing of the specification (Registers): a write takes effect in the cycle after its
+  // access phase, and a read returns the value held in the cycle of its setup phase. The register
+  // block pulses cnt_clear in the access phase of a CNT_CLEAR write, as it pulses the clear of
+  // HIT, MISS and WB, and PF_CFG changes in the cycle after the access phase of its write.
+  task automatic clear_timing();
+    logic [APB_DATA_W-1:0] value;
+    // events in the two cycles before the clear, in its cycle and in the one after
+    for (int index = -2; index <= 1; index++) begin
+      @(negedge clk);
+      perf[0].pf_issued = 1'b1;
+      perf[0].pf_part   = PART_W'(1);
+      ctl.cnt_clear     = index == 0;
+      ctl.read_index    = {1'b0, PART_W'(1)};
+      if (index == 1) begin
+        #2 value = ctl.read_data;
+        check(value == '0, $sformatf("PF_ISSUED[1] is %0d in the cycle after CNT_CLEAR", value));
+      end
+    end
+    @(negedge clk);
+    perf[0] = '0;
+    ctl.cnt_clear = 1'b0;
+    #2 value = ctl.read_data;
+    check(value == 32'd1, $sformatf(
+          "PF_ISSUED[1] is %0d two cycles after CNT_CLEAR, expected 1", value));
+    @(negedge clk);
+    #2 value = ctl.read_data;
+    check(value == 32'd2, $sformatf(
+          "PF_ISSUED[1] is %0d three cycles after CNT_CLEAR, expected 2", value));
+  endtask
+
+  task automatic range_timing();
+    @(negedge clk);
+    ctl.min_level[3] = PF_LEVEL_W'(3);
+    ctl.max_level[3] = PF_LEVEL_W'(3);
+    #2
+      check(
+          ctl.level[3] == PF_LEVEL_W'(3),
+          $sformatf(
+              "PF_LEVEL of partition 3 is %0d in the cycle PF_CFG takes 3 to 3", ctl.level[3]
+          ));
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
@@ -153,9 +211,9 @@ module tb_pf_smoke;
   end
 
   initial begin
-    logic [LINE_ADDR_W-1:0] lines[$];
-    logic [APB_DATA_W-1:0] value;
-    logic [PF_PAGE_W-1:0] page;
+    logic [LINE_ADDR_W-1:0] lines [$];
+    logic [ APB_DATA_W-1:0] value;
+    logic [  PF_PAGE_W-1:0] page;
 
     train = '0;
     perf = '0;
@@ -173,10 +231,22 @@ module tb_pf_smoke;
     rst_n = 1'b1;
     wait_cycles(2);
 
+    if ($test$plusargs("clear_timing") || $test$plusargs("range_timing")) begin
+      if ($test$plusargs("clear_timing")) clear_timing();
+      if ($test$plusargs("range_timing")) range_timing();
+      wait_cycles(4);
+      if (errors == 0) begin
+        $display("PASS tb_pf_smoke: %0d checks", checks);
+      end else begin
+        $display("FAIL tb_pf_smoke: %0d of %0d checks failed", errors, checks);
+      end
+      $finish;
+    end
+
     // level 0: the stream triggers but sends nothing
     check(ctl.level == '0, "levels not 0 after reset");
     page = PF_PAGE_W'('h123);
-    for (int index = 0; index < 6; index++) access(0, page, PF_INDEX_W'(index), PART_W'(2));
+    for (int index = 0; index < 6; index++) access (0, page, PF_INDEX_W'(index), PART_W'(2));
     lines.delete();
     expect_lines("level 0", lines, PART_W'(2), PORT_W'(0));
 
@@ -187,7 +257,7 @@ module tb_pf_smoke;
     // level 4, stride 1 from index 0: the third step triggers and the list catches up with
     // its distance, D + G - 1 = 19 lines ahead of the access
     page = PF_PAGE_W'('h456);
-    for (int index = 0; index < 10; index++) access(1, page, PF_INDEX_W'(index), PART_W'(3));
+    for (int index = 0; index < 10; index++) access (1, page, PF_INDEX_W'(index), PART_W'(3));
     lines.delete();
     for (int index = 4; index <= 28; index++) lines.push_back(line_of(page, index));
     expect_lines("stride 1 at level 4", lines, PART_W'(3), PORT_W'(1));
@@ -195,9 +265,9 @@ module tb_pf_smoke;
     // level 1 up to the page end, then the takeover on the next page
     set_range(PART_W'(4), PF_LEVEL_W'(1), PF_LEVEL_W'(1));
     page = PF_PAGE_W'('h789);
-    for (int index = 56; index < 64; index++) access(2, page, PF_INDEX_W'(index), PART_W'(4));
-    access(2, page + 1'b1, PF_INDEX_W'(0), PART_W'(4));
-    access(2, page + 1'b1, PF_INDEX_W'(1), PART_W'(4));
+    for (int index = 56; index < 64; index++) access (2, page, PF_INDEX_W'(index), PART_W'(4));
+    access (2, page + 1'b1, PF_INDEX_W'(0), PART_W'(4));
+    access (2, page + 1'b1, PF_INDEX_W'(1), PART_W'(4));
     lines.delete();
     for (int index = 60; index < 64; index++) lines.push_back(line_of(page, index));
     lines.push_back(line_of(page + 1'b1, 1));
@@ -207,7 +277,7 @@ module tb_pf_smoke;
     // stride -3 at level 3 (D 8, G 2): from 50 down, limit i - 27
     set_range(PART_W'(5), PF_LEVEL_W'(3), PF_LEVEL_W'(3));
     page = PF_PAGE_W'('hABC);
-    for (int index = 50; index >= 38; index -= 3) access(3, page, PF_INDEX_W'(index), PART_W'(5));
+    for (int index = 50; index >= 38; index -= 3) access (3, page, PF_INDEX_W'(index), PART_W'(5));
     // 41 triggers: base 41, lines 38 and 35; 38: furthest 35, lines 32 and 29
     lines.delete();
     lines.push_back(line_of(page, 38));
@@ -219,8 +289,8 @@ module tb_pf_smoke;
     // the filter drops the lines of a second port that follows the same stream
     page = PF_PAGE_W'('hDEF);
     for (int index = 0; index < 5; index++) begin
-      access(0, page, PF_INDEX_W'(index), PART_W'(3));
-      access(4, page, PF_INDEX_W'(index), PART_W'(3));
+      access (0, page, PF_INDEX_W'(index), PART_W'(3));
+      access (4, page, PF_INDEX_W'(index), PART_W'(3));
     end
     lines.delete();
     for (int index = 4; index <= 11; index++) lines.push_back(line_of(page, index));
@@ -231,14 +301,14 @@ module tb_pf_smoke;
     pulse_epoch();
     check(ctl.level[6] == '0, "level of partition 6 rose without triggers");
     page = PF_PAGE_W'('h321);
-    for (int index = 0; index < 20; index++) access(0, page, PF_INDEX_W'(index), PART_W'(6));
+    for (int index = 0; index < 20; index++) access (0, page, PF_INDEX_W'(index), PART_W'(6));
     pulse_epoch();
-    check(ctl.level[6] == PF_LEVEL_W'(1), $sformatf("level of partition 6 is %0d after 17 triggers",
-                                                    ctl.level[6]));
+    check(ctl.level[6] == PF_LEVEL_W'(1), $sformatf(
+          "level of partition 6 is %0d after 17 triggers", ctl.level[6]));
     clear_lists();
     pulse_epoch();
-    check(ctl.level[6] == '0, $sformatf("level of partition 6 is %0d after an idle epoch",
-                                        ctl.level[6]));
+    check(ctl.level[6] == '0, $sformatf(
+          "level of partition 6 is %0d after an idle epoch", ctl.level[6]));
 
     // software counters
     bank_events(5, 1'b0, PART_W'(7));
