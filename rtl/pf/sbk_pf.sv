@@ -28,13 +28,13 @@ module sbk_pf
   localparam int unsigned CAND_W = $bits(sbk_pf_cand_t);
   localparam int unsigned CAND_COUNT_W = $clog2(PF_CANDIDATES + 1);
 
-  // boundary registers
+  // Boundary registers. CNT_CLEAR is taken as it comes, so that the counters clear in the same
+  // cycle as HIT, MISS and WB and drop the events that the bank reported one cycle before.
   sbk_pf_train_t [NUM_PORTS-1:0] train_q;
   logic [NUM_BANKS-1:0] issued_q;
   logic [NUM_BANKS-1:0] useful_q;
   logic [NUM_BANKS-1:0][PART_W-1:0] event_part_q;
   logic epoch_end_q;
-  logic cnt_clear_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -43,7 +43,6 @@ module sbk_pf
       useful_q     <= '0;
       event_part_q <= '0;
       epoch_end_q  <= 1'b0;
-      cnt_clear_q  <= 1'b0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         train_q[port]       <= train[port];
@@ -55,7 +54,6 @@ module sbk_pf
         event_part_q[bank] <= perf[bank].pf_part;
       end
       epoch_end_q <= epoch_end;
-      cnt_clear_q <= ctl.cnt_clear;
     end
   end
 
@@ -139,16 +137,15 @@ module sbk_pf
       .useful      (useful_q),
       .event_part  (event_part_q),
       .epoch_end   (epoch_end_q),
-      .cnt_clear   (cnt_clear_q),
+      .cnt_clear   (ctl.cnt_clear),
       .high        (ctl.high),
       .low         (ctl.low),
       .min_level   (ctl.min_level),
       .max_level   (ctl.max_level),
       .level       (level),
+      .level_shown (ctl.level),
       .read_index  (ctl.read_index),
       .read_data   (ctl.read_data)
   );
-
-  assign ctl.level = level;
 
 endmodule

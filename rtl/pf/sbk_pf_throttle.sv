@@ -23,6 +23,7 @@ module sbk_pf_throttle
     input  logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] min_level,
     input  logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] max_level,
     output logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] level,
+    output logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] level_shown,
     input  logic [          PART_W:0]                 read_index,
     output logic [    APB_DATA_W-1:0]                 read_data
 );
@@ -89,6 +90,7 @@ module sbk_pf_throttle
   endfunction
 
   logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] level_q;
+  logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] shown_q;
   logic [MAX_PARTS-1:0][SOFT_W-1:0] issued_count_q;
   logic [MAX_PARTS-1:0][SOFT_W-1:0] useful_count_q;
 
@@ -210,17 +212,23 @@ module sbk_pf_throttle
       end
 
       assign level_q[part] = level_reg;
+
+      // Software sees the level already held in the current range, so a PF_CFG write shows in
+      // PF_LEVEL from the cycle after its access phase, one cycle before the register holds it.
+      assign shown_q[part] = (level_reg > top) ? top : (level_reg < bottom) ? bottom : level_reg;
     end else begin : g_absent
       logic unused_range;
 
       assign unused_range         = ^{min_level[part], max_level[part]};
       assign level_q[part]        = '0;
+      assign shown_q[part]        = '0;
       assign issued_count_q[part] = '0;
       assign useful_count_q[part] = '0;
     end
   end
 
   assign level = level_q;
+  assign level_shown = shown_q;
 
   always_comb begin
     if (read_index[PART_W]) begin
