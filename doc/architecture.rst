@@ -711,7 +711,8 @@ The queue of each bank is a ninth source of that bank's arbiter (``SRC_PREFETCH`
 Unit timing
 ~~~~~~~~~~~
 
-Every input of ``sbk_pf`` but the settings of ``sbk_pfctl_if`` is registered at the unit's boundary: the training records (taken only while PF_CTRL.ENABLE is 1), the bank events, the epoch end of the monitor counter block and CNT_CLEAR.
+Every input of ``sbk_pf`` but the settings and CNT_CLEAR of ``sbk_pfctl_if`` is registered at the unit's boundary: the training records (taken only while PF_CTRL.ENABLE is 1), the bank events and the epoch end of the monitor counter block.
+CNT_CLEAR is used as it comes, so that PF_ISSUED and PF_USEFUL clear in the same cycle as HIT, MISS and WB.
 The rules of the specification (section Prefetching) then apply in the following cycle, stage T1, to the registered values, in this order:
 
 .. list-table::
@@ -728,7 +729,7 @@ The rules of the specification (section Prefetching) then apply in the following
    * - counting
      - triggers, issued and useful prefetches add to the epoch counts and the software counters. CNT_CLEAR clears the software counters and drops the events of the cycle
    * - levels
-     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range
+     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range, and PF_LEVEL shows the level register already clamped into the range as it stands, so a PF_CFG write shows in the cycle after its access phase
    * - offering
      - each bank queue offers its oldest request from registers, and the arbiter's issue pops it at the end of the cycle
 
@@ -768,7 +769,7 @@ They are not a synthesis figure.
      - Register bits
    * - ``sbk_pf`` boundary
      - 1
-     - 5 training records of 39 bits, the prefetch fields of 4 bank events, epoch end, CNT_CLEAR
+     - 5 training records of 39 bits, the prefetch fields of 4 bank events, epoch end
      - 221
      - 221
    * - ``sbk_pf_stream``

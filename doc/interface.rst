@@ -769,7 +769,7 @@ Throttle
 ~~~~~~~~
 
 Each partition has a level from 0 to 4.
-During each epoch of the monitors' timer (see `Counters and epochs`_) the throttle counts per partition its triggers, whether or not the level let them send, its prefetches issued and its useful prefetches, each saturating at 2^24 - 1.
+During each epoch of the monitors' timer (see `Counters and epochs`_) the throttle counts per partition its triggers, whether or not the level let them send, up to 16, and its prefetches issued and its useful prefetches, each saturating at 2^24 - 1.
 At each epoch end the level L of each partition moves by at most one step, by the first of these rules that applies, with T triggers, I issued and U useful in the epoch and the thresholds HIGH and LOW of PF_CTRL:
 
 #. At L = 0, the level rises to 1 when T >= 16, and stays otherwise.
