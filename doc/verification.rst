@@ -3,7 +3,7 @@ Sabik-LLC verification
 
 Sabik-LLC is verified at two levels.
 A C++ harness drives the whole block (``sbk_llc``) at its pins and checks it against a transaction-level reference model.
-Testbenches of their own check the units with the most state: the port front end, the bank with its MSHRs, the eviction buffer with the downstream master, the register block with the counters, the utility monitors, the allocation engine, the lock, maintenance and scrub engines, and the shared leaves.
+Testbenches of their own check the units with the most state: the port front end, the bank with its MSHRs, the eviction buffer with the downstream master, the register block with the counters, the utility monitors, the allocation engine, the lock, maintenance and scrub engines, the prefetcher, and the shared leaves.
 The reference model and the benches' own models are written from the interface specification, so no expected value is taken from the RTL.
 The checker modules of ``rtl/sbk_sva.f`` are bound in every simulation, and a failed assertion fails the test.
 
@@ -116,6 +116,9 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
    * - ``dv/unit/umon``
      - ``sbk_umon_atd`` (one bank's monitor slice) and ``sbk_umon_ctr`` (counters and epoch timer)
      - Reference directories and counters written from the rules of the monitor, checked against the outcome of every event and every counter in every cycle, with worked cases from the specification. ``umon_lint`` and ``umon_elab`` run lint and synthesis lint of both blocks at every build.
+   * - ``dv/unit/pf``
+     - ``sbk_pf`` (stream tables, candidate buffers, bank queues, throttle and counters)
+     - A reference prefetcher written from the rules of the specification with the unit timing of the architecture, stepped once per cycle with the unit's inputs. It predicts every request that each bank queue offers (line, partition, port and order), every level in every cycle and every counter read, with pops at random backpressure so that queues fill and candidates drop. The directed tests also check the model against cases worked by hand.
    * - ``dv/unit/alloc``
      - ``sbk_alloc``
      - A C++ bench that drives epoch ends with directed and random snapshots and checks the commit, the masks, ALLOC_ERR, the busy level and the interrupt against the reference model's allocation.
@@ -1659,6 +1662,93 @@ Every request an engine sends must be one that its command makes, and only once.
    * - ``engine_all_proof``
      - 19
      - every engine test at two banks of 4 sets, 4 ways and 8 partitions, with the suspended release following its command within two cycles and the share window taken against a range command, because a release or partition command of that build ends within a few tens of cycles
+
+Prefetcher
+~~~~~~~~~~
+
+The prefetcher tests (``pf_``) run at four banks, 16 partitions and 8 stream entries unless the name gives the banks (``b``), partitions (``p``) or stream entries (``s``).
+The bench compares the bank queues, the levels and the counter read with its model in every cycle, so a test fails on the first request, level or count that differs.
+The bank events are driven by the bench, either at random or by a stand-in that reports each popped prefetch as issued a few cycles later and most of them as useful.
+Epochs are ended by the bench at short intervals, since the rules of the throttle do not depend on the epoch length.
+The saturation tests need four banks, because at fewer banks the issued count takes 16 million cycles or more to reach 2^24 - 1.
+The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 2^24 + 100.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``pf_stride``
+     - 1
+     - strides of +1, -1 and +3 at each level from a new stream across a page end into the next page, with the lines formed per trigger during the catch-up, the lines sent on the first page and the first trigger on the next page worked by hand
+   * - ``pf_stride_b1_p8_s4``
+     - 2
+     - ``pf_stride``
+   * - ``pf_repeat``
+     - 3
+     - repeats of a line at confidence 3 (each a trigger) and at confidence 0, stride changes, alternating strides, and accesses 1 to 4 cycles apart at each level, so that lists are ended by the next training of their entry and replaced by another entry's trigger
+   * - ``pf_repeat_b1_s4``
+     - 4
+     - ``pf_repeat``
+   * - ``pf_streams``
+     - 5
+     - as many streams as entries on one port (all train), one more (every access replaces the least recently trained entry and none triggers), a stream touched again before a new one, random turns of three more streams than entries, three partitions on one page, a takeover refused to another partition, and two entries that expect one line in both allocation orders
+   * - ``pf_streams_p8_s4``, ``pf_streams_b1_p8``
+     - 6, 7
+     - ``pf_streams``
+   * - ``pf_ports``
+     - 8
+     - five ports streaming into one bank, each bank in turn and then every bank at once, two ports on one stream, pops at 0, 30 and 100 percent, with drops on a full queue and on the filter and lines waiting on a full candidate buffer required
+   * - ``pf_ports_p8_s4``, ``pf_ports_b1_s4``, ``pf_ports_b2``
+     - 9 to 11
+     - ``pf_ports`` (``pf_ports_b2`` at two banks, 12 partitions and 6 entries)
+   * - ``pf_thresholds``
+     - 12
+     - 31 epochs worked by hand around each rule of the throttle: T of 15 and 16, I of 15 and 16, U x 16 against I x LOW and I x HIGH at equality and one off, HIGH and LOW above 16, levels 0 and 4, and a trigger, an issued or a useful event in the cycle of the epoch end
+   * - ``pf_thresholds_b1_p8_s4``
+     - 13
+     - ``pf_thresholds``
+   * - ``pf_rise_fall``
+     - 14
+     - a used stream from level 0 rising one step per epoch to 4, random lines falling one step per epoch to a MIN_LEVEL of 1, and an unused stream falling from 4 to 0 and rising again to 1
+   * - ``pf_rise_fall_b1_p8``
+     - 15
+     - ``pf_rise_fall``
+   * - ``pf_clamp``
+     - 16
+     - seven ranges worked by hand (MIN_LEVEL above MAX_LEVEL, values above 4), then random PF_CFG writes while streams and epoch ends move the levels
+   * - ``pf_clamp_p8_s4``
+     - 17
+     - ``pf_clamp``
+   * - ``pf_saturation``
+     - 18
+     - 2^24 + 8 triggers of one partition and 2^24 + 8 issued of another in one epoch, then 2^24 + 100 issued and 2^24 + 8 useful of a third, each case chosen so that a wrapping or a wider count gives another level, and the counter reads after them
+   * - ``pf_saturation_p8_s4``
+     - 19
+     - ``pf_saturation``
+   * - ``pf_counters``
+     - 20
+     - every bank's issued and useful events in one cycle, a CNT_CLEAR with events in its cycle and after it worked by hand, then random events, clears and reads
+   * - ``pf_counters_b1_p8``, ``pf_counters_b2``
+     - 21, 22
+     - ``pf_counters``
+   * - ``pf_enable``
+     - 23
+     - ENABLE falling right after a trigger (its lines still sent, no later trigger), untrained accesses seen as a stride change on resuming, records in the cycle ENABLE falls and rises, and an epoch of accesses at ENABLE 0 counting no trigger
+   * - ``pf_enable_b1_s4``
+     - 24
+     - ``pf_enable``
+   * - ``pf_random``
+     - 25
+     - 100,000 cycles of streams, random lines, repeats, stride changes and a page shared by partitions on every port, random PF_CFG, HIGH, LOW and ENABLE, random epoch ends, bank events and clears, and two resets in mid-traffic with training in the first cycle after each
+   * - ``pf_random_p8_s4``, ``pf_random_b1_s4``, ``pf_random_b1_p8``, ``pf_random_b2``
+     - 26 to 29
+     - ``pf_random``
+   * - ``pf_random_start``
+     - 30
+     - ``pf_random`` from random register contents
 
 Long forms
 ~~~~~~~~~~

@@ -56,6 +56,8 @@ module tb_pf
   int unsigned first_cycle_trains;
   bit          reset_last_cycle;
   line_t       popped[$];
+  longint      trace_from;
+  longint      trace_to;
 
   task automatic fail(string message);
     errors++;
@@ -180,9 +182,13 @@ module tb_pf
       end
     end
     in = sample_inputs();
+    model.trace = cycle >= trace_from && cycle < trace_to;
+    if (model.trace) $display("cycle %0d rst_n %b", cycle, rst_n);
     model.step(in);
     @(negedge clk);
     cycle++;
+    // the register block shares the reset and restores PF_CTRL and PF_CFG with it
+    if (!in.rst_n) default_settings();
     if (cycle > cycle_limit) $fatal(1, "FAIL tb_pf %s: watchdog at cycle %0d", test_name, cycle);
     clear_pulses();
     checking = 1;
@@ -206,11 +212,14 @@ module tb_pf
     idle(2);
   endtask
 
+  // A register write lands two cycles after a reset at the earliest, so the first cycle after
+  // it keeps the reset settings.
   task automatic reset_unit(int unsigned cycles);
     rst_n = 1'b0;
     repeat (cycles) tick();
     rst_n = 1'b1;
     resets++;
+    tick();
   endtask
 
   task automatic default_settings();
@@ -238,6 +247,8 @@ module tb_pf
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
     model = new(NUM_BANKS, NUM_PARTITIONS, PF_STREAMS);
     cycle = 0;
     cycle_limit = 2_000_000;

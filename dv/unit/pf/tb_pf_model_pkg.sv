@@ -134,6 +134,7 @@ package tb_pf_model_pkg;
     int unsigned     replacements;
     int unsigned     lists_ended;
     int unsigned     lists_replaced;
+    int unsigned     lists_kept;
     int unsigned     waits_full;
     int unsigned     ports_into_bank[MAX_BANKS][NUM_PORTS];
     int unsigned     level_rises;
@@ -144,6 +145,7 @@ package tb_pf_model_pkg;
     int unsigned     epoch_end_events;
     int unsigned     most_events_in_cycle;
     bit              log_triggers;
+    bit              trace;
     trigger_t        trigger_log[$];
 
     function new(int unsigned banks, int unsigned parts, int unsigned streams);
@@ -282,6 +284,7 @@ package tb_pf_model_pkg;
       int unsigned candidates_start[NUM_PORTS];
       int unsigned queue_start[MAX_BANKS];
       bit          sending[NUM_PORTS];
+      bit          taken[NUM_PORTS];
       line_t       sent[NUM_PORTS];
       bit          entering[MAX_BANKS];
       line_t       entered[MAX_BANKS];
@@ -313,10 +316,15 @@ package tb_pf_model_pkg;
             owed[p].delete();
             owed_entry[p] = -1;
           end
+          if (trace)
+            $display("  model: port %0d trains %0h:%0d part %0d, entry %0d stride %0d confidence %0d%s",
+                     p, train_r[p].line >> PF_INDEX_W, train_r[p].line % PF_PAGE_LINES, q, e,
+                     entries[p][e].stride, entries[p][e].conf, trigger ? " trigger" : "");
           if (trigger) begin
             trigger_total++;
             trigger_add[q]++;
             if (level[q] > 0) form_list(p, e, level[q]);
+            else if (owed[p].size() != 0) lists_kept++;
           end
         end
       end
@@ -328,6 +336,9 @@ package tb_pf_model_pkg;
           if (candidates_start[p] < PF_CANDIDATES) begin
             sending[p] = 1;
             sent[p] = owed[p].pop_front();
+            if (trace)
+              $display("  model: port %0d sends %0h:%0d", p, sent[p].line >> PF_INDEX_W,
+                       sent[p].line % PF_PAGE_LINES);
             entries[p][owed_entry[p]].furthest = int'(sent[p].line % PF_PAGE_LINES);
             sent_total++;
           end else begin
@@ -337,6 +348,7 @@ package tb_pf_model_pkg;
       end
 
       // queueing, from the candidate buffer heads at the start of the cycle
+      foreach (taken[p]) taken[p] = 0;
       for (int b = 0; b < banks; b++) begin
         int picked;
         picked = -1;
@@ -344,13 +356,15 @@ package tb_pf_model_pkg;
         for (int k = 0; k < NUM_PORTS; k++) begin
           int unsigned p;
           p = (pointer[b] + k) % NUM_PORTS;
-          if (picked < 0 && candidates_start[p] != 0 && bank_of(candidates[p][0].line) == b)
+          if (picked < 0 && candidates_start[p] != 0 && !taken[p] &&
+              bank_of(candidates[p][0].line) == b)
             picked = p;
         end
         if (picked >= 0) begin
           line_t head;
           bit hit;
           head = candidates[picked].pop_front();
+          taken[picked] = 1;
           hit = 0;
           for (int k = 0; k < filter[b].size(); k++) if (filter[b][k] == head.line) hit = 1;
           if (queue_start[b] >= PF_QUEUE_DEPTH) begin
@@ -363,6 +377,11 @@ package tb_pf_model_pkg;
             entered_total++;
             ports_into_bank[b][picked]++;
           end
+          if (trace)
+            $display("  model: bank %0d pointer %0d picks port %0d head %0h:%0d part %0d, %s", b,
+                     pointer[b], picked, head.line >> PF_INDEX_W, head.line % PF_PAGE_LINES,
+                     head.part, queue_start[b] >= PF_QUEUE_DEPTH ? "dropped on a full queue" :
+                     hit ? "dropped on the filter" : "queued");
           pointer[b] = (picked + 1) % NUM_PORTS;
         end
       end

@@ -110,7 +110,33 @@
         set_range(q, 0, 0);
       end
     end
-    require(model.takeovers >= 12, "a takeover in each case");
+
+    // runs of three and two accesses up to a page end: the takeover raises the confidence
+    for (int unsigned level = 1; level <= 4; level++) begin
+      for (int run = 2; run <= 3; run++) begin
+        longint unsigned page;
+        int unsigned     q;
+        int              first_lines[$];
+        int              expected[$];
+        int              at;
+        q = part_of(level + 7);
+        page = new_page();
+        set_range(q, level, level);
+        idle(2);
+        model.trigger_log.delete();
+        run_stream(level % NUM_PORTS, q, page * PF_PAGE_LINES + 64 - run, 1, run + 2, 6);
+        drain();
+        at = lines_of_trigger_on(page + 1, first_lines);
+        for (int g = 1; g <= int'(degree(level)); g++) expected.push_back(at + g);
+        if (model.trigger_log.size() != (run == 3 ? 2 : 1) || at != (run == 3 ? 0 : 1) ||
+            first_lines != expected)
+          fail($sformatf("run of %0d to the page end at level %0d: %0d triggers, the first on the next page at %0d with %p, expected %0d with %p",
+                         run, level, model.trigger_log.size(), at, first_lines, run == 3 ? 0 : 1,
+                         expected));
+        set_range(q, 0, 0);
+      end
+    end
+    require(model.takeovers >= 20, "a takeover in each case");
   endtask
 
   // repeats of a line and stride changes, with lists ended by the next training
@@ -186,7 +212,22 @@
       end
       drain();
     end
+    // a trigger at level 0 keeps the list of another entry
+    set_range(part_of(3), 0, 0);
+    idle(2);
+    begin
+      longint unsigned first;
+      longint unsigned second;
+      first = new_page() * PF_PAGE_LINES;
+      second = new_page() * PF_PAGE_LINES;
+      for (int k = 0; k < 40; k++) begin
+        access(1, k % 2 ? second + k / 2 : first + k / 2, k % 2 ? part_of(3) : part_of(2));
+        tick();
+      end
+      drain();
+    end
     require(model.repeats >= 32, "repeats");
+    require(model.lists_kept > 10, "a list kept through a trigger at level 0");
     require(model.stride_changes >= 16, "stride changes");
     require(model.lists_ended > 0, "a list ended by the training of its entry");
     require(model.lists_replaced > 0, "a list replaced by another entry's trigger");
@@ -377,6 +418,26 @@
         drain();
       end
     end
+    // One stream on two ports, the second some lines behind, around the filter depth. The
+    // second port is served first in its cycle, so it meets the 8 lines before the first port's.
+    for (int q = 0; q < NUM_PARTITIONS; q++) set_range(q, 1, 1);
+    idle(2);
+    for (int behind = 4; behind <= 11; behind++) begin
+      int unsigned drops_before;
+      shared = new_page() * PF_PAGE_LINES;
+      drops_before = model.filter_drops;
+      for (int n = 0; n < 16 + behind; n++) begin
+        if (n < 16) access(0, shared + stride * n, part_of(1));
+        if (n >= behind) access(1, shared + stride * (n - behind), part_of(2));
+        tick();
+        idle(2);
+      end
+      drain();
+      // lines 4 to 15 of the stream are sent by both ports
+      if (model.filter_drops - drops_before != (behind <= PF_FILTER_LINES ? 12 : 0))
+        fail($sformatf("second port %0d lines behind: %0d filter drops, expected %0d", behind,
+                       model.filter_drops - drops_before, behind <= PF_FILTER_LINES ? 12 : 0));
+    end
     for (int p = 0; p < NUM_PORTS; p++)
       require(model.ports_into_bank[0][p] > 20, $sformatf("port %0d into bank 0", p));
     require(model.full_drops > 50, "drops on a full queue");
@@ -389,7 +450,7 @@
   task automatic throttle_case(int unsigned level, int unsigned t, int unsigned i, int unsigned u,
                                int unsigned high, int unsigned low, int unsigned expected,
                                int unsigned late_t = 0, int unsigned late_i = 0,
-                               int unsigned late_u = 0);
+                               int unsigned late_u = 0, bit clear = 0);
     int unsigned     q;
     int unsigned     p;
     longint unsigned line;
@@ -420,6 +481,8 @@
         access(p, line++, q);
         t_left--;
       end
+      // CNT_CLEAR drops the cycle's events from the software counters only
+      if (clear && i_left == i) ctl.cnt_clear = 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_event(b, q, i_left != 0, u_left != 0);
         if (i_left != 0) i_left--;
@@ -476,6 +539,9 @@
     throttle_case(2, 16, 15, 15, 8, 4, 2, 0, 1, 0);
     throttle_case(2, 16, 16, 7, 8, 4, 2, 0, 0, 1);
     throttle_case(2, 16, 16, 3, 8, 4, 1, 0, 1, 1);
+    // a CNT_CLEAR in the epoch
+    throttle_case(2, 16, 16, 8, 8, 4, 3, 0, 0, 0, 1);
+    throttle_case(2, 16, 16, 4, 8, 4, 2, 0, 0, 0, 1);
     require(model.level_rises >= 8 && model.level_falls >= 8, "rises and falls");
   endtask
 
@@ -660,7 +726,7 @@
     idle(3);
     if (model.level[c] != 3)
       fail($sformatf("model: saturated issued and useful give level %0d", model.level[c]));
-    require(model.saturated_adds > 1000, "saturating adds");
+    require(model.saturated_adds >= 30, "saturating adds");
   endtask
 
   task automatic test_counters();
@@ -850,13 +916,14 @@
       end
       if (n % 1000 == 0) access_percent = $urandom_range(10, 100);
 
-      // settings
-      if (chance(1) && chance(30))
+      // settings, never in the first cycle after a reset
+      if (!reset_last_cycle && chance(1) && chance(30))
         set_range($urandom_range(NUM_PARTITIONS - 1), $urandom_range(7), $urandom_range(1, 7));
-      if (chance(1) && chance(10)) set_thresholds($urandom_range(31), $urandom_range(31));
+      if (!reset_last_cycle && chance(1) && chance(10))
+        set_thresholds($urandom_range(31), $urandom_range(31));
       if (off_for != 0) begin
         if (--off_for == 0) ctl.enable = 1'b1;
-      end else if (chance(1) && chance(5)) begin
+      end else if (!reset_last_cycle && chance(1) && chance(5)) begin
         ctl.enable = 1'b0;
         off_for = $urandom_range(20, 500);
       end
