@@ -1682,13 +1682,13 @@ The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 
      - Checks
    * - ``pf_stride``
      - 1
-     - strides of +1, -1 and +3 at each level from a new stream across a page end into the next page, with the lines formed per trigger during the catch-up, the lines sent on the first page and the first trigger on the next page worked by hand
+     - strides of +1, -1 and +3 at each level from a new stream across a page end into the next page, and runs of two and three accesses up to a page end, with the lines formed per trigger during the catch-up, the lines sent on the first page and the first trigger on the next page worked by hand
    * - ``pf_stride_b1_p8_s4``
      - 2
      - ``pf_stride``
    * - ``pf_repeat``
      - 3
-     - repeats of a line at confidence 3 (each a trigger) and at confidence 0, stride changes, alternating strides, and accesses 1 to 4 cycles apart at each level, so that lists are ended by the next training of their entry and replaced by another entry's trigger
+     - repeats of a line at confidence 3 (each a trigger) and at confidence 0, stride changes, alternating strides, and accesses 1 to 4 cycles apart at each level, so that lists are ended by the next training of their entry and replaced by another entry's trigger, and kept through a trigger at level 0
    * - ``pf_repeat_b1_s4``
      - 4
      - ``pf_repeat``
@@ -1700,13 +1700,13 @@ The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 
      - ``pf_streams``
    * - ``pf_ports``
      - 8
-     - five ports streaming into one bank, each bank in turn and then every bank at once, two ports on one stream, pops at 0, 30 and 100 percent, with drops on a full queue and on the filter and lines waiting on a full candidate buffer required
+     - five ports streaming into one bank, each bank in turn and then every bank at once, two ports on one stream, pops at 0, 30 and 100 percent, with drops on a full queue and on the filter and lines waiting on a full candidate buffer required, and the filter drops of a second port 4 to 11 lines behind the first worked by hand
    * - ``pf_ports_p8_s4``, ``pf_ports_b1_s4``, ``pf_ports_b2``
      - 9 to 11
      - ``pf_ports`` (``pf_ports_b2`` at two banks, 12 partitions and 6 entries)
    * - ``pf_thresholds``
      - 12
-     - 31 epochs worked by hand around each rule of the throttle: T of 15 and 16, I of 15 and 16, U x 16 against I x LOW and I x HIGH at equality and one off, HIGH and LOW above 16, levels 0 and 4, and a trigger, an issued or a useful event in the cycle of the epoch end
+     - 33 epochs worked by hand around each rule of the throttle: T of 15 and 16, I of 15 and 16, U x 16 against I x LOW and I x HIGH at equality and one off, HIGH and LOW above 16, levels 0 and 4, a trigger, an issued or a useful event in the cycle of the epoch end, and a CNT_CLEAR in the epoch, whose events still count in the epoch
    * - ``pf_thresholds_b1_p8_s4``
      - 13
      - ``pf_thresholds``

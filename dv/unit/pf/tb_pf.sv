@@ -170,6 +170,7 @@ module tb_pf
   task automatic tick();
     inputs_t in;
     for (int b = 0; b < NUM_BANKS; b++) q_issue[b] = q_valid[b] === 1'b1 && chance(issue_percent);
+    ctl.read_index = (PART_W + 1)'($urandom);
     #1;
     if (checking) check_read();
     if (rst_n && reset_last_cycle && train != '0) first_cycle_trains++;

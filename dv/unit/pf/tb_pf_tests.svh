@@ -424,6 +424,10 @@
     idle(2);
     for (int behind = 4; behind <= 11; behind++) begin
       int unsigned drops_before;
+      int unsigned both;
+      // the triggers of accesses 3 to 15 send the next line of the stream, if it is on the page
+      both = 0;
+      for (int n = 3; n < 16; n++) if ((n + 1) * stride < PF_PAGE_LINES) both++;
       shared = new_page() * PF_PAGE_LINES;
       drops_before = model.filter_drops;
       for (int n = 0; n < 16 + behind; n++) begin
@@ -433,10 +437,9 @@
         idle(2);
       end
       drain();
-      // lines 4 to 15 of the stream are sent by both ports
-      if (model.filter_drops - drops_before != (behind <= PF_FILTER_LINES ? 12 : 0))
+      if (model.filter_drops - drops_before != (behind <= PF_FILTER_LINES ? both : 0))
         fail($sformatf("second port %0d lines behind: %0d filter drops, expected %0d", behind,
-                       model.filter_drops - drops_before, behind <= PF_FILTER_LINES ? 12 : 0));
+                       model.filter_drops - drops_before, behind <= PF_FILTER_LINES ? both : 0));
     end
     for (int p = 0; p < NUM_PORTS; p++)
       require(model.ports_into_bank[0][p] > 20, $sformatf("port %0d into bank 0", p));
@@ -766,7 +769,6 @@
       end
       ctl.cnt_clear = chance(1);
       if (chance(1)) epoch_end = 1'b1;
-      ctl.read_index = (PART_W + 1)'($urandom);
       tick();
     end
     require(model.most_events_in_cycle == 2 * NUM_BANKS, "every bank's two events in one cycle");
@@ -856,8 +858,8 @@
   } stream_t;
 
   function automatic int random_stride();
-    int strides[12] = '{1, -1, 2, -2, 3, -3, 4, -4, 7, -9, 16, -33};
-    return chance(20) ? int'(NUM_BANKS) : strides[$urandom_range(11)];
+    int strides[16] = '{1, -1, 2, -2, 3, -3, 4, -4, 5, 7, -9, 16, -33, 40, 63, -63};
+    return chance(20) ? int'(NUM_BANKS) : strides[$urandom_range(15)];
   endfunction
 
   task automatic test_random();
@@ -884,6 +886,14 @@
     off_for = 0;
 
     for (longint n = 0; n < cycles; n++) begin
+      // resets in mid-traffic; ports keep pushing through them and in the first cycle after
+      if (n == reset_at[0] || n == reset_at[1]) begin
+        rst_n = 1'b0;
+        resets++;
+      end else if (!rst_n && chance(50)) begin
+        rst_n = 1'b1;
+      end
+
       // ports
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (chance(access_percent) || (rst_n && reset_last_cycle)) begin
@@ -932,7 +942,6 @@
         next_epoch = cycle + (chance(10) ? $urandom_range(2, 10) : $urandom_range(50, 1500));
       end
       ctl.cnt_clear = chance(1) && chance(20);
-      ctl.read_index = (PART_W + 1)'($urandom);
       if (n % 500 == 0) begin
         int unsigned choices[5] = '{0, 10, 30, 60, 100};
         issue_percent = choices[$urandom_range(4)];
@@ -944,13 +953,6 @@
         if (chance(5)) bank_event(b, $urandom_range(NUM_PARTITIONS - 1), chance(70), chance(50));
       end
 
-      // resets in mid-traffic; ports keep pushing through them and in the first cycle after
-      if (n == reset_at[0] || n == reset_at[1]) begin
-        rst_n = 1'b0;
-        resets++;
-      end else if (!rst_n && chance(50)) begin
-        rst_n = 1'b1;
-      end
       tick();
     end
     rst_n = 1'b1;
