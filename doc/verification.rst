@@ -1670,7 +1670,7 @@ The prefetcher tests (``pf_``) run at four banks, 16 partitions and 8 stream ent
 The bench compares the bank queues, the levels and the counter read with its model in every cycle, so a test fails on the first request, level or count that differs.
 The bank events are driven by the bench, either at random or by a stand-in that reports each popped prefetch as issued a few cycles later and most of them as useful.
 Epochs are ended by the bench at short intervals, since the rules of the throttle do not depend on the epoch length.
-The saturation tests need four banks, because at fewer banks the issued count takes 16 million cycles or more to reach 2^24 - 1.
+The saturation tests run at four banks only, where the issued count of a partition reaches 2^24 - 1 in 4.2 million cycles and a test takes under a minute, against twice and four times as long at two banks and one.
 The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 2^24 + 100.
 
 .. list-table::
