@@ -1685,7 +1685,7 @@ The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 
      - Checks
    * - ``pf_stride``
      - 1
-     - strides of +1, -1 and +3 at each level from a new stream across a page end into the next page, and runs of two and three accesses up to a page end, with the lines formed per trigger during the catch-up, the lines sent on the first page and the first trigger on the next page worked by hand
+     - strides of +1, -1 and +3 at each level from a new stream across a page end into the next page, and runs of two and three accesses up to a page end at +1 and -1, with the lines formed per trigger during the catch-up, the lines sent on the first page and the first trigger on the next page worked by hand
    * - ``pf_stride_b1_p8_s4``
      - 2
      - ``pf_stride``

@@ -114,29 +114,39 @@
     // runs of three and two accesses up to a page end: the takeover raises the confidence
     for (int unsigned level = 1; level <= 4; level++) begin
       for (int run = 2; run <= 3; run++) begin
-        longint unsigned page;
-        int unsigned     q;
-        int              first_lines[$];
-        int              expected[$];
-        int              at;
-        q = part_of(level + 7);
-        page = new_page();
-        set_range(q, level, level);
-        idle(2);
-        model.trigger_log.delete();
-        run_stream(level % NUM_PORTS, q, page * PF_PAGE_LINES + 64 - run, 1, run + 2, 6);
-        drain();
-        at = lines_of_trigger_on(page + 1, first_lines);
-        for (int g = 1; g <= int'(degree(level)); g++) expected.push_back(at + g);
-        if (model.trigger_log.size() != (run == 3 ? 2 : 1) || at != (run == 3 ? 0 : 1) ||
-            first_lines != expected)
-          fail($sformatf("run of %0d to the page end at level %0d: %0d triggers, the first on the next page at %0d with %p, expected %0d with %p",
-                         run, level, model.trigger_log.size(), at, first_lines, run == 3 ? 0 : 1,
-                         expected));
-        set_range(q, 0, 0);
+        foreach (strides[k]) begin
+          longint unsigned page;
+          longint unsigned next;
+          int unsigned     q;
+          int              s;
+          int              first_lines[$];
+          int              expected[$];
+          int              at;
+          int              expected_at;
+          s = strides[k];
+          if (s == 3) continue;
+          q = part_of(level + 7);
+          page = new_page();
+          next = s > 0 ? page + 1 : page - 1;
+          set_range(q, level, level);
+          idle(2);
+          model.trigger_log.delete();
+          run_stream(level % NUM_PORTS, q, page * PF_PAGE_LINES + (s > 0 ? 64 - run : run - 1), s,
+                     run + 2, 6);
+          drain();
+          at = lines_of_trigger_on(next, first_lines);
+          expected_at = s > 0 ? (run == 3 ? 0 : 1) : (run == 3 ? 63 : 62);
+          for (int g = 1; g <= int'(degree(level)); g++) expected.push_back(expected_at + g * s);
+          if (model.trigger_log.size() != (run == 3 ? 2 : 1) || at != expected_at ||
+              first_lines != expected)
+            fail($sformatf("run of %0d with stride %0d to the page end at level %0d: %0d triggers, the first on the next page at %0d with %p, expected %0d with %p",
+                           run, s, level, model.trigger_log.size(), at, first_lines, expected_at,
+                           expected));
+          set_range(q, 0, 0);
+        end
       end
     end
-    require(model.takeovers >= 20, "a takeover in each case");
+    require(model.takeovers >= 28, "a takeover in each case");
   endtask
 
   // repeats of a line and stride changes, with lists ended by the next training
