@@ -890,6 +890,117 @@ static void test_counters() {
   CHECK(p.error_log().uncorr_count == 0 && p.error_log().irq_status == 0x10 && p.counters(12).miss == 0);
 }
 
+static std::vector<uint64_t> lines_of_page(uint64_t page, std::initializer_list<int> index) {
+  std::vector<uint64_t> v;
+  for (int i : index) v.push_back(page * 64 + uint64_t(i));
+  return v;
+}
+
+// stream training, lines sent and the throttle, worked from the rules by hand
+static void test_prefetch() {
+  g_case = "prefetch registers";
+  PrefetchModel pf(8, 12);
+  CHECK(pf.ctrl() == 0x04080201u && pf.enabled() && pf.reserve() == 2 && pf.high() == 8 && pf.low() == 4);
+  CHECK(pf.cfg(0) == 0x400u && pf.cfg(11) == 0x400u && pf.cfg(12) == 0 && pf.max_level(0) == 0);
+  pf.write_cfg(3, 0x77);
+  CHECK(pf.cfg(3) == 0x77 && pf.min_level(3) == 4 && pf.max_level(3) == 4 && pf.level(3) == 4);
+  CHECK(pf.level_reg(0) == 0x4000u && pf.level_reg(1) == 0);
+  pf.write_cfg(3, 0x13);
+  CHECK(pf.min_level(3) == 1 && pf.max_level(3) == 1 && pf.level(3) == 1);
+  pf.write_cfg(12, 0x44);
+  CHECK(pf.cfg(12) == 0 && pf.level(12) == 0 && pf.level_reg(1) == 0);
+  pf.write_ctrl(0xFFFFFFFFu);
+  CHECK(pf.ctrl() == 0x1F1F1F01u && pf.reserve() == 31 && pf.high() == 16 && pf.low() == 16);
+
+  g_case = "prefetch stride 1 at level 4";
+  PrefetchModel s(8, 16);
+  s.write_cfg(0, 0x444);
+  const uint64_t page = 0x1234;
+  CHECK(!s.train(0, 0, page * 64 + 10).trigger);
+  CHECK(!s.train(0, 0, page * 64 + 11).trigger);
+  CHECK(!s.train(0, 0, page * 64 + 12).trigger);
+  PrefetchModel::Training t = s.train(0, 0, page * 64 + 13);
+  CHECK(t.trigger && t.sent == lines_of_page(page, {14, 15, 16, 17}));
+  CHECK(s.train(0, 0, page * 64 + 14).sent == lines_of_page(page, {18, 19, 20, 21}));
+  CHECK(s.train(0, 0, page * 64 + 15).sent == lines_of_page(page, {22, 23, 24, 25}));
+  CHECK(s.train(0, 0, page * 64 + 16).sent == lines_of_page(page, {26, 27, 28, 29}));
+  CHECK(s.train(0, 0, page * 64 + 17).sent == lines_of_page(page, {30, 31, 32, 33}));
+  CHECK(s.train(0, 0, page * 64 + 18).sent == lines_of_page(page, {34, 35, 36, 37}));
+  CHECK(s.train(0, 0, page * 64 + 19).sent == lines_of_page(page, {38}));
+  CHECK(s.train(0, 0, page * 64 + 19).sent.empty() && s.triggers(0) == 8);
+  for (int i = 20; i < 64; i++) s.train(0, 0, page * 64 + uint64_t(i));
+  CHECK(s.entry(0, 0).furthest == 63 && s.entry(0, 0).confidence == 3);
+  t = s.train(0, 0, (page + 1) * 64);
+  CHECK(t.trigger && t.entry == 0 && t.sent == lines_of_page(page + 1, {1, 2, 3, 4}));
+  CHECK(s.train(0, 0, (page + 1) * 64 + 1).sent == lines_of_page(page + 1, {5, 6, 7, 8}));
+  CHECK(!s.train(1, 0, page * 64 + 5).trigger && !s.train(0, 1, (page + 1) * 64 + 2).trigger);
+
+  g_case = "prefetch stride -1 and 3, other levels";
+  PrefetchModel d(4, 16);
+  d.write_cfg(0, 0x444);
+  for (int i : {8, 7, 6}) CHECK(!d.train(2, 0, page * 64 + uint64_t(i)).trigger);
+  CHECK(d.train(2, 0, page * 64 + 5).sent == lines_of_page(page, {4, 3, 2, 1}));
+  CHECK(d.train(2, 0, page * 64 + 4).sent == lines_of_page(page, {0}));
+  for (int i : {3, 2, 1}) CHECK(d.train(2, 0, page * 64 + uint64_t(i)).sent.empty());
+  t = d.train(2, 0, page * 64);
+  CHECK(t.trigger && t.sent.empty());
+  t = d.train(2, 0, (page - 1) * 64 + 63);
+  CHECK(t.trigger && t.sent == lines_of_page(page - 1, {62, 61, 60, 59}));
+  d.write_cfg(1, 0x011);
+  for (int i : {0, 3, 6}) CHECK(!d.train(3, 1, page * 64 + uint64_t(i)).trigger);
+  CHECK(d.train(3, 1, page * 64 + 9).sent == lines_of_page(page, {12}));
+  CHECK(d.train(3, 1, page * 64 + 12).sent == lines_of_page(page, {15}));
+  d.write_cfg(1, 0x033);
+  CHECK(d.train(3, 1, page * 64 + 15).sent == lines_of_page(page, {18, 21}));
+  d.write_cfg(1, 0x000);
+  t = d.train(3, 1, page * 64 + 18);
+  CHECK(t.trigger && t.sent.empty() && d.triggers(1) == 4);
+
+  g_case = "prefetch entries and takeover";
+  PrefetchModel e(4, 16);
+  e.write_cfg(0, 0x040);
+  for (int n = 0; n < 5; n++) e.train(0, 0, uint64_t(0x100 + n) * 64);
+  CHECK(e.entry(0, 0).page == 0x104 && e.entry(0, 1).page == 0x101 && e.entry(0, 3).page == 0x103);
+  e.train(0, 0, 0x101 * 64 + 45);
+  e.train(0, 0, 0x200 * 64);
+  CHECK(e.entry(0, 2).page == 0x200 && e.entry(0, 1).page == 0x101 && e.entry(0, 1).stride == 45);
+  e.train(0, 0, 0x101 * 64 + 50);
+  CHECK(e.entry(0, 1).stride == 5 && e.entry(0, 1).confidence == 0 && e.entry(0, 1).furthest == 50);
+  t = e.train(0, 0, 0x101 * 64 + 55);
+  CHECK(!t.trigger && e.entry(0, 1).confidence == 1);
+  e.train(0, 0, 0x101 * 64 + 60);
+  CHECK(e.entry(0, 1).confidence == 2 && e.triggers(0) == 1);
+  t = e.train(0, 0, 0x102 * 64 + 1);
+  CHECK(t.trigger && t.entry == 1 && e.entry(0, 1).page == 0x102 && e.entry(0, 1).confidence == 3);
+  e.write_ctrl(0x04080200u);
+  t = e.train(0, 0, 0x102 * 64 + 11);
+  CHECK(!t.trigger && e.entry(0, 1).last == 1 && e.triggers(0) == 2);
+
+  g_case = "prefetch throttle rules";
+  CHECK(PrefetchModel::next_level(0, 15, 0, 0, 8, 4) == 0);
+  CHECK(PrefetchModel::next_level(0, 16, 0, 0, 8, 4) == 1);
+  CHECK(PrefetchModel::next_level(2, 15, 100, 100, 8, 4) == 1);
+  CHECK(PrefetchModel::next_level(2, 100, 100, 24, 8, 4) == 1);
+  CHECK(PrefetchModel::next_level(2, 100, 100, 25, 8, 4) == 2);
+  CHECK(PrefetchModel::next_level(2, 100, 100, 50, 8, 4) == 3);
+  CHECK(PrefetchModel::next_level(4, 100, 100, 100, 8, 4) == 4);
+  CHECK(PrefetchModel::next_level(3, 100, 15, 15, 8, 4) == 3);
+  CHECK(PrefetchModel::next_level(1, 16, 0, 0, 8, 4) == 1);
+  PrefetchModel th(8, 16);
+  th.write_cfg(5, 0x031);
+  CHECK(th.level(5) == 1);
+  for (int n = 0; n < 20; n++) th.train(1, 5, 0x300 * 64 + uint64_t(n));
+  std::array<uint32_t, 16> issued{}, useful{};
+  issued[5] = 40;
+  useful[5] = 40;
+  th.epoch_end(issued, useful);
+  CHECK(th.level(5) == 2 && th.triggers(5) == 0);
+  th.epoch_end(issued, useful);
+  CHECK(th.level(5) == 1);
+  th.epoch_end(issued, useful);
+  CHECK(th.level(5) == 1);
+}
+
 int main() {
   test_bursts();
   test_address_split();
@@ -907,6 +1018,7 @@ int main() {
   test_lock();
   test_maintenance();
   test_counters();
+  test_prefetch();
   printf("model unit checks: %d run\n", g_checks);
   printf("%d passed, %d failed\n", g_checks - g_fails, g_fails);
   return g_fails ? 1 : 0;

@@ -528,6 +528,11 @@ int CacheModel::find_way(uint64_t line) const {
   return found;
 }
 
+LineData CacheModel::line_value(uint64_t line) const {
+  const int w = find_way(line);
+  return w >= 0 ? sets_[index(bank_of(line), set_of(line))].ways[w].data : memory_.line(line);
+}
+
 void CacheModel::set_locked(uint64_t line, bool locked) {
   const int w = find_way(line);
   if (w >= 0) sets_[index(bank_of(line), set_of(line))].ways[w].locked = locked;
@@ -1054,6 +1059,152 @@ std::string CacheModel::check_invariants() const {
     }
   }
   return "";
+}
+
+}  // namespace sbk
+
+namespace sbk {
+
+// prefetcher
+
+PrefetchModel::PrefetchModel(int streams, int num_partitions) : streams_(streams), num_partitions_(num_partitions) {
+  reset();
+}
+
+void PrefetchModel::reset() {
+  // PF_CTRL: ENABLE 1, RESERVE 2, HIGH 8, LOW 4; PF_CFG: MIN_LEVEL 0, MAX_LEVEL 0, MSHR_MAX 4
+  ctrl_ = 1u | (2u << 8) | (8u << 16) | (4u << 24);
+  for (int p = 0; p < 16; p++) cfg_[size_t(p)] = p < num_partitions_ ? 4u << 8 : 0u;
+  level_.fill(0);
+  triggers_.fill(0);
+  for (auto& t : tables_) t.assign(size_t(streams_), Entry{});
+  clock_ = 0;
+}
+
+void PrefetchModel::write_cfg(int partition, uint32_t value) {
+  if (partition < 0 || partition >= num_partitions_) return;
+  cfg_[size_t(partition)] = value & 0x1F77u;
+  int& l = level_[size_t(partition)];
+  l = std::min(std::max(l, min_level(partition)), max_level(partition));
+}
+
+uint32_t PrefetchModel::cfg(int partition) const {
+  return partition >= 0 && partition < num_partitions_ ? cfg_[size_t(partition)] : 0u;
+}
+
+int PrefetchModel::max_level(int partition) const { return std::min(int((cfg(partition) >> 4) & 7), kMaxLevel); }
+
+int PrefetchModel::min_level(int partition) const {
+  return std::min(std::min(int(cfg(partition) & 7), kMaxLevel), max_level(partition));
+}
+
+int PrefetchModel::mshr_max(int partition) const { return int((cfg(partition) >> 8) & 0x1F); }
+
+int PrefetchModel::level(int partition) const {
+  return partition >= 0 && partition < num_partitions_ ? level_[size_t(partition)] : 0;
+}
+
+uint32_t PrefetchModel::level_reg(int index) const {
+  uint32_t v = 0;
+  for (int k = 0; k < 8; k++) v |= uint32_t(level(8 * index + k)) << (4 * k);
+  return v;
+}
+
+int PrefetchModel::distance(int level) {
+  static const int d[5] = {0, 2, 4, 8, 16};
+  return d[std::min(std::max(level, 0), kMaxLevel)];
+}
+
+int PrefetchModel::degree(int level) {
+  static const int g[5] = {0, 1, 1, 2, 4};
+  return g[std::min(std::max(level, 0), kMaxLevel)];
+}
+
+PrefetchModel::Training PrefetchModel::train(int port, int partition, uint64_t line) {
+  Training out;
+  if (!enabled() || partition < 0 || partition >= num_partitions_) return out;
+  std::vector<Entry>& table = tables_[size_t(port)];
+  const uint64_t page = line >> 6;
+  const int index = int(line & 63);
+  int hit = -1;
+
+  // match on page and partition
+  for (int e = 0; e < streams_ && hit < 0; e++)
+    if (table[size_t(e)].valid && table[size_t(e)].page == page && table[size_t(e)].partition == partition) hit = e;
+  if (hit >= 0) {
+    Entry& en = table[size_t(hit)];
+    const int d = index - en.last;
+    if (d != 0 && d == en.stride) {
+      en.confidence = std::min(en.confidence + 1, 3);
+    } else if (d != 0) {
+      en.stride = d;
+      en.confidence = 0;
+      en.furthest = index;
+    }
+    en.last = index;
+  }
+
+  // takeover by a stream that ran off its page
+  for (int e = 0; e < streams_ && hit < 0; e++) {
+    Entry& en = table[size_t(e)];
+    if (!en.valid || en.partition != partition || en.stride == 0) continue;
+    if (int64_t(en.page * 64 + uint64_t(en.last)) + en.stride != int64_t(line)) continue;
+    hit = e;
+    en.page = page;
+    en.confidence = std::min(en.confidence + 1, 3);
+    en.last = en.furthest = index;
+  }
+
+  // new entry
+  if (hit < 0) {
+    for (int e = 0; e < streams_ && hit < 0; e++)
+      if (!table[size_t(e)].valid) hit = e;
+    if (hit < 0) {
+      hit = 0;
+      for (int e = 1; e < streams_; e++)
+        if (table[size_t(e)].stamp < table[size_t(hit)].stamp) hit = e;
+    }
+    table[size_t(hit)] = Entry{true, page, partition, index, 0, 0, index, 0};
+  }
+
+  Entry& en = table[size_t(hit)];
+  en.stamp = ++clock_;
+  out.entry = hit;
+  out.stride = en.stride;
+  if (en.confidence < 2) return out;
+  out.trigger = true;
+  if (triggers_[size_t(partition)] < kCountMax) triggers_[size_t(partition)]++;
+
+  // lines sent
+  const int level = level_[size_t(partition)];
+  const int s = en.stride;
+  if (level == 0 || s == 0) return out;
+  const int limit = index + s * (distance(level) + degree(level) - 1);
+  const bool beyond = s > 0 ? en.furthest > index : en.furthest < index;
+  int next = (beyond ? en.furthest : index) + s;
+  for (int n = 0; n < degree(level); n++, next += s) {
+    if (next < 0 || next > 63 || (s > 0 ? next > limit : next < limit)) break;
+    out.sent.push_back(page * 64 + uint64_t(next));
+    en.furthest = next;
+  }
+  return out;
+}
+
+int PrefetchModel::next_level(int level, uint32_t triggers, uint32_t issued, uint32_t useful, int high, int low) {
+  const uint64_t t = triggers, i = issued, u = useful;
+  if (level == 0) return t >= 16 ? 1 : 0;
+  if (t < 16 || u * 16 < i * uint64_t(low)) return level - 1;
+  if (i >= 16 && u * 16 >= i * uint64_t(high)) return std::min(level + 1, kMaxLevel);
+  return level;
+}
+
+void PrefetchModel::epoch_end(const std::array<uint32_t, 16>& issued, const std::array<uint32_t, 16>& useful) {
+  for (int p = 0; p < num_partitions_; p++) {
+    const uint32_t i = std::min(issued[size_t(p)], kCountMax), u = std::min(useful[size_t(p)], kCountMax);
+    const int l = next_level(level_[size_t(p)], triggers_[size_t(p)], i, u, high(), low());
+    level_[size_t(p)] = std::min(std::max(l, min_level(p)), max_level(p));
+  }
+  triggers_.fill(0);
 }
 
 }  // namespace sbk

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstddef>
 #include <cstdint>
@@ -209,6 +210,79 @@ inline bool utility_greater(uint64_t sa, int ja, uint64_t sb, int jb) {
   return sa * uint64_t(jb) > sb * uint64_t(ja);
 }
 
+// The prefetcher's settings and levels, the throttle, and the stream tables of the ports. The
+// tables give the triggers and the lines each trigger sends in the order of the training accesses,
+// with every line owed sent before the next training, as in traffic that lets the candidate
+// buffers drain. Which of those lines the bank then takes depends on timing, so the model gives
+// the lines a prefetch may fetch, never the ones it must.
+class PrefetchModel {
+ public:
+  static constexpr int kPorts = 5;
+  static constexpr int kMaxLevel = 4;
+  static constexpr uint32_t kCountMax = 0xFFFFFFu;
+
+  struct Entry {
+    bool valid = false;
+    uint64_t page = 0;
+    int partition = 0;
+    int last = 0;
+    int stride = 0;
+    int confidence = 0;
+    int furthest = 0;
+    uint64_t stamp = 0;
+  };
+  struct Training {
+    bool trigger = false;
+    int entry = -1;
+    int stride = 0;
+    std::vector<uint64_t> sent;
+  };
+
+  PrefetchModel(int streams, int num_partitions);
+  void reset();
+
+  // registers as software reads them back, and the values the fields act as
+  void write_ctrl(uint32_t value) { ctrl_ = value & kCtrlBits; }
+  uint32_t ctrl() const { return ctrl_; }
+  bool enabled() const { return ctrl_ & 1u; }
+  int reserve() const { return int((ctrl_ >> 8) & 0x1F); }
+  int high() const { return std::min(int((ctrl_ >> 16) & 0x1F), 16); }
+  int low() const { return std::min(int((ctrl_ >> 24) & 0x1F), 16); }
+  void write_cfg(int partition, uint32_t value);
+  uint32_t cfg(int partition) const;
+  int min_level(int partition) const;
+  int max_level(int partition) const;
+  int mshr_max(int partition) const;
+  int level(int partition) const;
+  // PF_LEVEL[index]
+  uint32_t level_reg(int index) const;
+
+  static int distance(int level);
+  static int degree(int level);
+
+  // one training access of a port's line request, in the order of the pushes
+  Training train(int port, int partition, uint64_t line);
+  uint32_t triggers(int partition) const { return triggers_[size_t(partition)]; }
+  const Entry& entry(int port, int index) const { return tables_[size_t(port)][size_t(index)]; }
+  int streams() const { return streams_; }
+
+  // the next level by the throttle's rules, before the range of PF_CFG is applied
+  static int next_level(int level, uint32_t triggers, uint32_t issued, uint32_t useful, int high, int low);
+  // epoch end with the issued and useful counts of the epoch; the trigger counts restart
+  void epoch_end(const std::array<uint32_t, 16>& issued, const std::array<uint32_t, 16>& useful);
+
+ private:
+  static constexpr uint32_t kCtrlBits = 0x1F1F1F01u;
+  int streams_;
+  int num_partitions_;
+  uint32_t ctrl_ = 0;
+  std::array<uint32_t, 16> cfg_{};
+  std::array<int, 16> level_{};
+  std::array<uint32_t, 16> triggers_{};
+  std::array<std::vector<Entry>, kPorts> tables_;
+  uint64_t clock_ = 0;
+};
+
 class CacheModel {
  public:
   enum ErrType {
@@ -345,6 +419,8 @@ class CacheModel {
   const Way& way(int bank, int set, int w) const { return sets_[index(bank, set)].ways[w]; }
   int rank(int bank, int set, int w) const { return sets_[index(bank, set)].rank[w]; }
   int find_way(uint64_t line) const;
+  // the line's data as the cache holds it, or as memory holds it when it is not cached
+  LineData line_value(uint64_t line) const;
   void set_locked(uint64_t line, bool locked);
   int choose_victim(int bank, int set, int partition) const;
   const MemImage& memory() const { return memory_; }

@@ -38,13 +38,15 @@ namespace sbk {
 
 std::string Build::name() const {
   char buf[128];
-  snprintf(buf, sizeof buf, "banks %d, ways %d, sets per bank %d, MSHRs per bank %d, sampled sets %d, partitions %d",
-           num_banks, num_ways, sets_per_bank, mshrs_per_bank, umon_sampled_sets, num_partitions);
+  snprintf(buf, sizeof buf,
+           "banks %d, ways %d, sets per bank %d, MSHRs per bank %d, sampled sets %d, partitions %d, prefetch streams %d",
+           num_banks, num_ways, sets_per_bank, mshrs_per_bank, umon_sampled_sets, num_partitions, pf_streams);
   return buf;
 }
 
 Harness::Harness(int argc, char** argv, uint64_t seed) {
   env.rng.seed(seed);
+  for (int i = 1; i < argc; i++) args_.push_back(argv[i]);
   ctx_ = new VerilatedContext;
   ctx_->commandArgs(argc, argv);
   // a failed assertion is reported here and ends the run through the harness, so that the run
@@ -62,6 +64,7 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
   mc.num_partitions = build.num_partitions;
   mc.umon_sampled_sets = build.umon_sampled_sets;
   model = std::make_unique<CacheModel>(mc);
+  pf = std::make_unique<PrefetchModel>(build.pf_streams, build.num_partitions);
   model->set_downstream(
       [this](uint64_t line, bool write) { return write ? errors.write_resp(line) : errors.read_resp(line); });
   for (int p = 0; p < kNumPorts; p++) {
@@ -69,7 +72,9 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
     AxiMaster& m = *ports[size_t(p)];
     m.on_write_addr = [this](AxiTxn& t) {
       if (check_data && t.user < build.num_partitions) sb->write_started(t);
+      train_prefetcher(t);
     };
+    m.on_read_addr = [this](AxiTxn& t) { train_prefetcher(t); };
     m.on_read_beat = [this](AxiTxn& t, int beat) {
       responses_++;
       const int resp = t.rresp[size_t(beat)];
@@ -80,7 +85,8 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
         const int want = t.user >= build.num_partitions ? kSlvErr
                          : (t.lock && t.burst.within_one_line()) ? kExOkay
                                                                   : kOkay;
-        const bool fill_error = resp == kSlvErr && (errors.read_resp(line) != kOkay || errors.ecc_line(line));
+        const bool fill_error = resp == kSlvErr && (errors.read_resp(line) != kOkay || errors.failed_once(line) ||
+                                                    errors.ecc_line(line));
         if (resp != want && !(want != kSlvErr && fill_error))
           env.fail("port %d id %d read 0x%llx beat %d: RRESP %d, expected %d", t.port, t.id,
                    (unsigned long long)t.burst.addr, beat, resp, want);
@@ -103,6 +109,13 @@ Harness::Harness(int argc, char** argv, uint64_t seed) {
   dut_->rst_n = 0;
   dut_->eval();
   find_arrays();
+}
+
+const char* Harness::plusarg(const char* name) const {
+  const std::string key = std::string("+") + name + "=";
+  for (const std::string& a : args_)
+    if (a.compare(0, key.size(), key) == 0) return a.c_str() + key.size();
+  return nullptr;
 }
 
 Harness::~Harness() {
@@ -298,6 +311,9 @@ bool Harness::reset(int cycles) {
   hung_ = false;
   sb->rebase(mem->image);
   model->reset();
+  pf->reset();
+  demand_lines.fill(0);
+  pf_window.clear();
   model->memory() = mem->image;
   if (after_release_) after_release_();
 
@@ -466,6 +482,8 @@ bool Harness::exact_read(int port, int id, int user, const AxiBurst& b, bool loc
   if (!quiesce()) return false;
   model->take_down_ops();
   const size_t mark = mem->log.size();
+  std::map<uint64_t, LineData> before;
+  for (const LineRun& run : b.line_requests()) before[run.line] = model->line_value(run.line);
   ReadResult want = model->read(port, id, user, b, lock);
   if (out) *out = want;
   TxnPtr t = make_read(port, id, user, b, lock);
@@ -493,7 +511,7 @@ bool Harness::exact_read(int port, int id, int user, const AxiBurst& b, bool loc
     }
   }
   if (!quiesce()) return false;
-  ok = compare_downstream(mark, what) && ok;
+  ok = (prefetch_order ? check_prefetch_writes(mark, before, what) : compare_downstream(mark, what)) && ok;
   std::string inv = model->check_invariants();
   if (!inv.empty()) {
     env.fail("model invariant: %s", inv.c_str());
@@ -508,6 +526,8 @@ bool Harness::exact_write(int port, int id, int user, const AxiBurst& b,
   if (!quiesce()) return false;
   model->take_down_ops();
   const size_t mark = mem->log.size();
+  std::map<uint64_t, LineData> before;
+  for (const LineRun& run : b.line_requests()) before[run.line] = model->line_value(run.line);
   WriteResult want = model->write(port, id, user, b, lock, data, strobes);
   if (out) *out = want;
   TxnPtr t = make_read(port, id, user, b, lock);
@@ -526,7 +546,7 @@ bool Harness::exact_write(int port, int id, int user, const AxiBurst& b,
     ok = false;
   }
   if (!quiesce()) return false;
-  ok = compare_downstream(mark, what) && ok;
+  ok = (prefetch_order ? check_prefetch_writes(mark, before, what) : compare_downstream(mark, what)) && ok;
   std::string inv = model->check_invariants();
   if (!inv.empty()) {
     env.fail("model invariant: %s", inv.c_str());
@@ -562,6 +582,62 @@ bool Harness::exact_line_write(int port, int id, int user, uint64_t line, uint64
   const bool ok = exact_write(port, id, user, whole_line(line), data, strb, false, &r);
   if (outcome && !r.lines.empty()) *outcome = r.lines[0].outcome;
   return ok;
+}
+
+bool Harness::check_prefetch_writes(size_t log_mark, const std::map<uint64_t, LineData>& before,
+                                    const std::string& what) {
+  model->take_down_ops();
+  bool ok = true;
+  for (size_t i = log_mark; i < mem->log.size() && ok; i++) {
+    const DownEvent& e = mem->log[i];
+    if (e.kind == DownEvent::kRead) {
+      if (before.count(e.line)) continue;
+      prefetch_fills_seen++;
+      if (!pf_window.count(e.line)) {
+        env.fail("%s: fill of line %llx, which the operation does not request and no trigger of the stream tables "
+                 "may send",
+                 what.c_str(), (unsigned long long)e.line);
+        ok = false;
+      }
+      continue;
+    }
+    const LineData now = model->line_value(e.line);
+    const auto was = before.find(e.line);
+    bool match_now = true, match_before = was != before.end();
+    for (int b = 0; b < 64; b++) {
+      if (!((e.strobe >> b) & 1)) continue;
+      match_now = match_now && e.data[size_t(b)] == now[size_t(b)];
+      match_before = match_before && e.data[size_t(b)] == was->second[size_t(b)];
+    }
+    if (!match_now && !match_before) {
+      env.fail("%s: write of line %llx strobes %016llx carries data that the line never held", what.c_str(),
+               (unsigned long long)e.line, (unsigned long long)e.strobe);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+void Harness::train_prefetcher(const AxiTxn& t) {
+  if (t.user >= build.num_partitions) return;
+  const std::vector<LineRun> runs = t.burst.line_requests();
+  demand_lines[size_t(t.user)] += runs.size();
+  (t.write ? demand_writes : demand_reads) += runs.size();
+  if (t.lock || t.burst.burst == kFixed) return;
+  for (const LineRun& run : runs) {
+    const PrefetchModel::Training tr = pf->train(t.port, t.user, run.line);
+    if (!tr.trigger) continue;
+    pf_triggers++;
+    const int level = pf->level(t.user);
+    if (level == 0 || tr.stride == 0) continue;
+    const int span = PrefetchModel::distance(level) + PrefetchModel::degree(level) - 1;
+    const int index = int(run.line & 63);
+    for (int k = 1; k <= span; k++) {
+      const int next = index + k * tr.stride;
+      if (next < 0 || next > 63) break;
+      pf_window.insert((run.line & ~63ull) + uint64_t(next));
+    }
+  }
 }
 
 void Harness::print_result(const char* name, double value, const char* unit, const char* rule, bool pass) {

@@ -5,6 +5,8 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <map>
+#include <unordered_set>
 #include <vector>
 
 #include "apb_master.h"
@@ -35,6 +37,9 @@ class VerilatedContext;
 #ifndef SBK_NUM_PARTITIONS
 #define SBK_NUM_PARTITIONS 16
 #endif
+#ifndef SBK_PF_STREAMS
+#define SBK_PF_STREAMS 8
+#endif
 
 namespace sbk {
 
@@ -52,6 +57,7 @@ struct Build {
   int mshrs_per_bank = SBK_MSHRS_PER_BANK;
   int umon_sampled_sets = SBK_UMON_SAMPLED_SETS;
   int num_partitions = SBK_NUM_PARTITIONS;
+  int pf_streams = SBK_PF_STREAMS;
   std::string name() const;
 };
 
@@ -62,12 +68,15 @@ class Harness {
 
   Env env;
   Build build;
+  // the value of +name=value on the command line, or null
+  const char* plusarg(const char* name) const;
   ErrorInjector errors;
   std::unique_ptr<MemSlave> mem;
   std::unique_ptr<ApbMaster> apb;
   std::array<std::unique_ptr<AxiMaster>, kNumPorts> ports;
   std::unique_ptr<Scoreboard> sb;
   std::unique_ptr<CacheModel> model;
+  std::unique_ptr<PrefetchModel> pf;
 
   // clock and reset
   void tick();
@@ -121,6 +130,27 @@ class Harness {
   bool exact_line_read(int port, int id, int user, uint64_t line, Outcome* outcome = nullptr);
   bool exact_line_write(int port, int id, int user, uint64_t line, uint64_t strobe, Outcome* outcome = nullptr);
   uint64_t exact_ops = 0;
+
+  // Model order with prefetching on. Prefetch fills install lines and evict others that the
+  // model does not know of, so its victims and downstream traffic are not compared. Data and
+  // responses still are, and every write sent downstream must carry the line as the model holds
+  // it, before or after the operation. A fill of a line that the operation does not request is a
+  // prefetch, and it must lie in the window of a trigger of the model's stream tables.
+  bool prefetch_order = false;
+  bool check_prefetch_writes(size_t log_mark, const std::map<uint64_t, LineData>& before, const std::string& what);
+  uint64_t prefetch_fills_seen = 0;
+
+  // Port line requests of each partition below NUM_PARTITIONS, counted at their address
+  // handshake, and the model's stream tables trained in that order. The tables match the block's
+  // only where each port pushes its line requests in address order, as it does with reads alone
+  // or with one transaction at a time.
+  std::array<uint64_t, 16> demand_lines{};
+  uint64_t demand_reads = 0;
+  uint64_t demand_writes = 0;
+  // lines that a trigger of the model may send, over the whole run
+  std::unordered_set<uint64_t> pf_window;
+  uint64_t pf_triggers = 0;
+  void train_prefetcher(const AxiTxn& t);
 
   // Set indices at or above SETS_PER_BANK carry on into the tag, so a test written for 256 sets
   // still gets distinct lines, and lines of one set index share a set, in a smaller build.
@@ -211,6 +241,7 @@ class Harness {
   void check_assertions();
   void reset_checks();
 
+  std::vector<std::string> args_;
   VerilatedContext* ctx_ = nullptr;
   Vsbk_llc* dut_ = nullptr;
   uint64_t serial_ = 0;

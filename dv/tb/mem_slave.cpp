@@ -125,6 +125,7 @@ void MemSlave::sample(Vsbk_llc* d) {
     Read& r = reads_[size_t(r_cur_)];
     r.beat++;
     if (r.beat == 4) {
+      if (logging) fills_done.push_back(FillDone{r.line, r.id, r.resp, now});
       reads_.erase(reads_.begin() + r_cur_);
       r_cur_ = -1;
     } else if (knobs.interleave) {
@@ -165,7 +166,7 @@ void MemSlave::sample(Vsbk_llc* d) {
       }
     }
     Read r{line, id, now + uint64_t(latency(knobs.read_latency_min, knobs.read_latency_max)), false, {},
-           errors_.read_resp(line), 0, knobs.error_one_beat ? int(env_.rand_range(0, 3)) : -1};
+           errors_.take_read_resp(line), 0, knobs.error_one_beat ? int(env_.rand_range(0, 3)) : -1};
     if (knobs.overtake) {
       r.data = image.line(line);
       r.have_data = true;

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -17,11 +18,15 @@ namespace sbk {
 class ErrorInjector {
  public:
   void set_read_error(uint64_t line, int resp) { read_[line] = resp; }
+  // only the next fill of the line fails
+  void set_read_error_once(uint64_t line, int resp) { read_once_[line] = resp; }
   // with a count, only the next count writes of the line fail, each one taken when the memory
   // completes it
   void set_write_error(uint64_t line, int resp, int count = 0) { write_[line] = WriteError{resp, count}; }
   void clear() {
     read_.clear();
+    read_once_.clear();
+    failed_once_.clear();
     write_.clear();
     ecc_.clear();
   }
@@ -29,9 +34,18 @@ class ErrorInjector {
   void set_ecc_line(uint64_t line) { ecc_[line] = kSlvErr; }
   bool ecc_line(uint64_t line) const { return ecc_.count(line) != 0; }
   int read_resp(uint64_t line) const {
+    auto once = read_once_.find(line);
+    if (once != read_once_.end()) return once->second;
     auto it = read_.find(line);
     return it == read_.end() ? kOkay : it->second;
   }
+  int take_read_resp(uint64_t line) {
+    const int resp = read_resp(line);
+    if (read_once_.erase(line)) failed_once_.insert(line);
+    return resp;
+  }
+  // a line whose one failing fill has been sent
+  bool failed_once(uint64_t line) const { return failed_once_.count(line) != 0; }
   int write_resp(uint64_t line) const {
     auto it = write_.find(line);
     return it == write_.end() ? kOkay : it->second.resp;
@@ -48,14 +62,18 @@ class ErrorInjector {
     if (it->second.left > 0 && --it->second.left == 0) write_.erase(it);
     return resp;
   }
-  bool any_error(uint64_t line) const { return read_.count(line) || write_.count(line) || ecc_.count(line); }
+  bool any_error(uint64_t line) const {
+    return read_.count(line) || read_once_.count(line) || failed_once_.count(line) || write_.count(line) ||
+           ecc_.count(line);
+  }
 
  private:
   struct WriteError {
     int resp;
     int left;  // 0 for every write
   };
-  std::map<uint64_t, int> read_, ecc_;
+  std::map<uint64_t, int> read_, read_once_, ecc_;
+  std::set<uint64_t> failed_once_;
   std::map<uint64_t, WriteError> write_;
 };
 
@@ -102,6 +120,14 @@ class MemSlave {
     uint64_t cycle;
   };
   std::vector<FailedWrite> failed_writes;
+  // every fill whose last R beat was taken, in the order of those handshakes
+  struct FillDone {
+    uint64_t line;
+    int id;
+    int resp;
+    uint64_t cycle;
+  };
+  std::vector<FillDone> fills_done;
 
   void drive(Vsbk_llc* dut);
   void sample(Vsbk_llc* dut);

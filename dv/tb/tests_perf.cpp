@@ -1,7 +1,7 @@
 #include <algorithm>
 #include <cinttypes>
 
-#include "test_util.h"
+#include "prefetch_util.h"
 
 namespace sbk {
 
@@ -126,5 +126,19 @@ static void test_miss_bandwidth_small(Harness& h) {
          100.0 * share);
 }
 SBK_TEST("top_dr9_miss_bandwidth_m4", test_miss_bandwidth_small);
+
+// the same measurements and requirements with every partition prefetching at level 4
+SBK_TEST("top_pf_perf_hit_latency", [](Harness& h) {
+  pf_everywhere(h, 4);
+  test_hit_latency(h);
+});
+SBK_TEST("top_pf_perf_hit_bw", [](Harness& h) {
+  pf_everywhere(h, 4);
+  test_hit_bandwidth(h);
+});
+SBK_TEST("top_pf_perf_miss_bw", [](Harness& h) {
+  pf_everywhere(h, 4);
+  test_miss_bandwidth(h);
+});
 
 }  // namespace sbk

@@ -5,9 +5,9 @@
 
 #include "Vsbk_llc.h"
 #include "dut_io.h"
+#include "prefetch_util.h"
 #include "progress_bound.h"
 #include "sbk_llc_regs.h"
-#include "test_util.h"
 
 namespace sbk {
 
@@ -142,7 +142,10 @@ void starvation_phase(Harness& h, int phase, uint32_t weights) {
   // every line is touched once and the evictions are clean, so the model may take the bursts in
   // any order
   replay(h, done);
-  h.compare_downstream(mark, name);
+  if (h.prefetch_order)
+    h.model->take_down_ops();
+  else
+    h.compare_downstream(mark, name);
   const std::string inv = h.model->check_invariants();
   if (!inv.empty()) h.env.fail("starvation %s: model invariant: %s", name, inv.c_str());
   for (size_t i = 0; i < own_lines.size(); i += 7) h.exact_line_read(0, 2, 1, own_lines[i]);
@@ -169,5 +172,12 @@ static void progress_starvation(Harness& h) {
   starvation_phase(h, 2, 0x1FFFF1);
 }
 SBK_TEST("top_progress_starvation", progress_starvation);
+
+// the same with every partition prefetching at level 4; the prefetch fills install lines the
+// model does not know of, so the final comparison of the downstream traffic is left out
+SBK_TEST("top_pf_perf_progress", [](Harness& h) {
+  pf_everywhere(h, 4);
+  progress_starvation(h);
+});
 
 }  // namespace sbk

@@ -1,8 +1,8 @@
 #include <cinttypes>
 #include <set>
 
+#include "prefetch_util.h"
 #include "sbk_llc_regs.h"
-#include "test_util.h"
 #include "traffic.h"
 
 namespace sbk {
@@ -326,6 +326,12 @@ static void test_isolation(Harness& h) {
   h.commit_masks();
 }
 SBK_TEST("top_isolation", test_isolation);
+
+// the four streaming partitions prefetch at level 4, the isolated one not at all
+SBK_TEST("top_pf_perf_isolation", [](Harness& h) {
+  pf_everywhere(h, 4, 0x1Eu);
+  test_isolation(h);
+});
 
 // reset in mid-traffic, several times, then traffic again
 static void test_reset_traffic(Harness& h) {
