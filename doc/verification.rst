@@ -34,10 +34,10 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Register reads and writes with byte strobes.
    * - Memory model
      - ``mem_slave.cpp``
-     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR (on every write of a line, or on its next writes only), and EXOKAY answers. It keeps every write answered with an error, in the order of the B responses. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
+     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR (on every write of a line, or on its next writes only), and EXOKAY answers. It keeps every write answered with an error, in the order of the B responses. It can fail only the next fill of a line, and it records the last R beat of every fill. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block, and it can tell the model that the next miss of a line finds a full eviction buffer entry, whose data is then forwarded without a fill.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Its prefetch part holds PF_CTRL, PF_CFG and the levels with the rules of their fields, the stream table of every port trained in the order of the address handshakes, the triggers and the lines each trigger may send, and the throttle's step at an epoch end from its own trigger counts and the issued and useful counts of the epoch. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block, and it can tell the model that the next miss of a line finds a full eviction buffer entry, whose data is then forwarded without a fill.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
@@ -48,12 +48,19 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - ``harness.cpp``
      - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``, ``tests_wberr.cpp``, ``tests_reset.cpp``, ``tests_collide.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``, ``tests_wberr.cpp``, ``tests_reset.cpp``, ``tests_collide.cpp``, ``tests_prefetch.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
 In model order the harness issues one transaction at a time and compares data, responses and the downstream traffic with the prediction of the model.
 Under concurrent traffic the scoreboard checks data, and responses are checked by rules that hold in any order: SLVERR for a partition ID at or above ``NUM_PARTITIONS``, EXOKAY for an exclusive read within one line, OKAY otherwise, with SLVERR also allowed where a fill error was injected.
+
+With prefetching on, prefetch fills install lines and evict others that the model cannot predict, because whether the bank takes a prefetch depends on timing.
+Model order then keeps the comparison of data and responses and the model's invariants, but not that of victims and downstream traffic.
+Every write sent downstream must instead carry the line as the model holds it before or after the operation, and every fill of a line that the operation does not request must lie in the window of a trigger of the model's stream tables, that is on the stride from the trigger's line up to D + G - 1 strides ahead within its page.
+The model's hit and miss outcomes and its LRU state are not checked there.
+The harness counts the line requests of each partition at their address handshakes, and after the traffic has drained a test compares them with HIT + MISS of the partition.
+It also requires PF_USEFUL at most PF_ISSUED for each partition, PF_USEFUL at most the line requests of all partitions, the prefetches issued at most the downstream reads, the downstream reads at most the misses and prefetches issued (in tests without engine fills), and no prefetch from a partition whose settings allow none.
 
 Every run starts from random state, with the seed of the test.
 The harness resets the block, checks that no ready or valid output is high during reset and the sweep, and waits for STATUS.INIT_DONE.
@@ -1175,6 +1182,98 @@ Unit tests are named only where no top-level test creates the meeting.
      - follows from the serialization point, with the lock, maintenance and scrub engines sharing the engine input of a bank
      - ``top_engine_random`` mixes them under the scoreboard, which does not see lock state; no test checks the outcome
 
+Prefetching at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetch tests check the interface specification, section Prefetching, at the pins and registers.
+A prefetch fill is told from a demand fill by time: a fill of a line sent before any port request of that line had its address handshake can only be a prefetch.
+A stream reads each of its lines once from an empty cache, so such a fill also shows that the line was not resident otherwise.
+Prefetch entries held at once are counted from the downstream read IDs, each from its AR to its last R beat or to the first port request of its line, which is never longer than the block holds the entry.
+Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN allows, and the traffic stops 3,000 cycles before each end, so that the counts read after the traffic has drained are those of the epoch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_pf_regs``
+     - default
+     - 1201
+     - Reset values of PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL and BUILD2.PF_STREAMS, the fields that read back, levels moved at once by PF_CFG writes (values above 4, MIN_LEVEL above MAX_LEVEL, a range that excludes the level), PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL entries at and above ``NUM_PARTITIONS`` reading 0, the read-only counters, and CNT_CLEAR of both counters. A stride stream of 192 lines sends no prefetch with PF_CFG at reset, at MSHR_MAX 0, at RESERVE ``MSHRS_PER_BANK`` and at ENABLE 0, and does at level 4 and at level 1 with RESERVE ``MSHRS_PER_BANK`` - 1, with the counter checks above
+   * - ``top_pf_regs_b2s4``
+     - b2s4
+     - 1202
+     - ``top_pf_regs`` at 8 partitions, where PF_LEVEL[1] and PF_CFG[8] to PF_CFG[15] read 0
+   * - ``top_pf_stream``, ``top_pf_stream_down``, ``top_pf_stream_stride3``
+     - default
+     - 1211 to 1213
+     - One port reads 512 whole lines at a stride of 1, -1 or 3 lines over 8 or 24 pages of 4 KiB, one read open at a time, with 60-cycle memory and its partition at PF_CFG MIN 4 and MAX 4. At least 90% of the reads after the first 8 must be covered: the fill of the line sent before the read's AR handshake. No line is read twice from memory, every prefetch lies in a trigger's window, and the counters pass the checks above. PF_USEFUL's share of the reads is reported. With ``+pf_max=0`` the test leaves the partition's level at 0 and fails
+   * - ``top_pf_throttle_rise``
+     - default
+     - 1221
+     - Four epochs. A partition at MIN 0 and MAX 4 under a used stride-1 stream is at levels 1, 2, 3 and 4 after them, and one moved to level 4 by MIN 4 and MAX 4 and then set to MIN 1 and MAX 4 falls to 3, 2, 1 and 1 under random accesses, each to a page that no other access touches, so that its trigger count is 0 in any order. After each epoch end PF_LEVEL must equal the model's step from its trigger counts and the PF_ISSUED and PF_USEFUL deltas
+   * - ``top_pf_throttle_fall``
+     - default
+     - 1222
+     - Four epochs, a long form. A partition at level 4 with MIN 2 falls to 3 and is held at 2, one at MIN 0 and MAX 4 under random accesses stays at 0, and one at MIN 0 and MAX 2 under a used stream rises to 2 and is held there, with the model's step as above
+   * - ``top_pf_limits_m4``
+     - m4
+     - 1231
+     - Streams at a stride of ``NUM_BANKS`` lines, so that every line of a trigger falls in one bank, with 150 to 250-cycle memory, in three phases: RESERVE 1 with two partitions at MSHR_MAX 2, and RESERVE 1 and RESERVE 2 with one partition at MSHR_MAX 31. The prefetch entries held at once per bank and partition never exceed MSHR_MAX, those per bank never exceed ``MSHRS_PER_BANK`` - RESERVE, and each phase must reach its limit, so that the limit is tested
+   * - ``top_pf_fill_error``
+     - default
+     - 1241
+     - A stream's prefetch of a line fails with SLVERR on its only failing fill, with a read of the line from another port whose AR handshake is swept over 37 cycles around the failed fill's last beat, one trial each. A read that saw the failed fill gets SLVERR on every beat, sends no fill and logs DN_FILL_ERR with the line, and a later read fetches the line itself and gets OKAY with its data, with nothing logged. The reads that failed must all come before those that fetched, the sweep must give both, and a trial without a read logs nothing and raises no interrupt
+   * - ``top_pf_collide_read``, ``top_pf_collide_write_partial``, ``top_pf_collide_write_full``, ``top_pf_collide_exclusive``
+     - default
+     - 1281 to 1284
+     - A stream's trigger sends lines 4 to 7 of a fresh page, and a read, a partial or full write, or an exclusive pair of line 4 follows the trigger by 0 to 64 cycles, one trial every 4 cycles. The line is fetched at most once, a full-line write that came first sends no fill, the exclusive pair answers EXOKAY twice, a request that came after the prefetch's fill adds exactly one useful prefetch, and a clean after a write writes back the memory's line with the write's bytes, so a write merged into a prefetch entry installed the line dirty. The counter checks above apply to every trial
+   * - ``top_pf_collide_preload``
+     - default
+     - 1285
+     - As above with a preload of line 4. LOCK_FAIL_CNT stays 0, the line is fetched once, a read after the preload hits, and it adds at most one useful prefetch. The test does not require that read to be useful when the prefetch installed the line, because the pins do not show whether the preload found the prefetch's entry
+   * - ``top_pf_collide_maint_range``, ``top_pf_collide_maint_partition``
+     - default
+     - 1286, 1287
+     - As above with an invalidation of line 4 by range or of the partition. When the prefetch's fill was sent before the command, DONE must not be read before its last beat and the line must be absent after DONE (probed by a read of a partition with an empty mask)
+   * - ``top_pf_collide_mask_commit``
+     - default
+     - 1288
+     - As above with a commit that empties the partition's mask, 0 to 96 cycles after the trigger. A prefetch whose fill ends after the commit installs nothing
+   * - ``top_pf_collide_no_way``
+     - default
+     - 1289
+     - A partition at level 4 with an empty mask, and with a single-way mask whose way is locked in every set of the stream's page, sends no prefetch and issues none
+   * - ``top_pf_collide_scrub``
+     - default
+     - 1290
+     - Prefetched lines under a whole patrol at SCRUB_INTERVAL 1, with a single-bit error in the set of one of them. The patrol must correct, and a read of every prefetched line afterwards must hit and count as useful, so the passes left the flags alone
+   * - ``top_pf_reset``
+     - default
+     - 1251
+     - Three resets in the middle of streams at level 4 on three ports and random traffic on two, with fills open downstream and prefetches queued, and two accesses presented through the sweep, which the first ready cycle takes. After each reset every prefetch register is at its reset value, a stream over the same pages with PF_CFG at reset fetches exactly its own lines, so nothing queued before the reset is sent, and a stream at level 4 prefetches again
+   * - ``top_pf_random``, ``top_pf_random_b2s4``, ``top_pf_random_m4``
+     - default, b2s4, m4
+     - 1261 to 1263
+     - Random PF_CTRL and PF_CFG of every partition, two ports streaming reads and writes at random strides through partitions 0 to 3 and three sending random bursts with exclusive pairs over a pool of conflicting lines in partitions 4 and 5, with busy memory, injected fill errors and backpressure, under the scoreboard and the bound checkers, then the counter checks above
+   * - ``top_pf_perf_hit_latency``, ``top_pf_perf_hit_bw``, ``top_pf_perf_miss_bw``
+     - default
+     - 1271 to 1273
+     - ``top_perf_hit_latency``, ``top_perf_hit_bw`` and ``top_dr9_miss_bandwidth`` with their requirements, every partition prefetching at level 4, in model order with prefetching where they use it
+   * - ``top_pf_perf_isolation``
+     - default
+     - 1274
+     - ``top_isolation`` with the four streaming partitions prefetching at level 4
+   * - ``top_pf_perf_progress``
+     - default
+     - 1275
+     - ``top_progress_starvation`` with every partition prefetching at level 4 and without its final comparison of the downstream traffic with the model, a long form
+
+The reallocation stall target (``top_perf_realloc_stall``) has no form with prefetching, because its runs reset the block, which restores PF_CFG.
+
 Bank
 ~~~~
 
@@ -1721,6 +1820,12 @@ The release stress long forms were written as long forms and were never part of 
    * - ``top_release_mix_long_b2s4``, ``top_release_mix_kept_long_b2s4``
      - ``top_release_mix_b2s4`` and its two kept forms at the same mix of features, and the long forms of the default build in the coverage run
      - The short forms end before the first epoch end, so at the proof build the engine's reallocation under this traffic runs only in ``make test-long``. The engine's epochs at the proof build are checked against the model by ``top_alloc_epochs_b2s4``, also a long form, and its search at 4 ways by ``alloc_engine_w4``.
+   * - ``top_pf_throttle_fall``
+     - ``top_pf_throttle_rise``
+     - The rise test brings a partition down from level 4 to MIN 1 in the same four epochs, by the same rules of the model. The long form adds a fall held at MIN 2, a level that stays at 0 under random traffic, and a rise held at MAX 2.
+   * - ``top_pf_perf_progress``
+     - ``top_progress_starvation`` and its m4 form, and the random prefetch tests with the progress checker bound
+     - The orders and bounds are those of the release, and the prefetch tests of ``make test`` run under the bound checkers. The long form adds the starvation traffic with every partition prefetching.
 
 Cover points
 ------------
