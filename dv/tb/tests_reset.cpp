@@ -589,7 +589,7 @@ void ResetRun::check_registers() {
       {SBK_BUILD0_OFFSET, uint32_t(b.num_ways) | uint32_t(b.num_banks) << 8 | uint32_t(b.mshrs_per_bank) << 16 |
                               uint32_t(np) << 24},
       {SBK_BUILD1_OFFSET, uint32_t(b.umon_sampled_sets) | (SBK_BUILD1_RESET & 0xFFFFFF00u)},
-      {SBK_BUILD2_OFFSET, uint32_t(b.sets_per_bank) | uint32_t(b.pf_streams) << SBK_BUILD2_PF_STREAMS_LSB},
+      {SBK_BUILD2_OFFSET, uint32_t(b.sets_per_bank) | uint32_t(b.pf_streams) << SBK_BUILD2_PF_STREAMS_SHIFT},
       {SBK_STATUS_OFFSET, SBK_STATUS_INIT_DONE_MASK},
       {SBK_CTRL_OFFSET, SBK_CTRL_RESET},
       {SBK_COMMIT_OFFSET, 0},
