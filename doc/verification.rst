@@ -1189,6 +1189,7 @@ The prefetch tests check the interface specification, section Prefetching, at th
 A prefetch fill is told from a demand fill by time: a fill of a line sent before any port request of that line had its address handshake can only be a prefetch.
 A stream reads each of its lines once from an empty cache, so such a fill also shows that the line was not resident otherwise.
 Prefetch entries held at once are counted from the downstream read IDs, each from its AR to its last R beat or to the first port request of its line, which is never longer than the block holds the entry.
+A meeting test sweeps the other request over the cycles around the prefetch of its line and fails when the sweep gives only one order, the prefetch's fill first or the other request first.
 Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN allows, and the traffic stops 3,000 cycles before each end, so that the counts read after the traffic has drained are those of the epoch.
 
 .. list-table::
@@ -1202,7 +1203,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
    * - ``top_pf_regs``
      - default
      - 1201
-     - Reset values of PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL and BUILD2.PF_STREAMS, the fields that read back, levels moved at once by PF_CFG writes (values above 4, MIN_LEVEL above MAX_LEVEL, a range that excludes the level), PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL entries at and above ``NUM_PARTITIONS`` reading 0, the read-only counters, and CNT_CLEAR of both counters. A stride stream of 192 lines sends no prefetch with PF_CFG at reset, at MSHR_MAX 0, at RESERVE ``MSHRS_PER_BANK`` and at ENABLE 0, and does at level 4 and at level 1 with RESERVE ``MSHRS_PER_BANK`` - 1, with the counter checks above
+     - Reset values of PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL and BUILD2.PF_STREAMS, the fields that read back, levels moved at once by PF_CFG writes (values above 4, MIN_LEVEL above MAX_LEVEL, a range that excludes the level), PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL entries at and above ``NUM_PARTITIONS`` reading 0, the read-only counters, and CNT_CLEAR of both counters. A stride stream of 192 lines sends no prefetch with PF_CFG at reset, at MSHR_MAX 0, at RESERVE ``MSHRS_PER_BANK`` and at ENABLE 0, and does at level 4 and at level 1 with RESERVE ``MSHRS_PER_BANK`` - 1, with the counter checks above. Each line of the stream is fetched exactly once, except with prefetching in a build of fewer than 1,024 lines, where a prefetched line at the oldest rank of its set may be evicted by a later prefetch before it is read. PF_LEVEL is read back to back after two PF_CFG writes that move the level, and every read must give the new level
    * - ``top_pf_regs_b2s4``
      - b2s4
      - 1202
@@ -1222,7 +1223,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
    * - ``top_pf_limits_m4``
      - m4
      - 1231
-     - Streams at a stride of ``NUM_BANKS`` lines, so that every line of a trigger falls in one bank, with 150 to 250-cycle memory, in three phases: RESERVE 1 with two partitions at MSHR_MAX 2, and RESERVE 1 and RESERVE 2 with one partition at MSHR_MAX 31. The prefetch entries held at once per bank and partition never exceed MSHR_MAX, those per bank never exceed ``MSHRS_PER_BANK`` - RESERVE, and each phase must reach its limit, so that the limit is tested
+     - Streams at a stride of ``NUM_BANKS`` lines, so that every line of a trigger falls in one bank, with 150 to 250-cycle memory, in three phases: RESERVE 1 with two partitions at MSHR_MAX 2, and RESERVE 1 and RESERVE 2 with one partition at MSHR_MAX 31. The prefetch entries held at once per bank and partition never exceed MSHR_MAX, those per bank never exceed ``MSHRS_PER_BANK`` - RESERVE, and each phase must reach the limit it tests (MSHR_MAX in the first, RESERVE in the others), so that the limit is tested. The first four lines of every page are read beforehand by a partition at level 0, so that the training reads hit and hold no entry when the first trigger sends its four lines
    * - ``top_pf_fill_error``
      - default
      - 1241

@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdlib>
+#include <map>
+#include <string>
 #include <set>
 #include <unordered_map>
 
@@ -77,6 +79,26 @@ static void test_pf_regs(Harness& h) {
       if (h.pf->level(p) != s.level) h.env.fail("model: level %d after PF_CFG 0x%x, expected %d", h.pf->level(p), s.value, s.level);
     for (int i = 0; i < 2; i++) h.expect_reg(SBK_PF_LEVEL_OFFSET(i), h.pf->level_reg(i), "PF_LEVEL after a PF_CFG write");
   }
+  // PF_LEVEL read back to back after a PF_CFG write that moves the level, whose setup phase is in
+  // the cycle after the write took effect
+  for (const CfgStep& s : {CfgStep{pf_cfg_value(4, 4, 4), 4}, CfgStep{pf_cfg_value(0, 1, 4), 1}}) {
+    const int p = int(env_rand(h.env, uint64_t(parts)));
+    bool written = false;
+    h.apb->push(ApbOp{true, SBK_PF_CFG_OFFSET(p), s.value, 0xF, [&](uint32_t, bool, uint64_t) { written = true; }});
+    h.pf->write_cfg(p, s.value);
+    std::vector<std::pair<uint64_t, int>> reads;
+    for (int n = 0; n < 8; n++)
+      h.apb->push(ApbOp{false, SBK_PF_LEVEL_OFFSET(p / 8), 0, 0xF,
+                        [&reads, p](uint32_t v, bool, uint64_t at) { reads.push_back({at, pf_level_of(v, p)}); }});
+    h.run_until([&] { return written && reads.size() == 8; }, 1000, "PF_LEVEL reads after a PF_CFG write");
+    int late = -1;
+    for (size_t n = 0; n < reads.size(); n++)
+      if (reads[n].second != s.level) late = int(n);
+    if (late >= 0)
+      h.env.fail("PF_CFG 0x%x of partition %d: %d back-to-back reads of PF_LEVEL after the write still give the old "
+                 "level, the first one with its access phase at cycle %" PRIu64,
+                 s.value, p, late + 1, reads.empty() ? 0 : reads[0].first);
+  }
   h.reg_write(SBK_PF_LEVEL_OFFSET(0), 0);
   h.reg_write(SBK_PF_ISSUED_OFFSET(0), 5);
   h.reg_write(SBK_PF_USEFUL_OFFSET(0), 5);
@@ -106,6 +128,7 @@ static void test_pf_regs(Harness& h) {
       {"level 4", SBK_PF_CTRL_RESET, pf_cfg_value(4, 4, 4), true},
       {"level 1, RESERVE MSHRS_PER_BANK - 1", pf_ctrl_value(true, mshrs - 1, 8, 4), pf_cfg_value(1, 1, 1), true},
   };
+  const int lines_held = h.build.num_banks * h.build.sets_per_bank * h.build.num_ways;
   uint64_t region = 0x30;
   for (const Case& c : cases) {
     pf_control(h, c.ctrl);
@@ -121,7 +144,10 @@ static void test_pf_regs(Harness& h) {
     pf_check_counts(h, start, off, c.name, false, &now);
     printf("%s: partition %d, %d fills of the stream's 192 lines, %d of other lines, PF_ISSUED %u, PF_USEFUL %u\n",
            c.name, part, fills, outside, now.issued[size_t(part)], now.useful[size_t(part)]);
-    if (fills != 192) h.env.fail("%s: %d fills for 192 lines read once each", c.name, fills);
+    // a prefetched line takes the oldest rank of its set, so in a cache of a few sets a prefetch can
+    // evict one sent ahead of it before its read, which then fetches the line again
+    if ((!c.prefetch || lines_held >= 1024) && fills != 192)
+      h.env.fail("%s: %d fills for 192 lines read once each", c.name, fills);
     if (!c.prefetch && outside) h.env.fail("%s: %d fills of lines that no port read", c.name, outside);
     if (c.prefetch && now.useful[size_t(part)] == 0)
       h.env.fail("%s: no useful prefetch in a stride stream", c.name);
@@ -175,12 +201,18 @@ static void stream_coverage(Harness& h, int stride) {
     }
   }
   int covered = 0, measured = 0, twice = 0;
+  std::map<int, int> missed_at;
   for (size_t k = size_t(warm); k < reads.size(); k++) {
     const uint64_t line = line_of(reads[k]->burst.addr);
     measured++;
     const auto f = fills.find(line);
-    covered += f != fills.end() && f->second < reads[k]->t_addr;
+    const bool hit = f != fills.end() && f->second < reads[k]->t_addr;
+    covered += hit;
+    if (!hit) missed_at[int(line & 63)]++;
   }
+  std::string missed;
+  for (const auto& [index, n] : missed_at) missed += " " + std::to_string(index) + "x" + std::to_string(n);
+  printf("stream: uncovered reads by line index in the page (index x count):%s\n", missed.c_str());
   for (const auto& f : fetched)
     if (f.second > 1 && twice++ < 4)
       h.env.fail("stream: line 0x%llx read %d times from memory", (unsigned long long)f.first, f.second);
@@ -298,12 +330,6 @@ struct RandomSource {
   }
 };
 
-static std::pair<int, int> two_partitions(Harness& h) {
-  const int a = int(env_rand(h.env, uint64_t(h.build.num_partitions)));
-  const int b = (a + 1 + int(env_rand(h.env, uint64_t(h.build.num_partitions - 1)))) % h.build.num_partitions;
-  return {a, b};
-}
-
 static std::array<int, 3> three_partitions(Harness& h) {
   std::vector<int> all;
   for (int p = 0; p < h.build.num_partitions; p++) all.push_back(p);
@@ -319,10 +345,13 @@ static void test_pf_throttle_rise(Harness& h) {
   const auto [rise, fall, unused] = three_partitions(h);
   (void)unused;
   pf_config(h, rise, 0, 4, 4);
+  // the timing of the move is checked by top_pf_regs
   pf_config(h, fall, 4, 4, 4);
-  if (pf_read_level(h, fall) != 4) h.env.fail("throttle: PF_CFG MIN 4 MAX 4 does not move the level to 4 at once");
+  h.run(8);
+  if (pf_read_level(h, fall) != 4) h.env.fail("throttle: PF_CFG MIN 4 MAX 4 did not move the level to 4");
   pf_config(h, fall, 1, 4, 4);
-  if (pf_read_level(h, fall) != 4) h.env.fail("throttle: PF_CFG MIN 1 MAX 4 moves a level of 4");
+  h.run(8);
+  if (pf_read_level(h, fall) != 4) h.env.fail("throttle: PF_CFG MIN 1 MAX 4 moved a level of 4");
   ThrottleRun run(h);
   StreamSource stream{h, 0, rise, fresh_page(h, 0x50) * 64};
   RandomSource random{h, {1, 2}, fall, {}};
@@ -422,7 +451,7 @@ static void test_pf_limits(Harness& h) {
     int reserve, mshr_max, partitions;
   };
   const Phase phases[] = {{1, 2, 2}, {1, 31, 1}, {2, 31, 1}};
-  const auto [part_a, part_b] = two_partitions(h);
+  const auto [part_a, part_b, idle] = three_partitions(h);
   const int parts[2] = {part_a, part_b};
   uint64_t region = 0x70;
   for (const Phase& ph : phases) {
@@ -431,19 +460,32 @@ static void test_pf_limits(Harness& h) {
     h.quiesce();
     const size_t log_mark = h.mem->log.size(), done_mark = h.mem->fills_done.size();
     const PrefetchCounts start = pf_clear(h);
-    std::vector<TxnPtr> all;
+    // The first four lines of every page are read beforehand by a partition at level 0, so the
+    // stream's training reads hit and hold no entry when its first trigger sends four lines.
+    std::vector<TxnPtr> all, warm;
     std::vector<uint64_t> pages[2];
     for (int k = 0; k < ph.partitions; k++) {
       h.ports[size_t(k)]->knobs.max_reads = 1;
       uint64_t page = fresh_page(h, region++);
       for (int n = 0; n < 4; n++) pages[k].push_back(page + uint64_t(n));
-      for (uint64_t pg : pages[k])
+      for (uint64_t pg : pages[k]) {
+        for (int i = 0; i < 4 * banks; i += banks) warm.push_back(h.make_read(4, int(warm.size() % 16), idle, line_burst(pg * 64 + uint64_t(i))));
         for (int i = 0; i < 64; i += banks) all.push_back(h.make_read(k, int(all.size() % 16), parts[k], line_burst(pg * 64 + uint64_t(i))));
+      }
     }
+    if (!run_concurrent(h, warm, 400000)) return;
+    h.quiesce();
+    // the second stream starts once the first one's trigger has filled its bank queue
+    for (const TxnPtr& t : all)
+      if (t->port == 1) {
+        t->not_before = h.env.cycle + 80;
+        break;
+      }
     if (!run_concurrent(h, all, 4000000)) return;
     h.quiesce();
     std::unordered_map<uint64_t, uint64_t> demand_at;
     note_demands(all, demand_at);
+    note_demands(warm, demand_at);
     const std::vector<PrefetchFill> fills = prefetch_fills(h, log_mark, done_mark, demand_at);
     auto owner = [&](const PrefetchFill& f) {
       for (int k = 0; k < ph.partitions; k++)
@@ -476,8 +518,9 @@ static void test_pf_limits(Harness& h) {
     printf("%s: %zu prefetch fills, at most %d open in one bank and %d of one partition in one bank (limits %d and "
            "%d)\n",
            what, fills.size(), most_bank, most_part, bank_limit, part_limit);
-    // a limit that the traffic never reached was not tested
-    if (most_part < part_limit || most_bank < std::min(bank_limit, ph.partitions * ph.mshr_max))
+    // A limit that the traffic never reached was not tested. With two partitions the first phase
+    // tests MSHR_MAX, and its bank total is only reported, since the later phases test RESERVE.
+    if (most_part < part_limit || (ph.partitions == 1 && most_bank < bank_limit))
       h.env.fail("%s: the prefetch fills never reached the limit, so it was not tested", what);
   }
 }
@@ -772,6 +815,7 @@ struct Trial {
   uint64_t x_fill = 0;    // AR handshake of the first fill of x, 0 for none
   uint64_t x_done = 0;    // last R beat of that fill
   int x_fills = 0;
+  uint64_t other_at = 0;  // the other request's address handshake, or the start of its command
   size_t log_mark = 0;
   PrefetchCounts start;
   PrefetchCounts end;
@@ -824,6 +868,7 @@ static void run_meeting(Harness& h, Meeting& m, int first_offset, int last_offse
     for (size_t k = done_mark; k < h.mem->fills_done.size(); k++)
       if (h.mem->fills_done[k].line == t.x && !t.x_done) t.x_done = h.mem->fills_done[k].cycle;
     t.x_fills = fills_of(h, t.log_mark, t.x);
+    if (!t.other_at && !t.txns.empty()) t.other_at = t.txns[0]->t_addr;
     m.check(h, t);
     if (m.counts) {
       char what[96];
@@ -831,17 +876,19 @@ static void run_meeting(Harness& h, Meeting& m, int first_offset, int last_offse
       pf_check_counts(h, t.start, partition_bits(h) & ~(1u << m.part), what, false, &t.end);
     }
     trials++;
-    (t.x_fill && !t.txns.empty() && t.x_fill < t.txns[0]->t_addr ? after : before)++;
+    (t.x_fill && t.x_fill < t.other_at ? after : before)++;
   }
   printf("%s: %d trials, %d with the prefetch's fill of x first, %d with the other request first\n", m.name, trials,
          after, before);
+  // a sweep that never met an open prefetch, or never came first, did not test the meeting
+  if (!after || !before) h.env.fail("%s: the sweep did not give both orders", m.name);
   set_masks(h, {{m.probe_part, (1u << h.build.num_ways) - 1u}});
 }
 
 static bool txns_done(Harness&, Trial& t) { return all_done(t.txns); }
 
 // the prefetch of x came first: its fill was sent before the other request's handshake
-static bool prefetch_first(const Trial& t) { return t.x_fill && !t.txns.empty() && t.x_fill < t.txns[0]->t_addr; }
+static bool prefetch_first(const Trial& t) { return t.x_fill && t.x_fill < t.other_at; }
 
 static void expect_useful(Harness& h, const Meeting& m, const Trial& t, bool hit_later) {
   const uint32_t useful = h.reg_read(SBK_PF_USEFUL_OFFSET(m.part));
@@ -942,6 +989,7 @@ static void collide_preload(Harness& h) {
   bool busy = false;
   m.start = [&m, &busy](Harness& h, Trial& t, uint64_t at) {
     while (h.env.cycle < at) h.tick();
+    t.other_at = h.env.cycle;
     h.start_lock(kPreload, m.part, t.x << 6, (t.x << 6) + 63);
     busy = true;
   };
@@ -979,7 +1027,7 @@ static void collide_maintenance(Harness& h, bool by_partition) {
   uint64_t issued_at = 0, done_at = 0;
   m.start = [&](Harness& h, Trial& t, uint64_t at) {
     while (h.env.cycle < at) h.tick();
-    issued_at = h.env.cycle;
+    issued_at = t.other_at = h.env.cycle;
     if (by_partition)
       h.start_maint(kInvalidate, kPartition, Harness::maint_target(m.part, 0, 0, 0));
     else
@@ -1014,8 +1062,9 @@ SBK_TEST("top_pf_collide_maint_partition", [](Harness& h) { collide_maintenance(
 static void collide_mask_commit(Harness& h) {
   Meeting m{"mask commit", nullptr, nullptr, nullptr};
   uint64_t committed = 0;
-  m.start = [&](Harness& h, Trial&, uint64_t at) {
+  m.start = [&](Harness& h, Trial& t, uint64_t at) {
     while (h.env.cycle < at) h.tick();
+    t.other_at = h.env.cycle;
     h.write_mask(m.part, 0);
     h.commit_masks();
     committed = h.env.cycle;
