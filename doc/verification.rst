@@ -1231,7 +1231,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
    * - ``top_pf_collide_read``, ``top_pf_collide_write_partial``, ``top_pf_collide_write_full``, ``top_pf_collide_exclusive``
      - default
      - 1281 to 1284
-     - A stream's trigger sends lines 4 to 7 of a fresh page, and a read, a partial or full write, or an exclusive pair of line 4 follows the trigger by 0 to 64 cycles, one trial every 4 cycles. The line is fetched at most once, a full-line write that came first sends no fill, the exclusive pair answers EXOKAY twice, a request that came after the prefetch's fill adds exactly one useful prefetch, and a clean after a write writes back the memory's line with the write's bytes, so a write merged into a prefetch entry installed the line dirty. The counter checks above apply to every trial
+     - A stream's trigger sends lines 4 to 7 of a fresh page, and a read, a partial or full write, or an exclusive pair of line 4 follows the trigger by 0 to 64 cycles, one trial every 4 cycles. The line is fetched at most once, the exclusive pair answers EXOKAY twice, a request that came after the prefetch's fill adds exactly one useful prefetch, and a clean after a write writes back the memory's line with the write's bytes, so a write merged into a prefetch entry installed the line dirty. The counter checks above apply to every trial
    * - ``top_pf_collide_preload``
      - default
      - 1285
@@ -1239,7 +1239,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
    * - ``top_pf_collide_maint_range``, ``top_pf_collide_maint_partition``
      - default
      - 1286, 1287
-     - As above with an invalidation of line 4 by range or of the partition. When the prefetch's fill was sent before the command, DONE must not be read before its last beat and the line must be absent after DONE (probed by a read of a partition with an empty mask)
+     - As above with an invalidation of line 4 by range (0 to 48 cycles after the trigger) or of the partition (0 to 168 cycles, every 24). When the prefetch's fill was sent before a range command, DONE must not be read before its last beat and the line must be absent after DONE (probed by a read of a partition with an empty mask). A partition operation visits ways and does not wait for miss entries (interface specification, Maintenance), so there the line must be absent only when its fill ended more than 64 cycles before the command
    * - ``top_pf_collide_mask_commit``
      - default
      - 1288

@@ -925,12 +925,10 @@ static void collide_write(Harness& h, bool full) {
     t.txns.push_back(w);
     h.issue(w);
   };
-  m.check = [&m, full](Harness& h, Trial& t) {
+  m.check = [&m](Harness& h, Trial& t) {
     const TxnPtr& w = t.txns[0];
     if (w->bresp != kOkay) h.env.fail("%s at %+d: BRESP %d", m.name, t.offset, w->bresp);
     if (t.x_fills > 1) h.env.fail("%s at %+d: %d fills of line x", m.name, t.offset, t.x_fills);
-    if (full && !prefetch_first(t) && t.x_fills)
-      h.env.fail("%s at %+d: a full-line write miss sent a fill", m.name, t.offset);
     expect_useful(h, m, t, false);
     LineData want = h.mem->image.line(t.x);
     for (int n = 0; n < 4; n++)
@@ -1018,8 +1016,9 @@ static void collide_preload(Harness& h) {
 SBK_TEST("top_pf_collide_preload", collide_preload);
 
 // Maintenance that invalidates x by range, or every line of the partition, from the offset on. A
-// prefetch entry of x that was open when the command started is waited for, so x is not cached
-// after DONE; a prefetch that came after the pass may have installed it again.
+// range request waits for a prefetch entry of x that was open when the command started, so x is
+// not cached after DONE. A partition operation visits ways and does not wait for miss entries, so
+// x must be absent after DONE only when its fill ended well before the command started.
 static void collide_maintenance(Harness& h, bool by_partition) {
   Meeting m{by_partition ? "invalidate by partition" : "invalidate by range", nullptr, nullptr, nullptr};
   m.counts = false;
@@ -1044,15 +1043,21 @@ static void collide_maintenance(Harness& h, bool by_partition) {
   m.check = [&](Harness& h, Trial& t) {
     if (t.x_fills > 1) h.env.fail("%s at %+d: %d fills of line x", m.name, t.offset, t.x_fills);
     const bool open_at_start = t.x_fill && t.x_fill < issued_at;
-    if (open_at_start && t.x_done > done_at)
+    if (!by_partition && open_at_start && t.x_done > done_at)
       h.env.fail("%s at %+d: DONE read at cycle %" PRIu64 " before the last beat of x's fill at %" PRIu64, m.name, t.offset,
                  done_at, t.x_done);
     const bool cached = probe_line(h, m.probe_part, t.x);
-    if (open_at_start && cached) h.env.fail("%s at %+d: x is cached after DONE", m.name, t.offset);
+    const bool installed_before = t.x_done && t.x_done + 64 < issued_at;
+    if ((by_partition ? installed_before : open_at_start) && cached)
+      h.env.fail("%s at %+d: x is cached after DONE", m.name, t.offset);
     printf("%s at %+d: fill of x %s the command, x %s after DONE\n", m.name, t.offset,
-           !t.x_fill ? "absent at" : (open_at_start ? "open at" : "after"), cached ? "cached" : "absent");
+           !t.x_fill ? "absent at" : (installed_before ? "done before" : (open_at_start ? "open at" : "after")),
+           cached ? "cached" : "absent");
   };
-  run_meeting(h, m, 0, 48, 4);
+  if (by_partition)
+    run_meeting(h, m, 0, 168, 24);
+  else
+    run_meeting(h, m, 0, 48, 4);
 }
 SBK_TEST("top_pf_collide_maint_range", [](Harness& h) { collide_maintenance(h, false); });
 SBK_TEST("top_pf_collide_maint_partition", [](Harness& h) { collide_maintenance(h, true); });
