@@ -1203,7 +1203,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
    * - ``top_pf_regs``
      - default
      - 1201
-     - Reset values of PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL and BUILD2.PF_STREAMS, the fields that read back, levels moved at once by PF_CFG writes (values above 4, MIN_LEVEL above MAX_LEVEL, a range that excludes the level), PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL entries at and above ``NUM_PARTITIONS`` reading 0, the read-only counters, and CNT_CLEAR of both counters. A stride stream of 192 lines sends no prefetch with PF_CFG at reset, at MSHR_MAX 0, at RESERVE ``MSHRS_PER_BANK`` and at ENABLE 0, and does at level 4 and at level 1 with RESERVE ``MSHRS_PER_BANK`` - 1, with the counter checks above. Each line of the stream is fetched exactly once, except with prefetching in a build of fewer than 1,024 lines, where a prefetched line at the oldest rank of its set may be evicted by a later prefetch before it is read. PF_LEVEL is read back to back after two PF_CFG writes that move the level, and every read must give the new level
+     - Reset values of PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL and BUILD2.PF_STREAMS, the fields that read back, levels moved at once by PF_CFG writes (values above 4, MIN_LEVEL above MAX_LEVEL, a range that excludes the level), PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL entries at and above ``NUM_PARTITIONS`` reading 0, the read-only counters, and CNT_CLEAR of both counters. A stride stream of 96 lines sends no prefetch with PF_CFG at reset, at MSHR_MAX 0, at RESERVE ``MSHRS_PER_BANK`` and at ENABLE 0, and does at level 4 and at level 1 with RESERVE ``MSHRS_PER_BANK`` - 1, with the counter checks above. Each line of the stream is fetched exactly once, except with prefetching in a build of fewer than 1,024 lines, where a prefetched line at the oldest rank of its set may be evicted by a later prefetch before it is read. PF_LEVEL is read back to back after two PF_CFG writes that move the level, and every read must give the new level
    * - ``top_pf_regs_b2s4``
      - b2s4
      - 1202

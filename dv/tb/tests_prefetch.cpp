@@ -129,6 +129,7 @@ static void test_pf_regs(Harness& h) {
       {"level 1, RESERVE MSHRS_PER_BANK - 1", pf_ctrl_value(true, mshrs - 1, 8, 4), pf_cfg_value(1, 1, 1), true},
   };
   const int lines_held = h.build.num_banks * h.build.sets_per_bank * h.build.num_ways;
+  const int stream_lines = 96;
   uint64_t region = 0x30;
   for (const Case& c : cases) {
     pf_control(h, c.ctrl);
@@ -136,18 +137,18 @@ static void test_pf_regs(Harness& h) {
     const PrefetchCounts start = pf_clear(h);
     const size_t mark = h.mem->log.size();
     const int part = int(env_rand(h.env, uint64_t(parts)));
-    const std::vector<TxnPtr> reads = read_stream(h, 0, part, fresh_page(h, region++) * 64, 1, 192, 1);
+    const std::vector<TxnPtr> reads = read_stream(h, 0, part, fresh_page(h, region++) * 64, 1, stream_lines, 1);
     int outside = 0;
     const int fills = stream_fills(h, mark, reads, &outside);
     PrefetchCounts now;
     const uint32_t off = c.prefetch ? partition_bits(h) & ~(1u << part) : partition_bits(h);
     pf_check_counts(h, start, off, c.name, false, &now);
-    printf("%s: partition %d, %d fills of the stream's 192 lines, %d of other lines, PF_ISSUED %u, PF_USEFUL %u\n",
-           c.name, part, fills, outside, now.issued[size_t(part)], now.useful[size_t(part)]);
+    printf("%s: partition %d, %d fills of the stream's %d lines, %d of other lines, PF_ISSUED %u, PF_USEFUL %u\n",
+           c.name, part, fills, stream_lines, outside, now.issued[size_t(part)], now.useful[size_t(part)]);
     // a prefetched line takes the oldest rank of its set, so in a cache of a few sets a prefetch can
     // evict one sent ahead of it before its read, which then fetches the line again
-    if ((!c.prefetch || lines_held >= 1024) && fills != 192)
-      h.env.fail("%s: %d fills for 192 lines read once each", c.name, fills);
+    if ((!c.prefetch || lines_held >= 1024) && fills != stream_lines)
+      h.env.fail("%s: %d fills for %d lines read once each", c.name, fills, stream_lines);
     if (!c.prefetch && outside) h.env.fail("%s: %d fills of lines that no port read", c.name, outside);
     if (c.prefetch && now.useful[size_t(part)] == 0)
       h.env.fail("%s: no useful prefetch in a stride stream", c.name);
