@@ -146,10 +146,12 @@ module tb_pf
         end
       end
     end
+    // PF_LEVEL shows the level held in the range as it stands now
     for (int q = 0; q < MAX_PARTS; q++) begin
-      if (ctl.level[q] !== PF_LEVEL_W'(model.level[q])) begin
-        fail($sformatf("level of partition %0d is %0d, expected %0d", q, ctl.level[q],
-                       model.level[q]));
+      int unsigned shown;
+      shown = clamp_level(model.level[q], ctl.min_level[q], ctl.max_level[q]);
+      if (ctl.level[q] !== PF_LEVEL_W'(shown)) begin
+        fail($sformatf("level of partition %0d is %0d, expected %0d", q, ctl.level[q], shown));
       end
     end
   endtask
@@ -193,6 +195,8 @@ module tb_pf
     if (cycle > cycle_limit) $fatal(1, "FAIL tb_pf %s: watchdog at cycle %0d", test_name, cycle);
     clear_pulses();
     checking = 1;
+    // PF_LEVEL follows the settings just driven through logic, so let it settle first
+    #1;
     check_outputs();
   endtask
 

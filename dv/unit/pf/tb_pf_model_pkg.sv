@@ -101,7 +101,6 @@ package tb_pf_model_pkg;
     sbk_pf_train_t   train_r    [NUM_PORTS];
     sbk_perf_evt_t   perf_r     [MAX_BANKS];
     bit              epoch_end_r;
-    bit              cnt_clear_r;
 
     entry_t          entries     [NUM_PORTS] [PF_MAX_STREAMS];
     longint unsigned train_count;
@@ -160,7 +159,6 @@ package tb_pf_model_pkg;
       foreach (train_r[p]) train_r[p] = '0;
       foreach (perf_r[b]) perf_r[b] = '0;
       epoch_end_r = 0;
-      cnt_clear_r = 0;
       foreach (entries[p, k]) entries[p][k] = '{default: 0};
       train_count = 0;
       foreach (owed[p]) begin
@@ -400,9 +398,9 @@ package tb_pf_model_pkg;
         end
       end
       if (events > most_events_in_cycle) most_events_in_cycle = events;
-      if (cnt_clear_r && events != 0) cleared_events++;
+      if (in.cnt_clear && events != 0) cleared_events++;
       foreach (issued_sw[q]) begin
-        if (cnt_clear_r) begin
+        if (in.cnt_clear) begin
           issued_sw[q] = 0;
           useful_sw[q] = 0;
         end else begin
@@ -452,7 +450,6 @@ package tb_pf_model_pkg;
       end
       for (int b = 0; b < MAX_BANKS; b++) perf_r[b] = b < banks ? in.perf[b] : '0;
       epoch_end_r = in.epoch_end;
-      cnt_clear_r = in.cnt_clear;
     endfunction
 
     function int unsigned saturate(int unsigned count, int unsigned add);

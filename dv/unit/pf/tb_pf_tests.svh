@@ -756,11 +756,11 @@
     if (value !== 37 * NUM_BANKS) fail($sformatf("PF_ISSUED reads %0d, expected %0d", value, 37 * NUM_BANKS));
     read_value(MAX_PARTS + q, value);
     if (value !== 37 * NUM_BANKS) fail($sformatf("PF_USEFUL reads %0d, expected %0d", value, 37 * NUM_BANKS));
-    // the events of the clear's cycle are dropped, those of the next cycle counted
+    // the events of the cycle before the clear are dropped, those of the clear's cycle counted
     for (int b = 0; b < NUM_BANKS; b++) bank_event(b, q, 1'b1, 1'b0);
-    ctl.cnt_clear = 1'b1;
     tick();
     for (int b = 0; b < NUM_BANKS; b++) bank_event(b, q, 1'b0, 1'b1);
+    ctl.cnt_clear = 1'b1;
     tick();
     idle(2);
     read_value(q, value);
