@@ -127,7 +127,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - Directed cases worked by hand from the specification, and random cases against a behavioural model in the bench.
    * - ``dv/unit/pf_smoke``
      - ``sbk_pf``
-     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52). ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` check the register timing of CNT_CLEAR against PF_ISSUED and of a PF_CFG write against PF_LEVEL, and both fail, as listed in ``dv/known_issues.txt``.
+     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52). ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` check the register timing of CNT_CLEAR against PF_ISSUED and of a PF_CFG write against PF_LEVEL.
    * - ``dv/unit/engine``
      - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the engine queues
      - Bank models with random acceptance, rejects with wake levels, preload misses with fill passes, and cleans with slow write responses. Every accepted request is checked against the set of requests the command must make, each exactly once, with the status, completion and LOCK_FAIL_CNT outputs.
@@ -1733,7 +1733,7 @@ The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 
      - ``pf_saturation``
    * - ``pf_counters``
      - 20
-     - every bank's issued and useful events in one cycle, a CNT_CLEAR with events in its cycle and after it worked by hand, then random events, clears and reads
+     - every bank's issued and useful events in one cycle, a CNT_CLEAR with events in the cycle before it and in its own cycle worked by hand, then random events, clears and reads
    * - ``pf_counters_b1_p8``, ``pf_counters_b2``
      - 21, 22
      - ``pf_counters``
