@@ -263,6 +263,7 @@ module tb_pf
 
     case (test_name)
       "stride": test_stride();
+      "limit": test_limit();
       "repeat": test_repeat();
       "streams": test_streams();
       "ports": test_ports();

@@ -149,6 +149,96 @@
     require(model.takeovers >= 28, "a takeover in each case");
   endtask
 
+  // streams that catch up with their limit inside the page at levels 3 and 4, in both directions
+  task automatic test_limit();
+    int strides[6] = '{-1, -2, -3, 1, 2, 3};
+    int limited[5][2];
+    issue_percent = 100;
+    limited = '{default: 0};
+    for (int unsigned level = 3; level <= 4; level++) begin
+      foreach (strides[k]) begin
+        int              s;
+        int unsigned     q;
+        int unsigned     p;
+        longint unsigned page;
+        int              index;
+        int              last;
+        int              stride;
+        int              conf;
+        int              furthest;
+        int              reach;
+        s = strides[k];
+        q = part_of(level * 6 + k);
+        p = (level + k) % NUM_PORTS;
+        page = new_page();
+        reach = s * int'(distance(level) + degree(level) - 1);
+        set_range(q, level, level);
+        idle(2);
+        popped.delete();
+        index = s > 0 ? 0 : PF_PAGE_LINES - 1;
+
+        for (int n = 0; index >= 0 && index < PF_PAGE_LINES; n++) begin
+          int expected[$];
+          int seen[$];
+          int first_pop;
+
+          // the entry after this access
+          if (n == 0) begin
+            stride = 0;
+            conf = 0;
+            furthest = index;
+          end else if (index - last == stride) begin
+            if (conf < 3) conf++;
+          end else begin
+            stride = index - last;
+            conf = 0;
+            furthest = index;
+          end
+          last = index;
+
+          // lines of the trigger
+          if (conf >= 2) begin
+            int limit;
+            int x;
+            limit = index + reach;
+            x = (s > 0 ? furthest > index : furthest < index) ? furthest : index;
+            for (int g = 0; g < int'(degree(level)); g++) begin
+              x += s;
+              if (x < 0 || x >= PF_PAGE_LINES) break;
+              if (s > 0 ? x > limit : x < limit) begin
+                limited[level][s > 0]++;
+                break;
+              end
+              expected.push_back(x);
+              furthest = x;
+            end
+          end
+
+          first_pop = popped.size();
+          access(p, page * PF_PAGE_LINES + longint'(index), q);
+          tick();
+          idle(11);
+          for (int m = first_pop; m < popped.size(); m++) begin
+            if (popped[m].line >> PF_INDEX_W != page || popped[m].part != q || popped[m].port != p)
+              fail($sformatf("stride %0d level %0d: line %s with part %0d port %0d", s, level,
+                             line_text(popped[m].line), popped[m].part, popped[m].port));
+            seen.push_back(int'(popped[m].line % PF_PAGE_LINES));
+          end
+          if (seen != expected)
+            fail($sformatf("stride %0d level %0d: access at index %0d sent %p, expected %p", s,
+                           level, index, seen, expected));
+          index += s;
+        end
+        drain();
+        set_range(q, 0, 0);
+      end
+    end
+    for (int unsigned level = 3; level <= 4; level++) begin
+      require(limited[level][0] > 0, $sformatf("a descending trigger cut by its limit at level %0d", level));
+      require(limited[level][1] > 0, $sformatf("an ascending trigger cut by its limit at level %0d", level));
+    end
+  endtask
+
   // repeats of a line and stride changes, with lists ended by the next training
   task automatic test_repeat();
     int unsigned triggers_before;
