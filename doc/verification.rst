@@ -1713,6 +1713,9 @@ The 32-bit wrap of PF_ISSUED and PF_USEFUL is not reached, and the counts go to 
    * - ``pf_stride_b1_p8_s4``
      - 2
      - ``pf_stride``
+   * - ``pf_limit``
+     - 31
+     - strides of 1, 2 and 3 in both directions at levels 3 and 4 from one end of a page to the other, each access 12 cycles apart, with the lines sent by every access worked from the rules of the specification, and at each level a trigger in each direction cut by its limit inside the page required
    * - ``pf_repeat``
      - 3
      - repeats of a line at confidence 3 (each a trigger) and at confidence 0, stride changes, alternating strides, and accesses 1 to 4 cycles apart at each level, so that lists are ended by the next training of their entry and replaced by another entry's trigger, and kept through a trigger at level 0
@@ -2986,6 +2989,86 @@ The weight of 0 in ``sbk_bank_arb.sv`` cannot be reached at the top level, becau
 
 The checkers hold 25 cover properties besides the cover points of the test plan, and 23 of them were reached (not ``c_every_bank_removes`` and ``c_pin_removed``).
 
+Planted faults
+--------------
+
+The planted faults are deliberate test bugs, each applied to a copy of ``rtl/`` and never to the design, and are drawn, run and counted as the document Planted faults describes.
+``.ci/run`` runs the rows of the units in its ``MUTANT_UNITS`` list, and a unit joins that list once its own tests pass.
+
+The prefetcher joined the list with rows 54 to 61, drawn over ``rtl/pf``.
+``make mutants UNIT=pf MUTANT_JOBS=2`` at commit ca61d13, with every row on ``pf_random``, killed six rows and left rows 57 and 60.
+Row 60 was then given ``pf_limit``, and the same command at commit 62ab3da killed seven rows and left row 57.
+Each kill is a failed check of the bench or of a bound checker, and no row was a build error or a time-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 14 34 12 12
+
+   * - Row
+     - Line
+     - Operator
+     - Change
+     - Test
+     - Result
+   * - 54
+     - ``sbk_pf_throttle.sv`` 190
+     - ``invert_condition``
+     - the step from level 0 taken below 16 triggers instead of at 16 or more
+     - ``pf_random``
+     - killed
+   * - 55
+     - ``sbk_pf_stream.sv`` 51
+     - ``invert_condition``
+     - the limit of an ascending stride compared as that of a descending one, and the reverse
+     - ``pf_random``
+     - killed
+   * - 56
+     - ``sbk_pf_stream.sv`` 336
+     - ``and_to_or``
+     - a new line or the same stride is enough where both are needed
+     - ``pf_random``
+     - killed
+   * - 57
+     - ``sbk_pf_stream.sv`` 58
+     - ``lt_to_le``
+     - a limit of 0 clipped to the page by the first branch instead of the last
+     - ``pf_random``
+     - survived, equivalent
+   * - 58
+     - ``sbk_pf_stream.sv`` 50
+     - ``eq_to_ne``
+     - a line inside the page taken as outside it, and the reverse
+     - ``pf_random``
+     - killed
+   * - 59
+     - ``sbk_pf_stream.sv`` 311
+     - ``minus_one_to_zero``
+     - the lines left of an owed list not counted down
+     - ``pf_random``
+     - killed
+   * - 60
+     - ``sbk_pf_stream.sv`` 52
+     - ``drop_term``
+     - no limit for a descending stride, only the page
+     - ``pf_limit``
+     - killed
+   * - 61
+     - ``sbk_pf_stream.sv`` 193
+     - ``bitand_to_bitor``
+     - the lowest of the entries that may be taken over no longer picked alone
+     - ``pf_random``
+     - killed
+
+Row 60 passed ``pf_random``. Of the tests then run by hand on a copy with the fault (``pf_random_p8_s4``, ``pf_random_b1_s4``, ``pf_random_b1_p8``, ``pf_random_b2``, ``pf_random_start``, ``pf_repeat``, ``pf_streams`` and ``pf_stride``), only ``pf_stride`` failed.
+In the random tests a stream seldom keeps its owed list for as many triggers as it needs to reach its limit, so a descending stream cut by its limit is not reached there (see `Known weaknesses`_).
+``pf_limit`` drives streams into their limit inside the page at levels 3 and 4, and fails on row 60 in its first descending case.
+
+Row 57 cannot change a result.
+Its line clips a negative limit to 0, and with the fault a limit of 0 takes that branch as well, where it returned its own value of 0 before, so the clipped limit is the same for every input.
+``python3 dv/mutants/prove.py 57 --top sbk_pf_stream --sources common/sbk_pkg.sv pf/sbk_pf_pkg.sv`` at commit ca61d13 proved it equivalent with eqy, all 76 partitions of ``sbk_pf_stream`` with only ports and registers matched.
+That run was stopped after 54 partitions and finished in the same work folder by eqy's option to continue, three partitions at a time, and eqy exited 0.
+It is not waived yet. ``waivers.txt`` may hold one more row, and until row 57 is listed there the planted-fault step of ``.ci/run`` reports it as survived and fails.
+
 CI time
 -------
 
@@ -3543,6 +3626,7 @@ Known weaknesses
 * The bank bench's model of the wait order takes the first of a quota order as surely a member of the MSHR order only after its quota has been surely free for three cycles, and as surely not a member only after MSHRs still waiting for their data have filled the quota for four. In between, which includes every wait on MSHRs that already hold their data, the MSHR checks are bounds (see Bank).
 * The bank leaves ``behind`` low for the first of a quota order whose quota is free while another source is first of the MSHR order. ``bank_rand_quota_small`` met this at cycles 57,677 and 57,678 while the bench still required ``behind`` there (port 3, first of partition 3's quota order, after port 0, first of partition 0's, both quotas surely free in the bench's model). A port queue then does not hold that source, which can return to D and be refused for MSHRs it cannot take. This follows from the architecture manual (section Wait order) and was not observed, because the bench's arbiter ignores ``behind``. The specification does not fix ``behind`` in this case, so the bench now accepts either.
 * ``bank_ecc_data`` does not check that its byte write met the data correction pass.
+* In the prefetcher's random tests a stream seldom keeps its owed list for the triggers it needs to reach its limit, so the limit of a descending stream is not exercised there. Planted fault 60, which drops that limit, passed all six random forms, and ``pf_stride`` and ``pf_limit`` catch it.
 * ``secded_tag`` checks the tag code at 31, 32, 33 and 57 bits, and ``secded_formal`` at 31 and 33 bits. Entry widths of 34 to 39 bits occur only in builds with fewer than 256 sets per bank, and of those only the 38 bits of the proof build run, in the error tests of the b2s4 build.
 * ``top_lock_release_race`` sends the release under the misses but does not check that a release pass met a miss of its set. ``bank_release`` does.
 * ``top_alloc_epochs`` drains the traffic before each epoch end, so its reallocations happen in an idle cache. ``top_perf_realloc_stall`` and ``top_alloc_commit_fill`` reallocate under traffic.
