@@ -37,6 +37,11 @@ module pipe_formal
     input logic [ MAX_TARGETS-1:0] pass_target_valid,
     input logic pass_preload,
     input logic pass_failed,
+    // prefetch entries and the prefetch room formed at C, free
+    input logic [MSHRS_PER_BANK-1:0] mshr_prefetch,
+    input logic [MSHRS_PER_BANK-1:0][PART_W-1:0] mshr_parts,
+    input logic pass_prefetch,
+    input logic d_pf_room,
     input logic book_now,
     input logic book_next,
     input logic hold_m,
@@ -88,6 +93,12 @@ module pipe_formal
   logic d_respec;
   logic d_respec_queued;
   logic d_mask_moved;
+  logic d_holdable;
+  logic [ NUM_WAYS-1:0] d_flags;
+  logic [ NUM_WAYS-1:0] lru_write_flags;
+  logic mshr_alloc_pf;
+  logic c_valid;
+  stage_req_t c_req;
   logic hold_c;
   logic pipe_rsp_space;
   logic err_lost;
@@ -184,10 +195,13 @@ module pipe_formal
       .c_port           (xmon_c_port),
       .c_axi_id         (xmon_c_axi_id),
       .c_line           (xmon_c_line),
+      .c_valid          (c_valid),
+      .c_req            (c_req),
       .d_valid          (d_valid),
       .d_req            (d_req),
       .d_row            (d_row),
       .d_ranks          (d_ranks),
+      .d_flags          (d_flags),
       .d_hit            (d_hit),
       .d_bad            (d_bad),
       .d_corr           (d_corr),
@@ -202,6 +216,7 @@ module pipe_formal
       .d_respec         (d_respec),
       .d_respec_queued  (d_respec_queued),
       .d_mask_moved     (d_mask_moved),
+      .d_holdable       (d_holdable),
       .hold_d           (hold_d),
       .hold_base        (hold_base),
       .kill             (kill),
@@ -211,6 +226,7 @@ module pipe_formal
       .tag_write_row    (tag_write_row),
       .lru_write        (lru_write),
       .lru_write_ranks  (lru_write_ranks),
+      .lru_write_flags  (lru_write_flags),
       .alloc            (mshr_alloc),
       .alloc_idx        (mshr_alloc_idx),
       .hold_c           (hold_c)
@@ -229,6 +245,7 @@ module pipe_formal
       .d_req             (d_req),
       .d_row             (d_row),
       .d_ranks           (d_ranks),
+      .d_flags           (d_flags),
       .d_hit             (d_hit),
       .d_bad             (d_bad),
       .d_corr            (d_corr),
@@ -243,6 +260,8 @@ module pipe_formal
       .d_respec          (d_respec),
       .d_respec_queued   (d_respec_queued),
       .d_mask_moved      (d_mask_moved),
+      .d_holdable        (d_holdable),
+      .d_pf_room         (d_pf_room),
       .cfg_mask          (cfg_mask),
       .mshr_visible      (mshr_visible),
       .mshr_has_read     (mshr_has_read),
@@ -250,12 +269,15 @@ module pipe_formal
       .mshr_free_any     (mshr_free_any),
       .mshr_free_idx     (mshr_free_idx),
       .mshr_part_full    (mshr_part_full),
+      .mshr_prefetch     (mshr_prefetch),
+      .mshr_parts        (mshr_parts),
       .pass_wr_bytes     (pass_wr_bytes),
       .pass_poison       (pass_poison),
       .pass_data         (pass_data),
       .pass_targets      (pass_targets),
       .pass_target_valid (pass_target_valid),
       .pass_preload      (pass_preload),
+      .pass_prefetch     (pass_prefetch),
       .pass_failed       (pass_failed),
       .eb_grant_ready    (eb_grant_ready),
       .eb_grant_idx      (eb_grant_idx),
@@ -293,8 +315,10 @@ module pipe_formal
       .tag_write_row     (tag_write_row),
       .lru_write         (lru_write),
       .lru_write_ranks   (lru_write_ranks),
+      .lru_write_flags   (lru_write_flags),
       .mshr_alloc        (mshr_alloc),
       .mshr_alloc_preload(mshr_alloc_preload),
+      .mshr_alloc_pf     (mshr_alloc_pf),
       .mshr_alloc_idx    (mshr_alloc_idx),
       .mshr_alloc_source (mshr_alloc_source),
       .mshr_alloc_eb_idx (mshr_alloc_eb_idx),
