@@ -251,7 +251,7 @@ Top level
    * - ``top_pf_clear_timing``
      - default
      - 1303
-     - PF_ISSUED, PF_USEFUL and HIT of a prefetching partition, each read in the cycle after a CNT_CLEAR access phase, must read 0 (known failure, see `Known failures`_)
+     - PF_ISSUED, PF_USEFUL and HIT of a prefetching partition, each read in the cycle after a CNT_CLEAR access phase, must read 0
    * - ``top_directed``
      - default
      - 2
