@@ -76,8 +76,10 @@ static void test_pf_regs(Harness& h) {
     }
     for (int p = 0; p < 16; p++) h.expect_reg(SBK_PF_CFG_OFFSET(p), h.pf->cfg(p), "PF_CFG read back");
     for (int p = 0; p < parts; p++)
-      if (h.pf->level(p) != s.level) h.env.fail("model: level %d after PF_CFG 0x%x, expected %d", h.pf->level(p), s.value, s.level);
-    for (int i = 0; i < 2; i++) h.expect_reg(SBK_PF_LEVEL_OFFSET(i), h.pf->level_reg(i), "PF_LEVEL after a PF_CFG write");
+      if (h.pf->level(p) != s.level)
+        h.env.fail("model: level %d after PF_CFG 0x%x, expected %d", h.pf->level(p), s.value, s.level);
+    for (int i = 0; i < 2; i++)
+      h.expect_reg(SBK_PF_LEVEL_OFFSET(i), h.pf->level_reg(i), "PF_LEVEL after a PF_CFG write");
   }
   // PF_LEVEL read back to back after a PF_CFG write that moves the level, whose setup phase is in
   // the cycle after the write took effect
@@ -326,7 +328,8 @@ struct RandomSource {
       while (!pages.insert(page).second);
       const uint64_t line = page * 64 + env_rand(h.env, 64);
       const int id = int(env_rand(h.env, 16));
-      m.push(h.env.chance(0.3) ? h.make_write(p, id, part, line_burst(line)) : h.make_read(p, id, part, line_burst(line)));
+      const bool write = h.env.chance(0.3);
+      m.push(write ? h.make_write(p, id, part, line_burst(line)) : h.make_read(p, id, part, line_burst(line)));
     }
   }
 };
@@ -470,8 +473,10 @@ static void test_pf_limits(Harness& h) {
       uint64_t page = fresh_page(h, region++);
       for (int n = 0; n < 4; n++) pages[k].push_back(page + uint64_t(n));
       for (uint64_t pg : pages[k]) {
-        for (int i = 0; i < 4 * banks; i += banks) warm.push_back(h.make_read(4, int(warm.size() % 16), idle, line_burst(pg * 64 + uint64_t(i))));
-        for (int i = 0; i < 64; i += banks) all.push_back(h.make_read(k, int(all.size() % 16), parts[k], line_burst(pg * 64 + uint64_t(i))));
+        for (int i = 0; i < 4 * banks; i += banks)
+          warm.push_back(h.make_read(4, int(warm.size() % 16), idle, line_burst(pg * 64 + uint64_t(i))));
+        for (int i = 0; i < 64; i += banks)
+          all.push_back(h.make_read(k, int(all.size() % 16), parts[k], line_burst(pg * 64 + uint64_t(i))));
       }
     }
     if (!run_concurrent(h, warm, 400000)) return;
@@ -507,7 +512,8 @@ static void test_pf_limits(Harness& h) {
         const int n = most_open(fills, [&](const PrefetchFill& f) { return f.bank == b && owner(f) == k; });
         most_part = std::max(most_part, n);
         if (n > ph.mshr_max)
-          h.env.fail("MSHR_MAX %d: %d prefetch fills of partition %d open at once in bank %d", ph.mshr_max, n, parts[k], b);
+          h.env.fail("MSHR_MAX %d: %d prefetch fills of partition %d open at once in bank %d",
+                     ph.mshr_max, n, parts[k], b);
       }
     }
     int strays = 0;
@@ -570,12 +576,14 @@ static void test_pf_fill_error(Harness& h) {
     x_fills = fills_of(h, log_mark, x);
     if (calibrate) {
       if (!fail_done || x_fills != 1) {
-        h.env.fail("fill error: the trigger's prefetch of line 0x%llx was not seen (%d fills)", (unsigned long long)x, x_fills);
+        h.env.fail("fill error: the trigger's prefetch of line 0x%llx was not seen (%d fills)",
+                   (unsigned long long)x, x_fills);
         return;
       }
       lead = int64_t(fail_done - train[3]->t_addr);
       h.check_error_log("failed prefetch fill with no request of its line");
-      printf("fill error: the failed prefetch fill of line +4 ends %" PRId64 " cycles after the fourth read's AR\n", lead);
+      printf("fill error: the failed prefetch fill of line +4 ends %" PRId64 " cycles after the fourth read's AR\n",
+             lead);
       offset--;
       continue;
     }
@@ -597,12 +605,14 @@ static void test_pf_fill_error(Harness& h) {
     if (slverr) {
       merged++;
       last_merged = std::max(last_merged, int(at));
-      if (x_fills != 1) h.env.fail("fill error: the read at %+" PRId64 " failed but %d fills of its line were sent", at, x_fills);
+      if (x_fills != 1)
+        h.env.fail("fill error: the read at %+" PRId64 " failed but %d fills of its line were sent", at, x_fills);
       h.model->log_event(CacheModel::kErrDnFill, x, h.model->bank_of(x), h.model->set_of(x), 0);
     } else {
       own++;
       first_own = std::min(first_own, int(at));
-      if (x_fills != 2) h.env.fail("fill error: the read at %+" PRId64 " got OKAY after %d fills of its line", at, x_fills);
+      if (x_fills != 2)
+        h.env.fail("fill error: the read at %+" PRId64 " got OKAY after %d fills of its line", at, x_fills);
       const LineData want = h.mem->image.line(x);
       for (int b = 0; b < 4; b++)
         for (int l = 0; l < 16; l++)
@@ -625,7 +635,8 @@ static void test_pf_fill_error(Harness& h) {
          merged, last_merged, own, first_own, skipped);
   if (!merged || !own) h.env.fail("fill error: the sweep did not reach both sides of the free");
   if (merged && own && last_merged >= first_own)
-    h.env.fail("fill error: a read at %+d saw the failed fill after one at %+d had fetched the line", last_merged, first_own);
+    h.env.fail("fill error: a read at %+d saw the failed fill after one at %+d had fetched the line",
+               last_merged, first_own);
   if (skipped > 4) h.env.fail("fill error: %d of the trials had no prefetch of the line", skipped);
 }
 SBK_TEST("top_pf_fill_error", test_pf_fill_error);
@@ -634,7 +645,8 @@ SBK_TEST("top_pf_fill_error", test_pf_fill_error);
 static uint32_t random_prefetch_settings(Harness& h) {
   const int mshrs = h.build.mshrs_per_bank;
   const bool enable = h.env.chance(0.9);
-  const int reserve = h.env.chance(0.8) ? int(env_rand(h.env, uint64_t(mshrs))) : int(h.env.rand_range(uint64_t(mshrs), 31));
+  const int reserve =
+      h.env.chance(0.8) ? int(env_rand(h.env, uint64_t(mshrs))) : int(h.env.rand_range(uint64_t(mshrs), 31));
   pf_control(h, pf_ctrl_value(enable, reserve, int(env_rand(h.env, 21)), int(env_rand(h.env, 21))));
   uint32_t off = 0;
   for (int p = 0; p < h.build.num_partitions; p++) {
@@ -701,7 +713,8 @@ static void test_pf_random(Harness& h) {
     mixes[size_t(p)].lines = pool;
     mixes[size_t(p)].partitions = {4, 5};
     mixes[size_t(p)].exclusive_pair = 0.03;
-    for (int i = 0; i < 15; i++) mixes[size_t(p)].exclusive_lines.push_back(h.line_in(i % h.build.num_banks, 200 + i, 0x300 + uint64_t(p)));
+    for (int i = 0; i < 15; i++)
+      mixes[size_t(p)].exclusive_lines.push_back(h.line_in(i % h.build.num_banks, 200 + i, 0x300 + uint64_t(p)));
   }
   const PrefetchCounts start = pf_clear(h);
   TrafficRunner run(h, mixes);
@@ -753,8 +766,9 @@ static void test_pf_reset(Harness& h) {
       h.tick();
     }
     const uint64_t pages[3] = {streams[0].line >> 6, streams[1].line >> 6, streams[2].line >> 6};
-    printf("reset round %d at cycle %" PRIu64 ": %d ports busy, %d fills open downstream\n", round, h.env.cycle,
-           h.outstanding(), h.mem->reads_open());
+    printf("reset round %d at cycle %" PRIu64 ": %d transactions open or queued at the ports, %d fills open "
+           "downstream\n",
+           round, h.env.cycle, h.outstanding(), h.mem->reads_open());
 
     // accesses presented through the sweep, taken in the first cycle the ports are ready
     std::vector<TxnPtr> first;
@@ -785,7 +799,8 @@ static void test_pf_reset(Harness& h) {
     const size_t mark = h.mem->log.size();
     std::vector<TxnPtr> again;
     for (int k = 0; k < 3; k++)
-      for (int i = 0; i < 24; i++) again.push_back(h.make_read(k, i % 16, k, line_burst(pages[k] * 64 + uint64_t(i + 2))));
+      for (int i = 0; i < 24; i++)
+        again.push_back(h.make_read(k, i % 16, k, line_burst(pages[k] * 64 + uint64_t(i + 2))));
     for (auto& m : h.ports) m->knobs = MasterKnobs{};
     for (int k = 0; k < 3; k++) h.ports[size_t(k)]->knobs.max_reads = 1;
     run_concurrent(h, again, 400000);
@@ -865,7 +880,8 @@ static void run_meeting(Harness& h, Meeting& m, int first_offset, int last_offse
     h.run_until([&] { return all_done(train) && m.done(h, t); }, 400000, m.name);
     h.quiesce();
     for (size_t i = t.log_mark; i < h.mem->log.size(); i++)
-      if (h.mem->log[i].kind == DownEvent::kRead && h.mem->log[i].line == t.x && !t.x_fill) t.x_fill = h.mem->log[i].cycle;
+      if (h.mem->log[i].kind == DownEvent::kRead && h.mem->log[i].line == t.x && !t.x_fill)
+        t.x_fill = h.mem->log[i].cycle;
     for (size_t k = done_mark; k < h.mem->fills_done.size(); k++)
       if (h.mem->fills_done[k].line == t.x && !t.x_done) t.x_done = h.mem->fills_done[k].cycle;
     t.x_fills = fills_of(h, t.log_mark, t.x);
@@ -943,7 +959,8 @@ static void collide_write(Harness& h, bool full) {
       const DownEvent& e = h.mem->log[i];
       if (e.kind != DownEvent::kWrite || e.line != t.x) continue;
       writes++;
-      if (e.strobe != ~0ull || e.data != want) h.env.fail("%s at %+d: the clean of x wrote other data", m.name, t.offset);
+      if (e.strobe != ~0ull || e.data != want)
+        h.env.fail("%s at %+d: the clean of x wrote other data", m.name, t.offset);
     }
     if (writes != 1) h.env.fail("%s at %+d: the clean of the written line x sent %d writes", m.name, t.offset, writes);
   };
@@ -970,7 +987,8 @@ static void collide_exclusive(Harness& h) {
   m.done = [](Harness&, Trial& t) { return t.txns.size() == 2 && all_done(t.txns); };
   m.check = [&m](Harness& h, Trial& t) {
     for (int n = 0; n < 4; n++)
-      if (t.txns[0]->rresp[size_t(n)] != kExOkay) h.env.fail("exclusive read at %+d: RRESP %d", t.offset, t.txns[0]->rresp[size_t(n)]);
+      if (t.txns[0]->rresp[size_t(n)] != kExOkay)
+        h.env.fail("exclusive read at %+d: RRESP %d", t.offset, t.txns[0]->rresp[size_t(n)]);
     if (t.txns[1]->bresp != kExOkay) h.env.fail("exclusive write at %+d: BRESP %d", t.offset, t.txns[1]->bresp);
     if (t.x_fills != 1) h.env.fail("exclusive pair at %+d: %d fills of line x", t.offset, t.x_fills);
     expect_useful(h, m, t, false);
@@ -1045,8 +1063,8 @@ static void collide_maintenance(Harness& h, bool by_partition) {
     if (t.x_fills > 1) h.env.fail("%s at %+d: %d fills of line x", m.name, t.offset, t.x_fills);
     const bool open_at_start = t.x_fill && t.x_fill < issued_at;
     if (!by_partition && open_at_start && t.x_done > done_at)
-      h.env.fail("%s at %+d: DONE read at cycle %" PRIu64 " before the last beat of x's fill at %" PRIu64, m.name, t.offset,
-                 done_at, t.x_done);
+      h.env.fail("%s at %+d: DONE read at cycle %" PRIu64 " before the last beat of x's fill at %" PRIu64, m.name,
+                 t.offset, done_at, t.x_done);
     const bool cached = probe_line(h, m.probe_part, t.x);
     const bool installed_before = t.x_done && t.x_done + 64 < issued_at;
     if ((by_partition ? installed_before : open_at_start) && cached)
@@ -1140,7 +1158,8 @@ static void collide_scrub(Harness& h) {
   read_stream(h, 0, part, page * 64, 1, 4, 1);
   std::vector<uint64_t> prefetched;
   for (size_t i = mark; i < h.mem->log.size(); i++)
-    if (h.mem->log[i].kind == DownEvent::kRead && (h.mem->log[i].line & 63) >= 4) prefetched.push_back(h.mem->log[i].line);
+    if (h.mem->log[i].kind == DownEvent::kRead && (h.mem->log[i].line & 63) >= 4)
+      prefetched.push_back(h.mem->log[i].line);
   if (prefetched.empty()) {
     h.env.fail("scrub: the stream sent no prefetch");
     return;
@@ -1162,13 +1181,14 @@ static void collide_scrub(Harness& h) {
   h.quiesce();
   h.run(16);
   const uint32_t gained = h.reg_read(SBK_PF_USEFUL_OFFSET(part)) - before;
-  printf("scrub: %zu prefetched lines, %u corrections, %u useful reads after the patrol\n", prefetched.size(), corrected,
-         gained);
+  printf("scrub: %zu prefetched lines, %u corrections, %u useful reads after the patrol\n", prefetched.size(),
+         corrected, gained);
   if (!corrected) h.env.fail("scrub: the patrol corrected nothing");
   if (gained != prefetched.size())
     h.env.fail("scrub: %u of %zu reads of prefetched lines were useful after the patrol", gained, prefetched.size());
   for (uint64_t line : prefetched)
-    if (fills_of(h, mark, line) != 1) h.env.fail("scrub: prefetched line 0x%llx fetched again", (unsigned long long)line);
+    if (fills_of(h, mark, line) != 1)
+      h.env.fail("scrub: prefetched line 0x%llx fetched again", (unsigned long long)line);
   pf_check_counts(h, start, partition_bits(h) & ~(1u << part), "scrub");
   h.reg_write(SBK_ERR_CLEAR_OFFSET, 1);
   h.reg_write(SBK_IRQ_STATUS_OFFSET, 0xFF);
