@@ -1275,6 +1275,31 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
 
 The reallocation stall target (``top_perf_realloc_stall``) has no form with prefetching, because its runs reset the block, which restores PF_CFG.
 
+The first runs against the integrated design, at sources 410c6a0 and the test commits after it, gave the figures below (``make test-NAME`` on the shared machine at a load average of 20 to 40).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``top_pf_stream``
+     - 465 of 504 reads covered (92.3%), PF_USEFUL 469 of the 512 reads. The uncovered reads are line 0 of every page and lines 22 to 25 of every page, which the demand fetched itself
+   * - ``top_pf_stream_down``
+     - 465 of 504 reads covered (92.3%), PF_USEFUL 469
+   * - ``top_pf_stream_stride3``
+     - 481 of 504 reads covered (95.4%), PF_USEFUL 485
+   * - ``top_pf_stream`` with ``+pf_max=0``
+     - 0 of 504 covered, and the test fails
+   * - ``top_pf_throttle_rise``
+     - levels 1, 2, 3 and 4 for the stream and 3, 2, 1 and 1 for the random traffic, each the model's step, with 992, 1,690, 1,691 and 4,253 triggers of the stream
+   * - ``top_pf_fill_error``
+     - reads whose AR handshake came 3 or more cycles before the failed fill's last beat saw the failed fill (22 trials), and those from 2 cycles before on fetched the line again (15 trials)
+   * - ``top_pf_limits_m4``
+     - at most 2 prefetch fills of one partition open in one bank at MSHR_MAX 2, 3 in one bank at RESERVE 1 and 2 at RESERVE 2
+   * - ``top_pf_perf_hit_latency``
+     - 8 cycles on all 80 hits
+
 Bank
 ~~~~
 
