@@ -989,7 +989,8 @@ static void test_prefetch() {
   PrefetchModel th(8, 16);
   th.write_cfg(5, 0x031);
   CHECK(th.level(5) == 1);
-  for (int n = 0; n < 20; n++) th.train(1, 5, 0x300 * 64 + uint64_t(n));
+  for (int n = 0; n < 30; n++) th.train(1, 5, 0x300 * 64 + uint64_t(n));
+  CHECK(th.triggers(5) == 16);
   std::array<uint32_t, 16> issued{}, useful{};
   issued[5] = 40;
   useful[5] = 40;

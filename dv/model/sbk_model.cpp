@@ -1173,7 +1173,7 @@ PrefetchModel::Training PrefetchModel::train(int port, int partition, uint64_t l
   out.stride = en.stride;
   if (en.confidence < 2) return out;
   out.trigger = true;
-  if (triggers_[size_t(partition)] < kCountMax) triggers_[size_t(partition)]++;
+  if (triggers_[size_t(partition)] < kTriggerMax) triggers_[size_t(partition)]++;
 
   // lines sent
   const int level = level_[size_t(partition)];

@@ -220,6 +220,7 @@ class PrefetchModel {
   static constexpr int kPorts = 5;
   static constexpr int kMaxLevel = 4;
   static constexpr uint32_t kCountMax = 0xFFFFFFu;
+  static constexpr uint32_t kTriggerMax = 16;
 
   struct Entry {
     bool valid = false;
