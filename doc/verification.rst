@@ -1286,7 +1286,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
 
 The reallocation stall target (``top_perf_realloc_stall``) has no form with prefetching, because its runs reset the block, which restores PF_CFG.
 
-The first runs against the integrated design, at sources 410c6a0 and the test commits after it, gave the figures below (``make test-NAME`` on the shared machine at a load average of 20 to 40).
+The first runs against the integrated design, at sources 410c6a0 with the test commits up to 63ac59c, gave the figures below (``make test-NAME`` on the shared machine at a load average of 20 to 40).
 
 .. list-table::
    :header-rows: 1
@@ -1303,7 +1303,7 @@ The first runs against the integrated design, at sources 410c6a0 and the test co
    * - ``top_pf_stream`` with ``+pf_max=0``
      - 0 of 504 covered, and the test fails
    * - ``top_pf_throttle_rise``
-     - levels 1, 2, 3 and 4 for the stream and 3, 2, 1 and 1 for the random traffic, each the model's step, with 992, 1,690, 1,691 and 4,253 triggers of the stream
+     - levels 1, 2, 3 and 4 for the stream and 3, 2, 1 and 1 for the random traffic, each the model's step, the random traffic with no trigger. That run also failed a level read right after a PF_CFG write, a check that has since moved to ``top_pf_regs``
    * - ``top_pf_fill_error``
      - reads whose AR handshake came 3 or more cycles before the failed fill's last beat saw the failed fill (22 trials), and those from 2 cycles before on fetched the line again (15 trials)
    * - ``top_pf_limits_m4``
