@@ -1635,11 +1635,32 @@ package sbk_bank_tb_test_pkg;
       readback();
     endtask
 
+    // cycles from the first to the last scrub request accepted at D since log entry mark
+    function void patrol_span(int mark, string what);
+      int first, last, accepted, refused;
+      first = -1;
+      last = -1;
+      accepted = 0;
+      refused = 0;
+      for (int i = mark; i < env.dlog_cycle.size(); i++) begin
+        if (env.dlog_src[i] != int'(SRC_ENGINE)) continue;
+        if (!env.dlog_accept[i]) begin
+          refused++;
+          continue;
+        end
+        if (first < 0) first = int'(env.dlog_cycle[i]);
+        last = int'(env.dlog_cycle[i]);
+        accepted++;
+      end
+      note($sformatf("%s: %0d scrub requests accepted at D over %0d cycles, %0d refused", what, accepted,
+                     last - first + 1, refused));
+    endfunction
+
     // Every way of a set holds a single error and the patrol meets them back to back, first alone
     // and then while the ports read the same lines. The next patrol finds nothing left.
     task test_scrub_slots();
       line_t l[MAX_WAYS];
-      int set, corr, refusals;
+      int set, corr, refusals, mark;
       if (!find_rams()) return;
       set = 140;
       for (int w = 0; w < num_ways; w++) begin
@@ -1653,17 +1674,24 @@ package sbk_bank_tb_test_pkg;
         quiesce();
         for (int w = 0; w < num_ways; w++) flip_data(l[w], (w + round) % WORDS_PER_LINE, 1);
         resume();
+        mark = env.dlog_cycle.size();
         for (int w = 0; w < num_ways; w++) scrub(set, w);
+        if (round == 0) begin
+          wait_idle();
+          patrol_span(mark, "a patrol of the set with every way in error");
+        end
         if (round == 1) begin
           for (int i = 0; i < 4 * num_ways; i++) rd(i % NUM_PORTS, l[(i * 5) % num_ways], 0, i % 4);
         end
         wait_idle();
         corr = env.err_events[ERR_DATA_CORR];
+        mark = env.dlog_cycle.size();
         for (int w = 0; w < num_ways; w++) scrub(set, w);
         wait_idle();
         if (env.err_events[ERR_DATA_CORR] != corr)
           fail($sformatf("scrub slots, round %0d: the next patrol found %0d single errors left", round,
                          env.err_events[ERR_DATA_CORR] - corr));
+        if (round == 0) patrol_span(mark, "a patrol of the set with no error left");
       end
       if (model.corr.refusals == refusals) fail("scrub slots: no scrub was refused for the patrol slot");
       note($sformatf("scrub slots: %0d refusals, %0d patrol passes queued, %0d reads dropped, %0d duplicates",
