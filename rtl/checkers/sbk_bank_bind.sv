@@ -82,7 +82,6 @@ bind sbk_bank sbk_bank_corr_sva #(
     .push_set   (correct_set),
     .push_way   (correct_way),
     .duplicate  (u_corr.duplicate),
-    .take       (u_corr.take),
     .reserve    (u_corr.reserve),
     .scrub_end  (scrub_end),
     .hold_d     (hold_d),

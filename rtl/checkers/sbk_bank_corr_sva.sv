@@ -24,7 +24,6 @@ module sbk_bank_corr_sva
     input logic [SET_W-1:0] push_set,
     input logic [WAY_W-1:0] push_way,
     input logic             duplicate,
-    input logic             take,
     input logic             reserve,
     input logic             scrub_end,
 
