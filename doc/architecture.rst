@@ -314,6 +314,9 @@ Other sources keep going, so one partition at quota never blocks another partiti
    * - ``RSN_EB_FULL``
      - a write-back, clean or bypass write with no eviction buffer grant, or a fill pass whose victim register is still full
      - ``eb_free`` (the buffer's promise of a grant, and the victim register empty)
+   * - ``RSN_CORRECT_BUSY``
+     - a scrub request while the patrol's correction slot is held (see `ECC`_)
+     - ``correct_free``, the slot's own register
 
 Fill passes that are rejected keep their request and follow the same rule.
 
@@ -346,7 +349,8 @@ The gates are one AND term each on the decision's inputs, selected from register
 The bank also exports, from a register, which sources wait behind an older one, and the port queues, the engine queue and the fill pass requester hold such a source blocked until it is first, so that no source retries at D for a resource it cannot take.
 Units are handed out one at a time to successive firsts, each after its own trip through the arbiter, which costs miss throughput only while the resource is contended by several sources.
 A correction pass needs no MSHR, victim or eviction buffer entry, so it is never rejected, and the correction slot is freed when the pass leaves D (a bound assertion checks that no correction pass is rejected).
-``RSN_TAG_ECC`` is defined in the package but never raised, because tag errors are corrected in flight.
+A refusal on ``RSN_CORRECT_BUSY`` is no wait for a unit of the order, so it suspends a wait record as a line wait does.
+The engine input never holds a record then, because its requests reach D in order and a scrub request is never refused for a resource.
 
 Array hazards
 ~~~~~~~~~~~~~
@@ -538,6 +542,7 @@ A request carries its engine in the port field, and the bank answers every accep
   It completes when every final result has arrived and, from the third cycle after the last one, the eviction buffer reports no clean entry waiting for its B.
 * ``sbk_scrub`` pushes one (set, way) request per bank every interval, way index fastest, and keeps its position while scrubbing is off.
   Up to 3 requests per bank wait for a full queue, and later ticks merge into them, so a busy bank slows the patrol without skipping a way.
+  A scrub request refused at D for the patrol's correction slot blocks its engine queue like any reject, so the lock and maintenance requests behind it wait for that slot too.
 
 In the bank a preload hit in the partition's mask changes owner and lock in the tag row write of its D.
 A relocation reads the old way, writes the line into the partition's victim way with the old way invalidated in the same tag row write, and holds the set until the data write is issued, as for other read-modify-write operations.
@@ -553,7 +558,30 @@ Each data word is stored with 8 Hsiao check bits, and each tag entry (tag, valid
 Tags are compared on raw bits while the syndromes are computed, and the corrected row replaces the raw one only when a syndrome is nonzero.
 An uncorrectable tag entry is written invalid at D.
 Data is decoded at E.
-A correctable data word is returned corrected and queues a data correction pass for the line when one of the bank's two correction slots is free. When both are taken the pass is skipped, and the next read of that word asks again.
+A correctable data word is returned corrected, and the request that found it at E asks ``sbk_bank_corr`` for a data correction pass of its set and way.
+The unit keeps two correction slots, which issue their passes one at a time in the order they were taken, and a slot is freed when its pass leaves D.
+A request for a set and way that a slot already holds is dropped, because that pass reads the line after the request did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Slots it may hold
+     - When none is left
+   * - port read
+     - one
+     - the pass is skipped, and the next read or scrub of the word asks again
+   * - scrub request
+     - the other one, held from D
+     - cannot happen, because the request was refused at D
+
+A scrub request leaves D only while the patrol's slot is free, and holds it from D to E, where it queues its pass in the slot or, having found no single error, frees it.
+While the slot is held, by a scrub between D and E or by a queued patrol pass, the bank refuses scrub requests with ``RSN_CORRECT_BUSY``.
+The refusal is formed from ``patrol_free_q``, a register of the slot state that is also the wake level ``correct_free``, so it adds no term from the late signals of D to the decision, and nothing to the request ready path, which does not depend on the decision.
+A patrol pass waits behind at most the one read pass ahead of it, so a hard fault that every read reports cannot keep the patrol, or the lock and maintenance requests queued behind it on the engine input, waiting.
+A scrub request of a valid way refuses the next one for at least its two cycles from D to E, and a refused request returns to D only after the engine queue has seen the wake level and the request has passed A, T and C again.
+A patrol of valid lines sent back to back therefore takes about six cycles per way (``bank_scrub_slots``), and the lock and maintenance requests behind a refused scrub request wait with it.
+A partial-word write also writes the corrected words of its line at E, and asks for no pass.
 A partial-word write into an uncorrectable word is stored with the good check bits XORed with 8'b0000_0011, so the word keeps reading as uncorrectable.
 An eviction or clean marks uncorrectable words in the entry's poison mask, and ``sbk_dnm`` clears their strobes.
 

@@ -5,6 +5,7 @@ The plan was reviewed before design work by working concrete cases through it.
 Each row below is a fault shown with a failing case, the fix now in the plan, and the tests that cover it.
 Rows DR-12 to DR-16 come from a second review of the plan, and DR-17 from the proofs of the invariants.
 Rows DR-18 to DR-20 come from a review of the wait order for MSHRs, quota units and eviction buffer entries (architecture manual, section Wait order).
+Row DR-21 comes from a review of the patrol's data correction (architecture manual, section ECC), after release 1.0 had left single errors behind a patrol at SCRUB_INTERVAL 1.
 
 The status is the result of the last complete CI run on a clean clone of the main branch.
 In CI the top-level tests of the default and min builds run in the coverage run, which gives their result with the same checkers, and a status of "passes in make test" covers that run for them (test plan, section Simulators).
@@ -141,3 +142,9 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
      - The bank exports which sources wait behind an older one, and the port queues, the engine queue and the fill pass requester stay blocked until their source is first. Hiding only as many units as there are older waiters was not built, so units are still handed out one per trip while a resource is contended.
      - ``top_perf_hit_bw`` 5.0 beats per cycle, ``top_dr9_miss_bandwidth`` 100%, ``top_dr9_miss_bandwidth_m4`` 87.7%, ``top_perf_realloc_stall`` 0, ``top_isolation`` 0 and ``top_perf_hit_latency`` 8 cycles, as before the change. The retries saved were not counted.
      - passes in make test, and ``top_perf_realloc_stall`` in the coverage run of CI
+   * - DR-21
+     - A stuck data bit makes every read of some lines in bank 0 report a correctable error. With one pool of correction slots, in which a scrub request that finds no free slot is refused and waits for one, port reads retake each freed slot within three cycles, before the refused scrub request reaches D again. The patrol is refused forever, and the lock and maintenance requests behind it on the engine input never complete.
+     - hang
+     - Port reads hold at most one of the bank's two correction slots, and the other is kept for the patrol. A scrub request is taken at D only while the patrol's slot is free and holds it from D to E, where it queues its pass or frees the slot. Otherwise it is refused with ``RSN_CORRECT_BUSY`` and its engine queue blocks on the level ``correct_free``, a register of the slot, so the patrol waits for at most one correction pass of its own and one for reads, and never skips a correction. A read that finds the read slot taken skips its pass as before.
+     - ``top_scrub_stuck_bit`` is the case at the top level, written apart and not in these sources. ``bank_scrub_stuck_bit`` sticks data bits in two lines of one set, reads them from four ports and runs four patrols of the set with a maintenance request behind each, which must all complete, with scrub requests refused and reads skipping their pass on the way. ``bank_scrub_slots`` and ``bank_scrub_slots_small`` put a single error in every way of a set, run back-to-back scrub requests over it alone and with reads of the same lines, and require the next patrol to find none. ``top_scrub_every_way``, ``top_scrub_every_way_b2s4`` and ``top_scrub_every_way_interval8`` do the same at SCRUB_INTERVAL 1 and 8, and ``top_release_mix_kept_3`` ends with a patrol that must correct the error it finds. The bank bench checks every refusal, every pass and both levels of the slots against its own model of them, and ``sbk_bank_corr_sva`` checks in every bank of every simulation that reads hold at most one slot and that every correction a scrub finds has its pass leave D.
+     - the bank and top-level tests named pass in the simulator on these sources (test plan, section Patrol correction). The refusal slows a patrol of valid lines at short intervals, and ``top_scrub_idle_b2s4`` fails on the patrol time of the specification (test plan, section Known failures). No CI run was made on these sources, and ``top_scrub_stuck_bit`` has not run

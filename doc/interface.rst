@@ -359,7 +359,7 @@ The slave ports never return DECERR.
      - ECC_UNCORR_DATA (2)
    * - correctable data word
      - OKAY, corrected data
-     - the line is rewritten when a correction pass is free
+     - the line is rewritten when the bank's correction pass for reads is free (see `Data errors and poison`_)
      - ECC_CORR_DATA (1)
    * - downstream SLVERR or DECERR on a fill
      - SLVERR on every beat of that line for every read merged in the miss, and SLVERR on B of every write merged in it
@@ -957,6 +957,10 @@ Data errors and poison
 
 Data is checked when it is read out of the cache for a response, a write-back, a partial-word write or a scrub.
 A correctable word is corrected on its way out.
+A partial-word write stores every correctable word of its line corrected.
+Each bank keeps two waiting correction passes, one for port reads and one for the scrubber, and rewrites the line of each in turn.
+A port read that finds a correctable word while the read pass is taken by another line leaves the word as it is, and a later read or scrub of the word asks again.
+Every correctable word that a scrub request finds is rewritten (see `Scrubbing`_).
 An uncorrectable word stays poisoned in the cache: it answers SLVERR on every read, a partial-word write into it keeps it poisoned, and a write of all its 8 bytes makes it good again.
 A poisoned word is never written to memory as good data (see `Poison table`_).
 
@@ -966,6 +970,10 @@ Scrubbing
 While CTRL.SCRUB_EN is 1, the scrubber sends one request into every bank every SCRUB_INTERVAL cycles (0 acts as 1).
 Each request checks the tag set and, if the way is valid, the data of one (set, way), way index fastest, so one patrol takes ``SETS_PER_BANK`` x ``NUM_WAYS`` x SCRUB_INTERVAL cycles.
 It corrects what it can, logs what it finds, and invalidates uncorrectable tag entries.
+Every correctable data word that a scrub request finds is rewritten by its bank's correction pass for the scrubber, so a patrol leaves no single-bit error behind in the ways it visits, unless the word fails again.
+A bank refuses a scrub request while that pass is held: from the data check of the previous scrub request until the check is done, and, if it found a correctable word, until that line's pass has been performed.
+The refused request waits in the bank's engine input, with the lock and maintenance requests behind it, and is taken again once the pass is free.
+It waits for at most the pass of the previous scrub request and one pass for port reads ahead of it, so no stream of reads can hold it back.
 STATUS.SCRUB_BUSY rises one cycle after SCRUB_EN and INIT_DONE are both 1 and stays 1 while they are, and it falls after SCRUB_EN is cleared and the last request in flight completes.
 The first request comes one interval after scrubbing is enabled, and the patrol keeps its position while scrubbing is off.
 A bank whose engine input is full delays its scrub requests, and ticks that pass meanwhile are merged, so the patrol slows but skips no way.

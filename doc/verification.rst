@@ -103,7 +103,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - AXI4 masters with their own burst model, and a bank model with stages T to D, random ready, rejects with every reason, wake levels held low for random times, out-of-order completion and errors by address. Every R and B beat is checked, and written memory is compared and read back. ``tb_xmon`` drives ``sbk_xmon`` alone with checks and updates from every bank in one cycle.
    * - ``dv/unit/bank``
      - ``sbk_bank`` with its MSHRs
-     - A model of the bank (tags, LRU ranks, locks, MSHRs, reject reasons) that predicts every response, eviction and counter event and the outcome of every preload, release, maintenance and scrub request, models of the port queues with the reject and wake rules, of the eviction buffer and of memory, and probes that flip or stick bits in the tag and data arrays. Builds are the default bank of four and a small one (one bank, 8 ways, 4 MSHRs).
+     - A model of the bank (tags, LRU ranks, locks, MSHRs, correction slots, reject reasons) that predicts every response, eviction and counter event and the outcome of every preload, release, maintenance and scrub request, models of the port queues with the reject and wake rules, of the eviction buffer and of memory, and probes that flip or stick bits in the tag and data arrays. Builds are the default bank of four and a small one (one bank, 8 ways, 4 MSHRs).
    * - ``dv/unit/bank_smoke``
      - ``sbk_bank``
      - A directed bench with its own memory model and eviction buffer model.
@@ -703,11 +703,11 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_scrub_every_way``
      - default
      - 1101
-     - a dirty line in every way of one set, each with a single error in word 0, then one patrol at SCRUB_INTERVAL 1 with the ports idle. Every way must then hold the model's data as codewords, and every line must read back (specification, section Scrubbing). It fails on the current design, which leaves the errors of ways 5, 8, 11 and 14 in the array (see Known failures)
+     - a dirty line in every way of one set, each with a single error in word 0, then one patrol at SCRUB_INTERVAL 1 with the ports idle. Every way must then hold the model's data as codewords, and every line must read back (specification, section Scrubbing). Release 1.0 left the errors of ways 5, 8, 11 and 14 in the array (DR-21)
    * - ``top_scrub_every_way_interval8``
      - default
      - 1102
-     - ``top_scrub_every_way`` at SCRUB_INTERVAL 8, the setting that the README's known issues give users, at which the one patrol must correct every way as well
+     - ``top_scrub_every_way`` at SCRUB_INTERVAL 8, at which the one patrol must correct every way as well
    * - ``top_scrub_every_way_b2s4``
      - b2s4
      - 1103
@@ -929,7 +929,7 @@ Each test sends the trace of one counterexample of the protocol models, as descr
    * - ``top_release_mix_kept_3``
      - default
      - 1001
-     - ``top_release_mix_kept`` on the seed of the seed sweep at which its final patrol left a single data error in the array (see Known failures)
+     - ``top_release_mix_kept`` on the seed of the seed sweep at which the final patrol of release 1.0 left a single data error in the array (DR-21)
    * - ``top_release_mix_kept_b2s4``, ``top_release_mix_kept_b2s4_2``
      - b2s4
      - 505, 506
@@ -1217,9 +1217,16 @@ Every outcome at D is checked against the order as it stood before it, in every 
 The bench is one bank, and its eviction buffer grants entries at random and ignores ``eb_want``, so the ownership of the buffer across banks is not checked here.
 The bench's arbiter ignores ``behind``, so sources that are not first retry at D and meet the gates of the order.
 The counts of the order bounds (interface specification, section Order bounds) are not checked in the bank bench.
-A refusal on ``RSN_TAG_ECC``, which the bank never raises, is taken as a wait for something other than a resource and suspends the source's wait.
+A refusal on ``RSN_CORRECT_BUSY`` is a wait for the patrol's correction slot, not for a unit of the order, and suspends the source's wait as a line wait does.
 Each test prints the joins, the refusals of a hidden resource, the refusals of a first, the units taken by a waiter while others waited, the ``eb_done`` pulses and the cycles of ``eb_want`` it saw.
 The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches 43 and 44 and ``bank_rand_engine`` catches 45 through these checks.
+
+The bench also keeps its own model of the two correction slots (microarchitecture manual, section ECC), from the same outcomes at D and the words that its model of the array holds in error.
+A port read hit and a scrub request of a valid way meet their slot at E two cycles after their decision, with a single error when the model's line holds one, and a scrub request holds the patrol's slot from its decision.
+A correction pass that leaves D frees the head slot, and a stuck data bit, which the probes keep against every write, leaves its word in error after the pass.
+In every bank test the bench requires, from the model as it stood after the cycle before, exactly the valid of the correction requester and the level ``correct_free``, a refusal on ``RSN_CORRECT_BUSY`` exactly while the patrol's slot is held, the set and way of every pass issued and decided, and no slot held or waiting when the bank is idle.
+A partial-word write rewrites every corrected word of its line, and a correction pass every one of its way, whatever line the way holds by then, so both clear the model's single errors there.
+Each run of the slot tests prints the refusals, the patrol passes queued, the reads that found the read slot taken and the requests dropped as duplicates.
 
 .. list-table::
    :header-rows: 1
@@ -1318,6 +1325,12 @@ The planted faults 43 to 45 break the order, and ``bank_rand_mix_small`` catches
    * - ``bank_scrub``
      - 1
      - single and double data and tag errors found by scrub requests, a correction pass queued, invalid ways not checked, and no change of the LRU ranks
+   * - ``bank_scrub_slots``, ``bank_scrub_slots_small``
+     - 1, 2
+     - a single error in every way of one set, met by back-to-back scrub requests of every way, first with the ports idle and then with reads of the same lines. The next patrol of the set must log no correctable error, and some scrub requests must have been refused for the patrol's slot
+   * - ``bank_scrub_stuck_bit``
+     - 1
+     - data bits stuck in two lines of one set, which four ports read 384 times while the engine input, at a weight of 8, runs four patrols of the set, each with a clean of another line behind it. Every scrub request and clean must complete, scrub requests must have been refused for the patrol's slot, and reads must have found the read slot taken (DR-21)
    * - ``bank_rand_engine``, ``bank_rand_engine_small``
      - 10, 11
      - preload, release, maintenance and scrub requests among random port traffic on three sets
@@ -3362,28 +3375,56 @@ The sweep took 9,131 s of CPU at two runs at a time on a shared machine, so the 
 Not swept were ``top_dr5_quota_one_random`` (m4), ``top_alloc_epochs``, ``top_alloc_commit_fill`` at the default build, and ``top_umon_counters`` at the min, max, p8, umon_b1 and umon_s16 builds.
 A run of ``top_alloc_epochs`` at seed 1001 was stopped after its third epoch to give the time to the shorter tests, and counts as not run.
 
+Patrol correction
+-----------------
+
+Release 1.0 failed two tests, listed then in ``dv/known_issues.txt``.
+``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
+Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still held the single error (data bit 43) injected at cycle 8,021, so the check after the patrol failed at cycle 14,231.
+``top_scrub_every_way`` reduces the case to one set with a single error in word 0 of every way, and after one patrol the errors of ways 5, 8, 11 and 14 were still in the array.
+Both came from the bank's queue of two correction slots, which dropped a correction request that found both slots taken, while a patrol at SCRUB_INTERVAL 1 found an error in every cycle.
+
+The fix (design review, DR-21) keeps one slot for the patrol and refuses a scrub request at D while it is held.
+The runs below were made on the sources of the fix in the simulator, each test with every bound checker, ``sbk_bank_corr_sva`` included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - the bank unit tests, ``make test-bank_NAME`` for each test of the bank bench, ``bank_scrub_slots``, ``bank_scrub_slots_small`` and ``bank_scrub_stuck_bit`` among them, and ``bank_verilator``
+     - 48 passed, 0 failed
+   * - the top-level tests of ``dv/tb/engine.mk`` and ``dv/tb/verify.mk`` (every scrub, error and engine test) and ``top_release_mix_kept_3``, ``make test-NAME`` for each
+     - 52 passed and ``top_scrub_idle_b2s4`` failed (see Known failures). ``top_scrub_every_way``, ``top_scrub_every_way_b2s4``, ``top_scrub_every_way_interval8`` and ``top_release_mix_kept_3`` passed
+   * - further top-level tests with a patrol, ``make test-NAME``
+     - ``top_release_mix``, ``top_release_mix_kept``, ``top_release_mix_kept_b2s4``, ``top_reset_engine_states_b2s4``, ``top_reset_one_cycle_engines_b2s4`` and ``top_collide_correction_write_b2s4`` passed. ``top_release_mix_b2s4`` printed its PASS line, but its exit status was not recorded. ``top_release_mix_kept_2``, ``top_reset_engine_states`` and ``top_collide_correction_write`` were not run
+   * - the front end, engine and bank smoke tests that read the renamed reason, ``make test-NAME``
+     - ``frontend_rejects``, ``frontend_rejects_one_bank``, ``engine_scrub``, ``engine_all_proof``, ``bank_smoke`` and ``bank_smoke_small`` passed
+   * - the planted faults of the correction slots, rows 46 to 53 (``python3 dv/mutants/run.py --ids 46 47 48 49 50 51 52 53``, since ``make mutants`` selects by unit only)
+     - 8 killed: rows 46, 47, 50 by the bench's check of the correction requester, 48 and 49 by its check of ``correct_free``, 52 by its check of a refusal, and 51 and 53 by ``sbk_bank_corr_sva``
+   * - proofs whose harness instantiates the changed units, ``make formal-NAME``
+     - ``pipe.ci``, ``pipe.relocation``, ``order.ci``, ``fair.fill``, ``data.word0``, ``repl.ways4`` and ``repl.ways8`` passed. ``port.ci`` was stopped by hand and counts as not run, and the other proofs of ``make formal`` were not run
+   * - ``make elab``
+     - passed
+   * - ``make lint``
+     - passed
+
 Known failures
 --------------
 
-Two tests fail on the current design and are listed in ``dv/known_issues.txt``.
-
-``top_release_mix_kept_3`` runs ``top_release_mix_kept`` at seed 1001, where the seed sweep found it failing.
-Its final patrol runs at SCRUB_INTERVAL 1 for 5,320 cycles with the ports and engines idle, and then word 3 of way 14 of set 1 of bank 0, a valid dirty line, still holds the single error (data bit 43) injected at cycle 8,021, so the check after the patrol fails at cycle 14,231.
-A probe not kept in the repository, a copy of the test that read and cleared the error log during the patrol, saw that word logged as a correctable data error at about cycle 10,175 and left in the array, and corrected at the next visit one patrol later.
-The specification (section Scrubbing) has each scrub request correct what it can, and one patrol visit every way.
-
-``top_scrub_every_way`` reduces the case to one set with a single error in word 0 of every way.
-After one patrol the errors of ways 5, 8, 11 and 14 are still in the array, while those of the other twelve ways are corrected and every line reads back with correct data.
-In a scratch run of the same patrol, pairs of errors in one set (ways 13 and 14 of dirty lines and of clean lines, ways 8 and 13, ways 2 and 3, ways 4 and 6) were all corrected, so the loss seems to need a longer run of corrections in one set.
-
-Both come from the bank's queue of two correction slots (microarchitecture manual, section ECC), which drops a correction request that finds both slots taken, because the next read of the word asks again.
-The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 1 finds an error in every cycle, so the requests of later ways are dropped and those words are rewritten only one patrol later.
+One test is known to fail on the current design and is listed in ``dv/known_issues.txt``.
+``top_scrub_idle_b2s4`` runs one patrol at SCRUB_INTERVAL 0 for 1.25 times the patrol time of the specification (section Scrubbing) and then reads the error log, in which the uncorrectable data error in the last way of the patrol is missing.
+In the bank that holds it, 12 of the 16 ways hold lines, and since the fix of section Patrol correction the bank refuses a scrub request while the previous one holds the patrol's correction slot, from D to E and until its correction pass is performed.
+``bank_scrub_slots`` prints how long this makes a patrol of one set: 16 valid ways sent back to back were accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way.
+A patrol over valid lines at an interval below about 6 cycles therefore misses the patrol time of the specification.
+The test passes at the default build, where a patrol visits 4,096 ways per bank and few of them hold lines.
 
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
 Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
 
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 7420047), the 233 tests of ``make test`` that CI runs in the simulator and the 136 runs of the coverage step passed with these two reported as known, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 7420047, release 1.0), the 233 tests of ``make test`` that CI runs in the simulator and the 136 runs of the coverage step passed with the two tests of section Patrol correction reported as known, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
 Not run yet
 -----------
@@ -3406,6 +3447,8 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_regs``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random``, ``top_fill_same_set``, the release stress tests, the reset state tests, the write-back error tests and the six ``top_collide_*`` tests run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
+   * - CI, synthesis and layout of the patrol correction
+     - No ``.ci/run``, coverage run, ``make synth`` or ``make pnr`` was made on the sources of section Patrol correction, so the new refusal's timing at the bank's request input and the coverage of its cover point are not measured.
 
 Known weaknesses
 ----------------

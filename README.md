@@ -6,10 +6,15 @@ clock. It is a memory-side cache with 64-byte lines and a 40-bit physical addres
 ports (four cores and one I/O port) feed four banks, one AXI4 master goes to the memory controller,
 and an APB4 port holds the configuration. Ways are divided among 16 partitions by way masks.
 
-This is release 1.0. Its RTL is that of commit cbc3a4e, on which `make synth`, `make pnr` and
-`make model` were run (section Measured results). Later commits change only the testbench, the
-bound checkers, the proofs' harnesses and the documents, and `.ci/run` passed at 7420047, after
-which only documents changed.
+This is release 1.0.1, which is release 1.0 with the patrol's data correction fixed: every
+correctable word that a scrub request finds is now rewritten (design review, DR-21). The RTL of
+release 1.0 is that of commit cbc3a4e, on which `make synth`, `make pnr` and `make model` were
+run (section Measured results), and `.ci/run` passed at 7420047. The fix changes the bank's
+correction slots and its decision for scrub requests, and renames one reject reason in the
+package and the queues. The synthesis, layout, equivalence and protocol model figures below are
+those of release 1.0, because the bank and the engines have not been synthesized or laid out
+again since the fix. The runs made on the fix are listed in the test plan (section Patrol
+correction).
 
 ```
  s0..s3 (cores)   s4 (I/O)                 APB4
@@ -156,7 +161,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that of the release, every check passed: lint, the 233 tests of `make test` that CI runs in the simulator, the 136 runs of the coverage step (which give the only CI result of most default and min top-level tests, and which reported the two known failures of section Known issues apart), the synthesis lint, every proof of `make formal` and the planted faults of every unit (41 rows, 40 killed and 1 waived). It took 2,098 s on the idle 8-core machine. The commits after 7420047 change only documents.
+In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that of release 1.0, every check passed: lint, the 233 tests of `make test` that CI runs in the simulator, the 136 runs of the coverage step (which give the only CI result of most default and min top-level tests, and which reported the two known failures of section Known issues apart), the synthesis lint, every proof of `make formal` and the planted faults of every unit (41 rows, 40 killed and 1 waived). It took 2,098 s on the idle 8-core machine. Up to release 1.0 the commits after 7420047 changed only documents, and no `.ci/run` has been made on release 1.0.1.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -200,7 +205,7 @@ Every unit has every net routed and no router DRC violation.
 ## Known issues
 
 Each line is a missed target, a failing check, a check not yet run or a known weakness.
-Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_scrub_every_way` (row Scrub correction). No data corruption or hang is known.
+One test of `make test` is known to fail, `top_scrub_idle_b2s4` (row Patrol rate at short intervals). No data corruption or hang is known.
 
 | Item | State and reason |
 | --- | --- |
@@ -220,7 +225,7 @@ Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_sc
 | Longest test | `top_alloc_epochs` runs in CI only in the coverage run, where it took 344 s of wall clock in the run at 7420047. In the simulator it took 756 s in `make test-long` on the idle machine at a2b393c, against the runner's limit of 1,200 s per test, and it reached that limit in an earlier `make test-long` at a load average of about 30 |
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
-| Scrub correction | a correctable data word that a read or a scrub request finds is rewritten by a correction pass of its bank, which keeps at most two such passes waiting and drops a further request, because the next read of the word asks again (microarchitecture manual, section ECC). At SCRUB_INTERVAL 1 a patrol finds errors faster than the passes drain, so with many ways of one set in error it logs every error but leaves some in the array until the next patrol: 4 of 16 ways in `top_scrub_every_way`, and one word in `top_release_mix_kept_3` (seed 1001 of the seed sweep). The specification has each scrub request correct what it finds, so both tests stay in as known failures. Reads still return corrected data, and no error is lost from the log. Users should program SCRUB_INTERVAL to 8 or more, at which one patrol corrected every way of the same case (`top_scrub_every_way_interval8`) with the ports idle; reads by the ports that find errors share the two passes, so under such traffic a correction can still wait for a later read or patrol. A fix that holds the scrubber's walk until its correction is taken was not made in this release |
+| Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). The refused request returns to D only after its engine queue has seen the wake level and the request has passed A, T and C again. In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. A patrol at SCRUB_INTERVAL below about 6 over valid lines therefore takes longer than the `SETS_PER_BANK` x `NUM_WAYS` x SCRUB_INTERVAL cycles of the specification (section Scrubbing), and `top_scrub_idle_b2s4`, whose patrol at SCRUB_INTERVAL 0 must end within 1.25 times that time in a bank where 12 of 16 ways are valid, fails: the uncorrectable error in the last way of the patrol is not yet logged when the test reads the log. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
@@ -233,6 +238,7 @@ Two tests of `make test` are known to fail, `top_release_mix_kept_3` and `top_sc
 - `make formal-full` and `make formal-bugs` were not rerun on the release sources. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
 - A `.ci/run` pinned to two cores on the release sources was started at a load average of about 30 and stopped after 107 minutes, in its coverage builds, to free the machine; lint, synthesis lint, the proofs, the planted faults and `make test` (218 passed, 0 failed) had passed in it. The time on a machine of two cores is estimated in the known issue CI time.
 - `make model` at its 300 s limit stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
+- Release 1.0.1 had no `.ci/run`, coverage run, `make synth` or `make pnr`. The runs made on it are those of the test plan (section Patrol correction).
 - No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
 
 ## Layout
