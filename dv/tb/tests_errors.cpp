@@ -436,7 +436,9 @@ void scrub_idle(Harness& h) {
   h.flip_data_bit(d2.bank, d2.set, d2.way, 6, 33);
   h.errors.set_ecc_line(data2);
 
-  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways);
+  // At an interval below 8 a patrol over valid lines may take up to 8 cycles a way, because a
+  // scrub request holds the patrol's correction slot until its data is checked.
+  const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways) * 8;
   h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 0);
   h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
   const uint32_t busy = h.reg_read(SBK_STATUS_OFFSET);
