@@ -323,7 +323,8 @@ pnr-equiv-%:
 
 # the top level at its smallest build, synthesized and simulated from unknown values with the
 # kit's cell models
-GLS_PARAMS := NUM_BANKS=1 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8
+GLS_PARAMS := NUM_BANKS=1 NUM_WAYS=4 SETS_PER_BANK=4 MSHRS_PER_BANK=4 UMON_SAMPLED_SETS=16 NUM_PARTITIONS=8 \
+  PF_STREAMS=4
 GLS_BUILD := $(LAYOUT_BUILD)/top
 
 GLS_COPY := $(GLS_BUILD)/sources

@@ -873,7 +873,7 @@ The rules of the specification (section Prefetching) then apply in the following
    * - queueing
      - for each bank, the round-robin pointer picks the first port at or after it whose candidate buffer head is for that bank. The head leaves its buffer and enters the bank queue unless the queue held 4 prefetches at the start of the cycle or the head's line is in the filter, and the pointer moves past the picked port
    * - counting
-     - triggers, issued and useful prefetches add to the epoch counts and the software counters. CNT_CLEAR clears the software counters and drops the events of the cycle
+     - triggers, issued and useful prefetches add to the epoch counts and the software counters. CNT_CLEAR, taken as it comes, clears the software counters and drops the events counted in its cycle, which the banks reported in the cycle before
    * - levels
      - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range, and PF_LEVEL shows the level register already clamped into the range as it stands, so a PF_CFG write shows in the cycle after its access phase
    * - offering

@@ -787,7 +787,7 @@ Prefetch counters
 
 PF_ISSUED[p] counts the prefetches of p that allocated a miss entry, and PF_USEFUL[p] the demand merges into p's prefetch entries and the demand hits on prefetched lines owned by p.
 Both are 32-bit, wrap, and are cleared by CNT_CLEAR with the timing of HIT, MISS and WB.
-PF_USEFUL[p] never exceeds PF_ISSUED[p] since the last clear, counted over the prefetches whose lines were still in the cache or in their miss entry when they were used.
+Counted from reset, PF_USEFUL[p] never exceeds PF_ISSUED[p], because each prefetch is used at most once. After a CNT_CLEAR it can, by the prefetches issued before the clear and used after it.
 
 Meetings with a prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
