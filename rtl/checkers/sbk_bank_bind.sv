@@ -191,6 +191,7 @@ bind sbk_bank sbk_bank_pf_sva #(
     .d_valid         (d_valid),
     .d_req           (d_req),
     .hold_d          (hold_d),
+    .d_may_alloc     (d_may_alloc),
     .d_row           (d_row),
     .d_bad           (d_bad),
     .d_corr          (d_corr),

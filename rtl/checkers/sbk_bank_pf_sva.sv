@@ -16,6 +16,8 @@ module sbk_bank_pf_sva
     input stage_req_t                               d_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                     hold_d,
+    // the request at D may allocate, as its C stage found
+    input logic                                     d_may_alloc,
     input tag_entry_t    [NUM_WAYS-1:0]             d_row,
     input logic          [NUM_WAYS-1:0]             d_bad,
     input logic          [NUM_WAYS-1:0]             d_corr,
@@ -150,6 +152,11 @@ module sbk_bank_pf_sva
       d_req.req.part
   )))
   else $error("sbk_bank: prefetch issued event differs from its allocation");
+
+  // The limits rest on the request at D being flagged whenever it may allocate.
+  alloc_flagged :
+  assert property (mshr_alloc |-> d_may_alloc)
+  else $error("sbk_bank: MSHR allocated by a %0d request not flagged at C", d_req.cls);
 
   // the limits
   pf_reserve_kept :
