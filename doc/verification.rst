@@ -1286,30 +1286,64 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
 
 The reallocation stall target (``top_perf_realloc_stall``) has no form with prefetching, because its runs reset the block, which restores PF_CFG.
 
-The first runs against the integrated design, at sources 410c6a0 with the test commits up to 63ac59c, gave the figures below (``make test-NAME`` on the shared machine at a load average of 20 to 40).
+The runs against the integrated design gave the figures below (``make test-NAME`` on the shared machine at a load average of 20 to 40, so the CPU times are those of a loaded machine).
+``top_pf_regs``, ``top_pf_stream``, ``top_pf_collide_maint_partition`` and ``top_pf_collide_write_full`` ran at sources 8f835fd, ``top_pf_regs_b2s4`` at the same RTL, and the others at the RTL of 410c6a0 with the test sources of their time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 12 58
 
    * - Target
+     - CPU (s)
      - Result
+   * - ``top_pf_regs``
+     - 65
+     - passed
+   * - ``top_pf_regs_b2s4``
+     - 41
+     - passed
    * - ``top_pf_stream``
+     - 32
      - 465 of 504 reads covered (92.3%), PF_USEFUL 469 of the 512 reads. The uncovered reads are line 0 of every page and lines 22 to 25 of every page, which the demand fetched itself
    * - ``top_pf_stream_down``
+     - not measured
      - 465 of 504 reads covered (92.3%), PF_USEFUL 469
    * - ``top_pf_stream_stride3``
+     - not measured
      - 481 of 504 reads covered (95.4%), PF_USEFUL 485
    * - ``top_pf_stream`` with ``+pf_max=0``
+     - not measured
      - 0 of 504 covered, and the test fails
    * - ``top_pf_throttle_rise``
-     - levels 1, 2, 3 and 4 for the stream and 3, 2, 1 and 1 for the random traffic, each the model's step, the random traffic with no trigger. That run also failed a level read right after a PF_CFG write, a check that has since moved to ``top_pf_regs``
-   * - ``top_pf_fill_error``
-     - reads whose AR handshake came 3 or more cycles before the failed fill's last beat saw the failed fill (22 trials), and those from 2 cycles before on fetched the line again (15 trials)
+     - 796
+     - levels 1, 2, 3 and 4 for the stream and 3, 2, 1 and 1 for the random traffic, each the model's step, the random traffic with no trigger
    * - ``top_pf_limits_m4``
-     - at most 2 prefetch fills of one partition open in one bank at MSHR_MAX 2, 3 in one bank at RESERVE 1 and 2 at RESERVE 2
+     - 99
+     - at most 2 prefetch fills of one partition open in one bank at MSHR_MAX 2, 3 in one bank at RESERVE 1 and 2 at RESERVE 2, each limit reached
+   * - ``top_pf_fill_error``
+     - 43
+     - reads whose AR handshake came 3 or more cycles before the failed fill's last beat saw the failed fill (22 trials), and those from 2 cycles before on fetched the line again (15 trials)
+   * - ``top_pf_reset``
+     - 70
+     - passed
+   * - ``top_pf_random``, ``top_pf_random_b2s4``, ``top_pf_random_m4``
+     - 65, 94, not measured
+     - passed, with 931, 51 and 139 prefetches issued
+   * - ``top_pf_collide_read``, ``top_pf_collide_write_partial``, ``top_pf_collide_write_full``, ``top_pf_collide_exclusive``
+     - 36, 50, 50, 43
+     - passed
+   * - ``top_pf_collide_preload``, ``top_pf_collide_maint_range``, ``top_pf_collide_maint_partition``, ``top_pf_collide_mask_commit``, ``top_pf_collide_no_way``, ``top_pf_collide_scrub``
+     - 39, 17, 142, 31, 22, 14
+     - passed
    * - ``top_pf_perf_hit_latency``
+     - 17
      - 8 cycles on all 80 hits
+   * - ``top_pf_perf_hit_bw``
+     - 85
+     - 5.0 beats per cycle, no downstream read in the window
+   * - ``top_pf_perf_miss_bw``
+     - 82
+     - downstream R busy in 100% of the 20,000 cycles
 
 Bank
 ~~~~
