@@ -6,15 +6,19 @@ clock. It is a memory-side cache with 64-byte lines and a 40-bit physical addres
 ports (four cores and one I/O port) feed four banks, one AXI4 master goes to the memory controller,
 and an APB4 port holds the configuration. Ways are divided among 16 partitions by way masks.
 
-This is release 1.0.1, which is release 1.0 with the patrol's data correction fixed: every
-correctable word that a scrub request finds is now rewritten (design review, DR-21). The RTL of
-release 1.0 is that of commit cbc3a4e, on which `make synth`, `make pnr` and `make model` were
-run (section Measured results), and `.ci/run` passed at 7420047. The fix changes the bank's
-correction slots and its decision for scrub requests, and renames one reject reason in the
-package and the queues. The synthesis, layout, equivalence and protocol model figures below are
-those of release 1.0, because the bank and the engines have not been synthesized or laid out
-again since the fix. The runs made on the fix are listed in the test plan (section Patrol
-correction).
+The last release is 1.0. Its RTL is that of commit cbc3a4e, on which `make synth`, `make pnr`
+and `make model` were run (section Measured results), and `.ci/run` passed at 7420047. Two changes
+have been made since, and neither is released yet:
+
+- The patrol's data correction is fixed, so every correctable word that a scrub request finds is
+  rewritten (design review, DR-21). It changes the bank's correction slots and its decision for
+  scrub requests. It becomes release 1.0.1 once the bank and the engines are laid out again.
+- The stride prefetcher throttled per partition (specification, section Prefetching; design review,
+  DR-22 to DR-25) is built and tested at unit and top level. Reset leaves it off. It becomes release
+  1.1 after its synthesis and layout, proofs with the prefetch source, the protocol model,
+  planted faults of the changed bank, arbiter and register lines, and its cover points.
+
+The synthesis, layout, equivalence and protocol model figures below are those of release 1.0.
 
 ```
  s0..s3 (cores)   s4 (I/O)                 APB4
@@ -24,6 +28,11 @@ correction).
  |  5 x sbk_port (split, WCOL, |   | sbk_mask          |   irq_done
  |  RRB, R/B order), sbk_xmon, |   +--+-----------+----+
  |  4 x sbk_bank_arb (WRR)     |      | commands  | masks, quotas, weights
+ |      ^ prefetch queues      |      |           |
+ |  +---+--------------------+ |      |           |
+ |  | sbk_pf: stream tables, |<-- training records, levels, PF_* registers
+ |  | throttle, bank queues  | |      |           |
+ |  +------------------------+ |      |           |
  +--+-------+-------+-------+--+   +--v--------+  |   +-------------------+
     |       |       |       |      | sbk_lock  |  |   | sbk_umon_ctr      |
     |   engine queues (sbk_eng_    | sbk_maint |  |   | sbk_alloc         |
@@ -69,13 +78,13 @@ generator.
 | Allocation engine: marginal-utility search, pins, minima, one-cycle commit | built, tested |
 | Lock and preload engine: preload with relocation, release, suspend | built, tested |
 | Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
-| Patrol scrubber | built, tested |
+| Patrol scrubber, correcting every error it finds | built, tested; the bank and engines not yet laid out again since the fix |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
-| Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
+| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested; not yet synthesized, laid out or proved |
+| Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions, 4 to 8 prefetch stream entries per port | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
 
-A stride prefetcher, per-partition bandwidth regulators on the downstream port, power-down of
-unallocated ways, stashing of I/O writes and a snoop filter for the core L1s are not part of this
-block.
+Per-partition bandwidth regulators on the downstream port, power-down of unallocated ways, stashing
+of I/O writes and a snoop filter for the core L1s are not part of this block.
 
 ## Builds tested
 
@@ -85,12 +94,12 @@ and of the sets per bank (4 each, in `b2s4`).
 
 | Build | Parameters (the rest at their defaults) | Top-level tests of `make test` | Other runs |
 | --- | --- | --- | --- |
-| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions | 108 | 7 long forms, coverage in CI, lint, synthesis lint, `make synth` |
+| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions, 8 stream entries | 108 | 7 long forms, coverage in CI, lint, synthesis lint, `make synth` |
 | `m4` | 4 MSHRs per bank | 10 | |
 | `p8` | 8 partitions | 3 | 1 long form |
-| `min` | 1 bank, 8 ways, 4 MSHRs per bank, 16 sampled sets, 8 partitions | 21 | 2 long forms, coverage in CI, lint |
+| `min` | 1 bank, 8 ways, 4 MSHRs per bank, 16 sampled sets, 8 partitions, 4 stream entries | 21 | 2 long forms, coverage in CI, lint |
 | `max` | 64 sampled sets | 2 | 1 long form, lint with every other parameter at its maximum |
-| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions (the proof build) | 42 | 4 long forms, every proof of `make formal`, lint, synthesis lint |
+| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions, 4 stream entries (the proof build) | 42 | 4 long forms, every proof of `make formal`, lint, synthesis lint |
 | `umon_b1`, `umon_s16` | 1 bank and 64 sampled sets, or 8 ways and 16 sampled sets | none | 1 long form each, outside CI |
 
 `make test` also holds the reference model's own test and 165 unit tests, which run their units at builds of their own:
