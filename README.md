@@ -28,11 +28,9 @@ The synthesis, layout, equivalence and protocol model figures below are those of
  |  5 x sbk_port (split, WCOL, |   | sbk_mask          |   irq_done
  |  RRB, R/B order), sbk_xmon, |   +--+-----------+----+
  |  4 x sbk_bank_arb (WRR)     |      | commands  | masks, quotas, weights
- |      ^ prefetch queues      |      |           |
- |  +---+--------------------+ |      |           |
- |  | sbk_pf: stream tables, |<-- training records, levels, PF_* registers
- |  | throttle, bank queues  | |      |           |
- |  +------------------------+ |      |           |
+ |  and beside it sbk_pf       |      | PF_*      |
+ |  (stream tables, throttle,  |      | registers |
+ |  a prefetch queue per bank) |      |           |
  +--+-------+-------+-------+--+   +--v--------+  |   +-------------------+
     |       |       |       |      | sbk_lock  |  |   | sbk_umon_ctr      |
     |   engine queues (sbk_eng_    | sbk_maint |  |   | sbk_alloc         |
