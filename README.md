@@ -28,8 +28,8 @@ The synthesis, layout, equivalence and protocol model figures below are those of
  |  5 x sbk_port (split, WCOL, |   | sbk_mask          |   irq_done
  |  RRB, R/B order), sbk_xmon, |   +--+-----------+----+
  |  4 x sbk_bank_arb (WRR)     |      | commands  | masks, quotas, weights
- |  and beside it sbk_pf       |      | PF_*      |
- |  (stream tables, throttle,  |      | registers |
+ |  and beside it sbk_pf       |      |           |
+ |  (stream tables, throttle,  |      |           |
  |  a prefetch queue per bank) |      |           |
  +--+-------+-------+-------+--+   +--v--------+  |   +-------------------+
     |       |       |       |      | sbk_lock  |  |   | sbk_umon_ctr      |
