@@ -726,7 +726,7 @@ At the serialization point it is dropped, with no change to any array, rank, mon
 * a source waits in the bank's order for a miss entry, or the bank has PF_CTRL.RESERVE or fewer free miss entries;
 * its partition holds its MSHR quota in the bank, a source waits in the partition's quota order, or the partition holds PF_CFG.MSHR_MAX prefetch miss entries in the bank.
 
-The last two conditions are tested one entry tighter whenever the request performed in the cycle before could have allocated a miss entry.
+The PF_CTRL.RESERVE floor and the PF_CFG.MSHR_MAX limit are tested one entry tighter whenever the request ahead of the prefetch could allocate a miss entry in the cycle before, while the quota and the waiters are tested as they stand.
 The bank therefore never lets a prefetch take the last PF_CTRL.RESERVE free entries or a partition's entry beyond PF_CFG.MSHR_MAX, and it may drop a prefetch that would have fitted.
 A prefetch that meets a tag error is dropped, and the set is corrected as for any request (see `Tag errors`_).
 
@@ -787,7 +787,7 @@ Prefetch counters
 
 PF_ISSUED[p] counts the prefetches of p that allocated a miss entry, and PF_USEFUL[p] the demand merges into p's prefetch entries and the demand hits on prefetched lines owned by p.
 Both are 32-bit, wrap, and are cleared by CNT_CLEAR with the timing of HIT, MISS and WB.
-Counted from reset, PF_USEFUL[p] never exceeds PF_ISSUED[p], because each prefetch is used at most once. After a CNT_CLEAR it can, by the prefetches issued before the clear and used after it.
+Counted from reset, the sum of PF_USEFUL over all partitions never exceeds the sum of PF_ISSUED, because each prefetch is used at most once. One partition's PF_USEFUL can exceed its PF_ISSUED when a preload made it the owner of a prefetched line, and after a CNT_CLEAR by the prefetches issued before the clear and used after it.
 
 Meetings with a prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -837,7 +837,7 @@ Progress with prefetching
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The orders and the bound of `Fairness and progress`_ hold unchanged with prefetching on.
-A prefetch is granted only in a cycle in which no source of the bank is eligible and never holds the pipeline, so it adds no grant to a round.
+A prefetch is granted only in a cycle in which no source of the bank is eligible and never holds D, so it adds no grant to a round. It holds C for one cycle only for the inline correction of a single tag error, as every request does.
 It never takes a miss entry or quota unit while a source waits for one, so every order bound keeps its value.
 A prefetch miss entry counts as one of the ``MSHRS_PER_BANK`` entries in MISS and FILL, and its fill pass is one of the bank's fill passes, including its wait for an eviction buffer entry.
 
