@@ -1344,6 +1344,9 @@ The runs against the integrated design gave the figures below (``make test-NAME`
    * - ``top_pf_perf_miss_bw``
      - 82
      - downstream R busy in 100% of the 20,000 cycles
+   * - ``top_pf_perf_isolation``
+     - 101
+     - 0 extra misses of the isolated partition, 7,508 fills of the four streaming partitions
 
 Bank
 ~~~~
