@@ -1311,7 +1311,7 @@ Every epoch of the throttle tests lasts 65,536 cycles, the shortest EPOCH_LEN al
 The reallocation stall target (``top_perf_realloc_stall``) has no form with prefetching, because its runs reset the block, which restores PF_CFG.
 
 The runs against the integrated design gave the figures below (``make test-NAME`` on the shared machine at a load average of 20 to 40, so the CPU times are those of a loaded machine).
-``top_pf_regs``, ``top_pf_stream``, ``top_pf_collide_maint_partition`` and ``top_pf_collide_write_full`` ran at sources 8f835fd, ``top_pf_regs_b2s4`` at the same RTL, and the others at the RTL of 410c6a0 with the test sources of their time.
+``top_pf_regs_b2s4``, ``top_pf_collide_maint_partition``, ``top_pf_collide_write_full``, ``top_pf_perf_hit_bw``, ``top_pf_perf_isolation``, the three stream tests, ``top_pf_fill_error``, ``top_pf_reset``, ``top_pf_random`` and the meeting tests ran at sources 8f835fd, ``top_pf_limits_m4``, ``top_pf_random_b2s4``, ``top_pf_random_m4``, ``top_pf_throttle_rise``, ``top_pf_perf_hit_latency``, ``top_pf_perf_miss_bw`` and ``top_pf_stream`` with ``+pf_max=0`` at the RTL of 410c6a0 with the test sources of their time, and ``top_pf_regs`` and ``top_pf_stream`` passed again at b39f9ee. Where a test ran more than once, the table gives its last run.
 
 .. list-table::
    :header-rows: 1
@@ -1321,19 +1321,19 @@ The runs against the integrated design gave the figures below (``make test-NAME`
      - CPU (s)
      - Result
    * - ``top_pf_regs``
-     - 65
+     - 82
      - passed
    * - ``top_pf_regs_b2s4``
      - 41
      - passed
    * - ``top_pf_stream``
-     - 32
+     - 41
      - 465 of 504 reads covered (92.3%), PF_USEFUL 469 of the 512 reads. The uncovered reads are line 0 of every page and lines 22 to 25 of every page, which the demand fetched itself
    * - ``top_pf_stream_down``
-     - not measured
+     - 31
      - 465 of 504 reads covered (92.3%), PF_USEFUL 469
    * - ``top_pf_stream_stride3``
-     - not measured
+     - 37
      - 481 of 504 reads covered (95.4%), PF_USEFUL 485
    * - ``top_pf_stream`` with ``+pf_max=0``
      - not measured
@@ -1345,19 +1345,19 @@ The runs against the integrated design gave the figures below (``make test-NAME`
      - 99
      - at most 2 prefetch fills of one partition open in one bank at MSHR_MAX 2, 3 in one bank at RESERVE 1 and 2 at RESERVE 2, each limit reached
    * - ``top_pf_fill_error``
-     - 43
+     - 78
      - reads whose AR handshake came 3 or more cycles before the failed fill's last beat saw the failed fill (22 trials), and those from 2 cycles before on fetched the line again (15 trials)
    * - ``top_pf_reset``
-     - 70
+     - 59
      - passed
    * - ``top_pf_random``, ``top_pf_random_b2s4``, ``top_pf_random_m4``
-     - 65, 94, not measured
+     - 71, 94, not measured
      - passed, with 931, 51 and 139 prefetches issued
    * - ``top_pf_collide_read``, ``top_pf_collide_write_partial``, ``top_pf_collide_write_full``, ``top_pf_collide_exclusive``
-     - 36, 50, 50, 43
+     - 49, 48, 50, 46
      - passed
    * - ``top_pf_collide_preload``, ``top_pf_collide_maint_range``, ``top_pf_collide_maint_partition``, ``top_pf_collide_mask_commit``, ``top_pf_collide_no_way``, ``top_pf_collide_scrub``
-     - 39, 17, 142, 31, 22, 14
+     - 44, 31, 142, 38, 26, 24
      - passed
    * - ``top_pf_perf_hit_latency``
      - 17
