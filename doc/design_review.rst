@@ -153,23 +153,23 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
      - PF_CFG starts every partition at level 0. At level 0 nothing is issued, so a rise rule of 16 issued prefetches never holds and prefetching never starts, and random traffic issues nothing, so an accuracy rule alone never lowers a level.
      - feature broken
      - Triggers are counted in each epoch even when the level lets them send nothing. Level 0 rises on 16 triggers, and fewer than 16 triggers in an epoch lowers a level.
-     - ``top_pf_throttle_rise`` enables a partition at MIN 0 and MAX 4 under a used stride stream and requires one step up per epoch. ``top_pf_throttle_fall`` requires one step down per epoch to MIN under random traffic. The unit tests ``pf_throttle*`` drive the counts around every threshold.
-     - not run yet
+     - ``top_pf_throttle_rise`` enables a partition at MIN 0 and MAX 4 under a used stride stream and requires one step up per epoch. ``top_pf_throttle_fall`` requires one step down per epoch to MIN under random traffic. The unit tests ``pf_thresholds`` and ``pf_rise_fall`` drive the counts around every threshold and the steps of several epochs.
+     - ``top_pf_throttle_rise`` and the unit tests pass in the simulator. ``top_pf_throttle_fall`` is a long form and has not run
    * - DR-23
      - A stride-1 stream opens a new stream entry on every 4 KiB page. Its first trigger sends only the lines at distance and each later trigger only the furthest line, so lines 4 to 18 of every page are never prefetched and at most 45 of 64 lines are covered.
      - missed target
      - A trigger catches up, sending up to its degree of lines from the furthest line already sent, and a stream that runs off its page hands its stride and confidence to the same port's entry on the next page.
-     - ``top_pf_stream``, ``top_pf_stream_down`` and ``top_pf_stream_stride3`` measure from the pins the share of demand reads whose line a prefetch fetched first, against 90% at level 4 with 60-cycle memory. The unit tests ``pf_stride*`` and ``pf_handover*`` check every line sent.
-     - not run yet
+     - ``top_pf_stream``, ``top_pf_stream_down`` and ``top_pf_stream_stride3`` measure from the pins the share of demand reads whose line a prefetch fetched first, against 90% at level 4 with 60-cycle memory. The unit tests ``pf_stride``, ``pf_streams`` and ``pf_limit`` check every line sent, takeovers to the next page included.
+     - pass in the simulator: 92.3%, 92.3% and 95.4% of demand reads covered, 0% with prefetching off
    * - DR-24
      - At 4 MSHRs per bank and PF_RESERVE 1, four prefetches of one bank enter A on consecutive idle cycles. Each forms its conditions at C before the one ahead allocates at D, so all four allocate and the bank has no free MSHR. PF_MSHR_MAX is passed the same way.
      - broken limit
      - C tests both limits one entry tighter while the request at D may allocate.
-     - ``top_pf_limits_m4`` counts prefetch fills outstanding per bank from the downstream read IDs with PF_RESERVE 1 and PF_MSHR_MAX 2. The bank checker asserts both limits at every prefetch allocation in every simulation, and the bank unit test sends back-to-back prefetches.
-     - not run yet
+     - ``top_pf_limits_m4`` counts prefetch fills outstanding per bank from the downstream read IDs with PF_RESERVE 1 and PF_MSHR_MAX 2. The bank checker asserts both limits at every prefetch allocation in every simulation, and the bank unit tests ``bank_pf_limits`` and ``bank_pf_limits_small`` send back-to-back prefetches.
+     - pass in the simulator: at most 2 prefetch fills of one partition open in one bank at MSHR_MAX 2, and at most 3 in a bank of 4 at RESERVE 1
    * - DR-25
      - A prefetch fill fails and is not logged. A port read of the line reaches D before the fill pass, merges, and is answered SLVERR with no DN_FILL_ERR in the log and no interrupt.
      - lost error report
      - An entry that is still a prefetch when its fill fails is freed at once with no install and no log, and lookups stop matching it in that cycle. After a demand merge the entry follows the failed demand fill rules, log included.
-     - ``top_pf_fill_error`` sweeps a read of the line over the cycles around the merge window and the free, and checks the responses and the log against the model. The bank unit bench sends reads around the free.
-     - not run yet
+     - ``top_pf_fill_error`` sweeps a read of the line over the cycles around the merge window and the free, and checks the responses and the log against the model. The bank unit tests ``bank_pf_fill_error`` and ``bank_pf_fill_error_small`` send reads around the free.
+     - pass in the simulator: reads whose AR handshake came 3 or more cycles before the failed fill's last beat got SLVERR and a logged DN_FILL_ERR, later ones fetched the line again

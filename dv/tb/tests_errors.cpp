@@ -436,14 +436,24 @@ void scrub_idle(Harness& h) {
   h.flip_data_bit(d2.bank, d2.set, d2.way, 6, 33);
   h.errors.set_ecc_line(data2);
 
-  // At an interval below 8 a patrol over valid lines may take up to 8 cycles a way, because a
-  // scrub request holds the patrol's correction slot until its data is checked.
+  // At an interval below 8 a patrol over valid lines takes up to 8 cycles a way, because a scrub
+  // request holds the patrol's correction slot until its data is checked, and a patrol over
+  // invalid ways takes one. The patrol is therefore stopped once the error in its last way is
+  // logged, which is a whole patrol of that bank before the word is visited again.
   const uint64_t patrol = uint64_t(h.build.sets_per_bank) * uint64_t(ways) * 8;
   h.reg_write(SBK_SCRUB_INTERVAL_OFFSET, 0);
   h.reg_write(SBK_CTRL_OFFSET, SBK_CTRL_SCRUB_EN_MASK);
   const uint32_t busy = h.reg_read(SBK_STATUS_OFFSET);
   if (!(busy & SBK_STATUS_SCRUB_BUSY_MASK)) h.env.fail("STATUS.SCRUB_BUSY is 0 while the scrubber runs");
-  h.run(patrol + patrol / 4);
+  const uint64_t start = h.env.cycle;
+  while (h.reg_read(SBK_ERR_UNCORR_CNT_OFFSET) < 2) {
+    if (h.hung() || h.env.cycle - start > patrol + patrol / 4) {
+      h.env.fail("one patrol did not log both uncorrectable errors within %llu cycles",
+                 (unsigned long long)(patrol + patrol / 4));
+      break;
+    }
+    h.run(4);
+  }
   stop_scrubber(h);
 
   // in patrol order: set 0 of every bank in one cycle, the lowest bank first, then the later sets
