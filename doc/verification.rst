@@ -2876,60 +2876,170 @@ The checkers hold 25 cover properties besides the cover points of the test plan,
 CI time
 -------
 
-``.ci/run`` starts every check at once on a job count equal to the machine's cores.
+``.ci/run`` starts every check at once, with a job count equal to the machine's cores.
 ``make test``, the coverage runs and the planted faults share one job slot per core.
-Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one, the builds no lower than the proofs, because the coverage runs wait for them.
-The steps are bound by CPU, so on a machine of two cores the run takes about half the CPU seconds of all its steps, and the last steps to finish add to that.
-CI aims at half an hour, and a run on two cores must finish within the 120-minute limit of a CI run.
-
-Each top-level test of the default and min builds runs once in CI, in the coverage run, except the nine tests of ``TESTS_SIMULATOR`` (see `Simulators`_).
-Before, ``make test`` ran those tests in the simulator and the coverage run ran them again in Verilator.
-No test left CI, and no check was dropped, because both runs hold two states and bind the same checkers.
-
-"Before" is the run of ``.ci/run`` at sources 138d1c4 on the idle 8-core machine.
-The figures of "Now" were measured on the shared 8-core machine at the load average given, so CPU seconds are the better measure and are longer than on an idle machine.
+Lint and synthesis lint run beside them at the normal priority, and the proofs and the coverage builds at a lower one, because the coverage runs wait for the builds.
+The steps are bound by CPU, so a machine of two cores takes about half the CPU seconds of the whole run, plus the time in which a core waits for the last step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 54
+   :widths: 34 18 48
+
+   * - Figure
+     - Target
+     - Result
+   * - CPU seconds of one ``.ci/run`` on the 8-core machine
+     - at most 7,000 s
+     - 11,491 s (11,260 s user and 232 s system) at sources b1cd6c7, at a load average of 25 to 55, missed (see `Known failures`_)
+   * - ``taskset -c 0,1 bash .ci/run`` (two cores)
+     - passes within 75 minutes
+     - not finished when this was written: at sources b1cd6c7 every step but the coverage runs had passed after 61 minutes, so the run takes more than 75 minutes on this machine at its present speed, missed (see `Known failures`_)
+   * - a CI run
+     - within 120 minutes
+     - as the two-core run
+
+CPU seconds
+~~~~~~~~~~~
+
+Each stage of ``.ci/run`` runs in a subshell, which reads its own children times (user and system, fields 16 and 17 of its ``/proc`` stat) when the stage's command has ended.
+The kernel adds to these the CPU seconds of every process of the stage that has been waited for, which every process of the steps is.
+The log gives them on the line that closes each stage (``ci: make NAME took ... s, CPU ... s user and ... s system``), and the line ``ci: CPU of the whole run`` gives the children times of ``.ci/run`` itself after its last wait, the installs included.
+``dv/run_tests.py`` also gives the CPU seconds of each test and build (``os.wait4``).
+
+The CPU seconds of the same work grow with the load of the shared machine, by up to about two times.
+``top_random_b2s4`` took 47 s of CPU in the run at 1c89b52, where the load average was about 30 and came mostly from that run, and 91 s on the harness of the same sources run alone on cores 2 to 7 at a load average of about 25, while the other work on the machine was heavier.
+A harness of the current sources, built and run beside it, took 95 s, so the harness change costs no run time within that spread.
+A figure is therefore comparable only with one taken at a similar load, and each below is given with its load.
+
+What was changed
+~~~~~~~~~~~~~~~~
+
+The cost was found from the CPU seconds of each stage and of each test and build in a run of ``.ci/run`` on a clean clone of sources 1c89b52, which differ from the release's test sources only by the CPU accounting.
+Its 9,223 s went to ``make test`` (3,508 s, of which 2,195 s for 67 top-level tests in the simulator, 724 s for 166 unit tests, 563 s for the seven builds of the harness and 27 s for other builds), the coverage runs (3,320 s for 136 runs and two known failures), the coverage builds (1,383 s), the proofs (501 s), the planted faults (309 s), lint (196 s) and synthesis lint (3 s).
+Every change below is a compile option or the reuse of an object, and none changes a test, a build, a proof or a planted fault.
+
+Shared harness objects
+   A harness build in the simulator took about 93 s of CPU, of which about 85% compiled the 28 files of the harness and model, whose cost is mostly the parsing of their headers (``harness.cpp`` 4.2 s at -O1 and 4.0 s at -O0).
+   The build's parameters are now read only in ``dv/tb/build.cpp``, so every other file compiles to the same object at every build of one tool.
+   A compiler cache (Debian's ``ccache``, installed by ``.ci/run``, kept in ``build/ccache``) hands those objects from the first build of ``TB_BUILDS`` to the others, which are made after it.
+   A build after the first took 18 to 30 s of CPU, and the first about 150 s at the high load of that run (``make test`` log of the 8-core run at b1cd6c7, where the job that made the p8 build made the default build first).
+   The cache changes no result: every file is still compiled with the build's parameters, and a file that read them would miss the cache and be compiled anew.
+   The log gives the cache's hits and misses.
+
+Function size of the coverage builds
+   Verilator now cuts its functions at 2,000 statements (``--output-split-cfuncs``), because the compiler's time grows faster than a function's size.
+   The model of the min coverage build compiled in 204 s of CPU instead of 257 s (``make -j1`` on one core, ``top_random`` at seed 28 ran in 14.0 s against 14.6 s, and wrote the same coverage file).
+   Cuts at 1,000 and 500 statements took 205 s and 201 s.
+   Eight groups of files instead of two took 255 s, and -O2 took 318 s and did not run faster.
+
+Bank bench under Verilator
+   ``bank_verilator`` builds the bank bench for three runs of well under a second, so its C++ is compiled without optimization: 108 s of CPU instead of 148 s.
+
+Tried and left
+   Lint without Verilator's gate, table and inlining passes took a quarter less CPU but gave three circular-logic warnings that the full passes do not, so lint keeps them.
+   The harness at -O0 or -O2 instead of -O1 changed neither its compile time much nor the run time of ``top_random_b2s4`` (75 s, 75 s and 69 s of CPU), because the simulator's model takes the run time.
+   The simulator's compile of a unit bench takes about half a second of its run, and its cache would have kept about 127 MB for each compile, so the unit tests are unchanged.
+   The coverage runs spend their time in the model's sequential logic (``perf`` on ``top_random``), which no build option tried made faster.
+
+The runs below are ``.ci/run`` on clean clones (``git clone`` of the branch, ``CI=true``, an empty ``HOME``), each after a fresh ``apt-get update``.
+The run at 1c89b52 had the machine mostly to itself, at a load average of about 30 that came mostly from the run.
+The 8-core runs at b1cd6c7 shared the machine with the other work of its users, at load averages of 25 to 68; the first of them was stopped in its coverage builds and a second was started on a fresh clone, which was confined to cores 2 to 7 after its 17th minute, when the two-core run started on cores 0 and 1.
+The two-core run (``taskset -c 0,1 bash .ci/run``, so that ``nproc`` gives 2) had cores 0 and 1 to itself, while the other work ran on cores 2 to 7 at load averages of about 25 to 55.
+
+.. list-table:: Wall clock and CPU seconds of each step
+   :header-rows: 1
+   :widths: 16 21 21 21 21
 
    * - Step
-     - Before
-     - Now
+     - 1c89b52, 8 cores
+     - b1cd6c7, 8 cores, first run (stopped)
+     - b1cd6c7, 8 cores
+     - b1cd6c7, two cores
    * - ``make test``
-     - 313 tests, 1,254 s on 8 jobs, 8,048 s of CPU
-     - 212 tests in CI, 3,974 s of CPU and 3,217 s of wall clock, all passed, in ``.ci/run`` pinned to two cores of the shared machine (sources 5d958bb, load average 16 to 49). Its durations are in ``dv/test_durations.txt``. The 101 top-level tests of the default and min builds that left it run only in the coverage run. At the last measurement of both tools (sources 8e7a351) the coverage run took 1,921 s of CPU on about 106 such tests, and the simulator 1.9 to 2.9 times as much as Verilator on the tests measured in both, so roughly 3,500 to 5,000 s of CPU leave ``make test``. The nine tests kept in the simulator and their two harness builds took 584 s of CPU (two builds 193 s, ``top_alloc_commit_fill`` 124 s, ``top_alloc_commit_fill_min`` 66 s, ``top_random_min`` 67 s, ``top_reset_traffic`` 65 s, ``top_random`` 56 s, the rest 15 s together; ``python3 dv/run_tests.py --jobs 2`` on them and two others at sources 3441382, load average about 13).
-   * - ``make lint``
-     - 597 s beside the tests
-     - Verilator takes almost all of it, at about 30 to 100 s of CPU for each of the seven builds and the checkers, and slang about 1 s a build. Verilator's lint runs its whole optimizer, and its dataflow passes, which only simplify logic, took about a third of that: the default build with the checkers took 97 s of CPU with them and 64 s without (``-fno-dfg``), run side by side at a load average of about 30, and the default build alone 61 s and 39 s at about 15. Lint now leaves them out, and ``make lint -j2`` passed in 271 s of wall clock and 292 s of CPU at a load average rising from 15 to 33 (sources 3441382 with the change).
+     - 599 s, 3,508 s
+     - 1,424 s, 5,045 s
+     - 1,364 s, 5,137 s
+     - 3,166 s, 4,639 s
    * - coverage builds
-     - 1,796 s at the lowest priority
-     - unchanged in CPU (1,135 s for the default build and 530 s for the min build when last measured, at sources 8e7a351), now at the proofs' priority
+     - 1,340 s, 1,383 s
+     - stopped
+     - 3,918 s, 1,280 s
+     - 3,607 s, 1,249 s
    * - coverage runs
-     - 355 s, 116 runs
-     - the same 116 runs, now the only CI runs of 101 top-level tests and of six long forms. The 112 runs of sources 8e7a351 took 3,062 s of CPU at two jobs (load average 14 to 27).
-   * - synthesis lint, planted faults
-     - 15 s, 136 s
-     - unchanged
+     - 782 s, 3,320 s
+     - not run
+     - 1,232 s, 3,799 s
+     - under way
    * - ``make formal``
-     - 1,349 s
-     - unchanged by this step
+     - 700 s, 501 s
+     - 1,497 s, 577 s
+     - 2,025 s, 602 s
+     - 3,199 s, 622 s
+   * - planted faults
+     - 198 s, 309 s
+     - 349 s, 440 s
+     - 226 s, 412 s
+     - 1,358 s, 289 s
+   * - ``make lint``
+     - 372 s, 196 s
+     - 710 s, 254 s
+     - 565 s, 252 s
+     - 932 s, 253 s
+   * - synthesis lint
+     - 20 s, 3 s
+     - 21 s, 3 s
+     - 29 s, 4 s
+     - 22 s, 3 s
+   * - whole run
+     - 2,122 s, 9,223 s
+     - stopped
+     - 5,150 s, 11,491 s
+     - not finished
+
+Every step passed in each run that finished: 232 tests of ``make test`` at b1cd6c7 (233 at 1c89b52, with ``registers_spec``), 136 coverage runs and the two known failures, every proof, and 40 planted faults killed and 1 waived, with the closing line ``368 passed, 0 failed`` at b1cd6c7.
+The harness builds of ``make test`` took 302 s of CPU at b1cd6c7 against 563 s at 1c89b52, and ``bank_verilator`` 107 s against 148 s, although the machine ran the same top-level tests 1.8 times slower.
+The compiler cache gave 144 hits and 152 misses, most of the misses being the coverage builds' model files.
+The rest of the rise in CPU seconds is the machine's speed: lint and the proofs, which did the same work in every run, took 1.25 to 1.3 times as much CPU at b1cd6c7.
+
+Two cores
+~~~~~~~~~
+
+The two-core run at b1cd6c7 started at 19:40 (UTC) and had passed lint, synthesis lint, the planted faults (289 s of CPU), ``make test`` (232 passed, 0 failed, 3,166 s), the proofs and the coverage builds when its coverage runs began after 61 minutes.
+Those runs took 3,799 s of CPU on 8 jobs in the 8-core run, so on two cores they take about half an hour more, and the whole run about 90 to 95 minutes on this machine at its present speed, within the CI limit of 120 minutes but not within the target of 75.
+Its result is not in this document, because the run had not ended when it was written.
+
+Room for the prefetcher
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With both cores busy, the two-core run lasts about half its CPU seconds, so every 2 s of CPU that the prefetcher adds makes it about 1 s longer, as long as the addition does not form a chain longer than the rest of the run.
+The two-core run at b1cd6c7 leaves no such room on this machine at its present speed, since it takes about 90 minutes already.
+On a machine as fast as in the run at 1c89b52, where lint and the proofs took about 1.27 times less CPU, the same run would take about 72 to 75 minutes, which leaves about 2 × (5,400 − 4,500) s, or about 1,800 s of CPU, for the prefetcher before the two-core run reaches 90 minutes.
+That is an estimate, not a measurement.
+Within it the plan gives the prefetcher's tests 1,000 s, its build parameter 150 s (PF_STREAMS at its default in the default build and at its minimum in the min build, and no new coverage build), its proofs 400 s and its planted faults 250 s.
+
+.. list-table:: Cost of an addition, from the runs above
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Addition
+     - CPU seconds it adds to a CI run
+   * - a test
+     - its own CPU seconds, which ``dv/run_tests.py`` prints (a top-level test in the simulator took 1 to 540 s in the run at b1cd6c7, a unit test 1 to 30 s)
+   * - a value of a build parameter in an existing harness build
+     - none beyond the tests, so PF_STREAMS at its default belongs in the default build and at its minimum in the min build, which the coverage run already takes
+   * - a new harness build in the simulator
+     - about 25 s, since the compiler cache hands on every file but ``build.cpp``
+   * - a new coverage build
+     - about 500 s (min build) to 1,100 s (default build) of compiling, before its runs
+   * - a new lint build
+     - about 30 s for Verilator and 1 s for slang
+   * - a proof
+     - the CPU seconds of its ``sby`` run (every proof of ``make formal`` together took 602 s in the run at b1cd6c7)
+   * - a planted fault
+     - one build-only compile and one run of its test on the fault's copy (about 10 s for most unit tests); a unit's first fault also adds one clean run of its test
 
 The closing line of ``.ci/run`` counts the runs of ``make test`` and of the coverage run together, because each gives the only CI result of some tests.
 The nine tests of ``TESTS_SIMULATOR`` run in both, so they are counted twice.
-
-Estimate for two cores, in CPU seconds: the run at 138d1c4 needed about two hours of two cores by its CPU seconds, about 14,400 s.
-``.ci/run`` on a clean clone of sources 5d958bb, pinned to two cores of the shared machine (``taskset -c 6,7``, load average 16 to 49 on the eight cores), passed in 4,682 s (78 minutes) with 328 runs passed and none failed.
-Its steps took, in wall clock: ``make test`` 3,220 s (212 tests), lint 656 s, synthesis lint 9 s, the proofs 2,864 s, the planted faults 719 s (37 killed), the coverage builds 3,474 s and then the coverage runs 1,208 s (116 runs, 2,361 s of CPU, every target met).
-Other work shared those two cores, so the figure is pessimistic for a machine of two idle cores.
-In that run ``make test`` took 3,974 s of CPU against the 8,048 s of the run at 138d1c4, 4,074 s less.
-With about 80 s off lint, that leaves about 10,250 s, 85 minutes on two cores, before the last steps to finish add to it and with CPU seconds measured at different loads.
-The largest parts left are the proofs, the coverage runs (3,062 s for the 112 runs of 8e7a351), the rest of ``make test`` and the coverage builds (1,665 s).
-
-On the release's test sources (7420047) ``.ci/run`` passed in 2,098 s on the idle 8-core machine, with 11,705 s of user and 255 s of system CPU for the whole run (``/usr/bin/time`` around it).
-Its steps took, in wall clock: ``make test`` 812 s (233 tests, 5,197 s of CPU), lint 494 s, synthesis lint 15 s, the proofs 867 s, the planted faults 296 s, the coverage builds 1,524 s and then the coverage runs 574 s (136 runs and two known failures).
-By its CPU seconds, about 11,960, a machine of two cores needs at least about 100 minutes, within the limit of 120 but close to it.
-A run pinned to two cores on the release RTL (sources cbc3a4e) was started at a load average of about 30 and stopped after 107 minutes in its coverage builds, after its lint, synthesis lint, proofs, planted faults and ``make test`` (218 passed, 0 failed, 3,917 s) had passed, so no two-core time was measured on these sources.
 
 Layout
 ------
@@ -3386,6 +3496,11 @@ The slots drain one correction pass at a time, while a patrol at SCRUB_INTERVAL 
 ``top_reset_one_cycle_engines_b2s4`` failed twice before it passed, once through the checkers and once through the test, and never through the design.
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
 Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
+
+Two targets of `CI time`_ are missed, after two runs of ``.ci/run`` on 8 cores and one on two cores at sources b1cd6c7.
+The CPU seconds of one 8-core run were 11,491 s at best, against at most 7,000 s, on a machine that ran the same work up to twice as slowly as in the run at 1c89b52 (9,223 s).
+The run pinned to two cores had not finished after 81 minutes, against 75 minutes, with its coverage runs still going.
+The changes of that section took about 260 s off the harness builds and 40 s off ``bank_verilator`` at the machine's present speed, and a fifth off the compile of the coverage models, which is far short of the cut both targets need.
 
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 7420047), the 233 tests of ``make test`` that CI runs in the simulator and the 136 runs of the coverage step passed with these two reported as known, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
 
