@@ -2893,7 +2893,7 @@ The steps are bound by CPU, so a machine of two cores takes about half the CPU s
      - 11,491 s (11,260 s user and 232 s system) at sources b1cd6c7, at a load average of 25 to 55, missed (see `Known failures`_)
    * - ``taskset -c 0,1 bash .ci/run`` (two cores)
      - passes within 75 minutes
-     - not finished when this was written: at sources b1cd6c7 every step but the coverage runs had passed after 61 minutes, so the run takes more than 75 minutes on this machine at its present speed, missed (see `Known failures`_)
+     - stopped after 77 minutes at sources b1cd6c7, when every step but the coverage runs had passed (after 61 minutes) and 35 of the 138 coverage runs, so the run takes more than 75 minutes on this machine at its present speed, missed (see `Known failures`_)
    * - a CI run
      - within 120 minutes
      - as the two-core run
@@ -3006,7 +3006,7 @@ Two cores
 
 The two-core run at b1cd6c7 started at 19:40 (UTC) and had passed lint, synthesis lint, the planted faults (289 s of CPU), ``make test`` (232 passed, 0 failed, 3,166 s), the proofs and the coverage builds when its coverage runs began after 61 minutes.
 Those runs took 3,799 s of CPU on 8 jobs in the 8-core run, so on two cores they take about half an hour more, and the whole run about 90 to 95 minutes on this machine at its present speed, within the CI limit of 120 minutes but not within the target of 75.
-Its result is not in this document, because the run had not ended when it was written.
+It was stopped after 77 minutes, with 35 of its 138 coverage runs passed and none failed, so its own end was not measured.
 
 Room for the prefetcher
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3499,7 +3499,7 @@ Then the test read MAINT_STATUS after its walk by partition had ended, because i
 
 Two targets of `CI time`_ are missed, after two runs of ``.ci/run`` on 8 cores and one on two cores at sources b1cd6c7.
 The CPU seconds of one 8-core run were 11,491 s at best, against at most 7,000 s, on a machine that ran the same work up to twice as slowly as in the run at 1c89b52 (9,223 s).
-The run pinned to two cores had not finished after 81 minutes, against 75 minutes, with its coverage runs still going.
+The run pinned to two cores had not finished after 77 minutes, against 75 minutes, with 35 of its 138 coverage runs passed and the rest still to run.
 The changes of that section took about 260 s off the harness builds and 40 s off ``bank_verilator`` at the machine's present speed, and a fifth off the compile of the coverage models, which is far short of the cut both targets need.
 
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 7420047), the 233 tests of ``make test`` that CI runs in the simulator and the 136 runs of the coverage step passed with these two reported as known, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
