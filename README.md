@@ -193,6 +193,20 @@ In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that o
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found: message model 3,126,446 states (wide copy 2,141,599), pipeline model 4,108,754 states (wide copy 3,581,502), 996 s of CPU for all four with their generation and compilation | `make model MODEL_TIMEOUT=1800`, sources cbc3a4e (see Known issues) |
 | Size, default build | | 1.29 million cells (179,963 registers, 335 SRAM macros), 69.2 mm2 of which 50.0 mm2 macros | `make synth`, sources cbc3a4e |
 
+Prefetcher figures, from its tests at the default build (and `m4` for the limits) on the sources
+of this change, which are not yet a release:
+
+| Figure | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Stream coverage, one port reading a stream of lines over 8 pages, 60-cycle memory, level 4 | at least 90% of demand reads after the first 8 hit a prefetched line or merge into a prefetch | stride 1: 92.3%, stride -1: 92.3%, stride 3: 95.4% of reads whose line a prefetch fetched first, seen at the pins; 0% with prefetching off | `make test` (`top_pf_stream`, `top_pf_stream_down`, `top_pf_stream_stride3`) |
+| Throttle, EPOCH_LEN 65,536 | one level per epoch up under a used stream, down under random traffic | up 1, 2, 3, 4 from 0; down 3, 2, 1, 1 to MIN 1, each the reference model's step | `make test` (`top_pf_throttle_rise`) |
+| Prefetch limits at 4 MSHRs per bank | never past PF_RESERVE or PF_CFG.MSHR_MAX | at most 2 prefetch fills of one partition in a bank at MSHR_MAX 2, at most 3 in a bank at RESERVE 1 | `make test` (`top_pf_limits_m4`) |
+| Hit latency, every partition prefetching at level 4 | at most 8 cycles | 8 cycles | `make test` (`top_pf_perf_hit_latency`) |
+| Hit bandwidth, every partition prefetching at level 4 | at least 3.2 beats per cycle | 5.0 beats per cycle | `make test` (`top_pf_perf_hit_bw`) |
+| Miss bandwidth with prefetching at level 4 | downstream R busy at least 90% | 100% | `make test` (`top_pf_perf_miss_bw`) |
+| Isolation, four other partitions streaming and prefetching at level 4 | zero extra misses | 0 | `make test` (`top_pf_perf_isolation`) |
+| Reallocation stall with prefetching | zero stall cycles | not measured (Known issues) | |
+
 Layout of each unit by `make pnr` on sources cbc3a4e (slack in ns at 96 MHz):
 
 | Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
