@@ -3785,6 +3785,30 @@ In the run of ``make pnr`` on sources cbc3a4e the netlist of that build has 489,
 At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
 The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on the release sources.
 
+The patrol fix was laid out for the bank and the engines by ``make pnr UNIT="bank engines"`` on sources 9b72626, which also hold the prefetcher's bank changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slow setup, hold (ns)
+     - Fast setup, hold (ns)
+     - Cells
+     - Equivalence
+   * - engines
+     - +0.618, +0.357
+     - +1.600, +0.190
+     - 20,874
+     - exit 0, replace mode
+   * - bank (16 ways, 8 sets)
+     - +0.152, +0.197
+     - +0.559, +0.105
+     - 238,150
+     - exit 2, inconclusive
+
+Both have every net routed and no DRC violation.
+The bank's equivalence run ended without an answer after about 24 minutes, with registers of the RTL that have no partner in the netlist (merged, constant or unread) and no relation found between the registers, so the bank does not pass and the cause is not known.
+
 Earlier runs
 ~~~~~~~~~~~~
 

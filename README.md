@@ -12,7 +12,10 @@ have been made since, and neither is released yet:
 
 - The patrol's data correction is fixed, so every correctable word that a scrub request finds is
   rewritten (design review, DR-21). It changes the bank's correction slots and its decision for
-  scrub requests. It becomes release 1.0.1 once the bank and the engines are laid out again.
+  scrub requests. It becomes release 1.0.1 once the bank and the engines are laid out again with
+  equivalence proved: on sources 9b72626, which also hold the prefetcher's bank changes, both met
+  timing at both corners with every net routed and no DRC violation, and the engines' equivalence
+  was proved, but the bank's ended without an answer (section Known issues, row Layout of the fix).
 - The stride prefetcher throttled per partition (specification, section Prefetching; design review,
   DR-22 to DR-25) is built and tested at unit and top level. Reset leaves it off. It becomes release
   1.1 after its synthesis and layout, proofs with the prefetch source, the protocol model,
@@ -251,6 +254,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that were not run; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
+| Layout of the fix | `make pnr UNIT="bank engines"` on sources 9b72626 (the patrol fix and the prefetcher's bank changes). Engines: slow setup +0.618 ns, hold +0.357 ns, fast +1.600 ns and +0.190 ns, 20,874 cells, no DRC violation, every net routed, equivalence exit 0 in replace mode. Bank (16 ways, 8 sets, 16 MSHRs): slow +0.152 ns and +0.197 ns, fast +0.559 ns and +0.105 ns, 238,150 cells, no DRC violation, every net routed, but the equivalence checker ended inconclusive (exit 2) after about 24 minutes, naming registers without a partner (merged, constant, unread) and no relation found between the registers. On release 1.0 the same check of the bank exited 0. The cause was not looked into, so the bank's routed netlist is not proved equal to its RTL and release 1.0.1 is not made |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
@@ -263,7 +267,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 - `make formal-full` and `make formal-bugs` were not rerun on the release sources. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
 - The run of `.ci/run` pinned to two cores at b1cd6c7 was stopped after 77 minutes, with 35 of its 138 coverage runs passed; its lint, synthesis lint, proofs, planted faults, `make test` (232 passed, 0 failed) and coverage builds had passed (test plan, section CI time).
 - `make model` at its 300 s limit stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
-- Release 1.0.1 had no `.ci/run`, coverage run, `make synth` or `make pnr`. The runs made on it are those of the test plan (section Patrol correction).
+- The patrol fix and the prefetcher had no `make synth`, `make model` or netlist test, and `make pnr` ran for the bank and the engines only (row Layout of the fix).
 - No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
 
 ## Layout
