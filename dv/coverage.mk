@@ -14,7 +14,7 @@ COV_BUILD_JOBS ?= 2
 COV_TIMEOUT ?= 1200
 COV_MINIMUM := 90
 COV_WAIVERS := dv/coverage_waivers.txt
-COV_DIRS = $(addprefix rtl/,port bank evict regs umon alloc engine common top)
+COV_DIRS = $(addprefix rtl/,port bank evict regs umon alloc engine pf common top)
 # bound checkers and macro models are not design RTL
 COV_EXCLUDED = rtl/checkers rtl/macros
 

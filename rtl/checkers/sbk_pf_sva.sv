@@ -54,32 +54,53 @@ module sbk_pf_sva
       assign top    = limited(max_level[part]);
       assign bottom = (limited(min_level[part]) > top) ? top : limited(min_level[part]);
 
-      level_in_range :
-      assert property (1'b1 |=> level[part] >= $past(bottom) && level[part] <= $past(top))
-      else $error("sbk_pf: level %0d of partition %0d outside its range", level[part], part);
-
+      // Every operand below is a register, so each check sees one consistent cycle whatever the
+      // simulator samples at the edge.
       logic [PF_LEVEL_W-1:0] top_before;
       logic [PF_LEVEL_W-1:0] bottom_before;
+      logic [PF_LEVEL_W-1:0] top_earlier;
+      logic [PF_LEVEL_W-1:0] bottom_earlier;
       logic [PF_LEVEL_W-1:0] level_before;
-      logic range_kept;
-      logic one_step_away;
+      logic                  epoch_before;
+      logic                  out_of_reset;
+      logic                  running;
+      logic                  range_kept;
+      logic                  one_step_away;
 
       always_ff @(posedge clk) begin
-        top_before    <= top;
-        bottom_before <= bottom;
-        level_before  <= level[part];
+        top_before     <= top;
+        bottom_before  <= bottom;
+        top_earlier    <= top_before;
+        bottom_earlier <= bottom_before;
+        level_before   <= level[part];
+        epoch_before   <= epoch_end;
       end
 
-      assign range_kept = top == top_before && bottom == bottom_before;
+      // two cycles out of reset, so that the level before was itself formed out of reset
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          out_of_reset <= 1'b0;
+          running      <= 1'b0;
+        end else begin
+          out_of_reset <= 1'b1;
+          running      <= out_of_reset;
+        end
+      end
+
+      assign range_kept = top_before == top_earlier && bottom_before == bottom_earlier;
       assign one_step_away = level[part] <= level_before + 1'b1 &&
           level[part] + 1'b1 >= level_before;
 
+      level_in_range :
+      assert property (!running || (level[part] >= bottom_before && level[part] <= top_before))
+      else $error("sbk_pf: level %0d of partition %0d outside its range", level[part], part);
+
       level_held :
-      assert property (!epoch_end && range_kept |=> level[part] == level_before)
+      assert property (!running || epoch_before || !range_kept || level[part] == level_before)
       else $error("sbk_pf: level of partition %0d moved between epoch ends", part);
 
       one_step :
-      assert property (epoch_end && range_kept |=> one_step_away)
+      assert property (!running || !epoch_before || !range_kept || one_step_away)
       else $error("sbk_pf: level of partition %0d moved by more than one step", part);
     end else begin : g_absent
       logic unused_range;
