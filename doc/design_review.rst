@@ -154,7 +154,7 @@ CI runs ``top_alloc_epochs`` and ``top_perf_realloc_stall`` in its coverage run,
      - feature broken
      - Triggers are counted in each epoch even when the level lets them send nothing. Level 0 rises on 16 triggers, and fewer than 16 triggers in an epoch lowers a level.
      - ``top_pf_throttle_rise`` enables a partition at MIN 0 and MAX 4 under a used stride stream and requires one step up per epoch. ``top_pf_throttle_fall`` requires one step down per epoch to MIN under random traffic. The unit tests ``pf_thresholds`` and ``pf_rise_fall`` drive the counts around every threshold and the steps of several epochs.
-     - ``top_pf_throttle_rise`` and the unit tests pass in the simulator. ``top_pf_throttle_fall`` is a long form and has not run
+     - ``top_pf_throttle_rise`` and the unit tests pass in the simulator. ``top_pf_throttle_fall``, a long form, passed once under Verilator
    * - DR-23
      - A stride-1 stream opens a new stream entry on every 4 KiB page. Its first trigger sends only the lines at distance and each later trigger only the furthest line, so lines 4 to 18 of every page are never prefetched and at most 45 of 64 lines are covered.
      - missed target

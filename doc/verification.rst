@@ -3454,6 +3454,14 @@ Within it the plan gives the prefetcher's tests 1,000 s, its build parameter 150
    * - a planted fault
      - one build-only compile and one run of its test on the fault's copy (about 10 s for most unit tests); a unit's first fault also adds one clean run of its test
 
+The prefetcher's additions exceed that room.
+Its top-level tests took about 2,260 s of CPU in single runs at a load average of 20 to 40, ``top_pf_throttle_rise`` alone about 800 s, and its unit tests about 280 s.
+A ``.ci/run`` on a clean clone at 210cfb0, with every prefetcher test in it, used 13,091 s of CPU and 2,317 s on 8 cores shared with a layout run.
+Its ``make test`` passed 290 tests and failed none, its lint, synthesis lint, proofs and planted faults (55 killed, 2 waived) passed, and its coverage step failed for three reasons, each mended after it: waivers of the register block whose lines had moved, the prefetcher's folder missing from ``COV_DIRS``, and the level checks of ``sbk_pf_sva``, which compared the level with the range of the cycle before through ``$past`` and fired at the first PF_CFG write of every prefetch test under Verilator's sampling, though never in the simulator.
+The checks now compare registered operands only.
+After the mend the coverage summary passed on that run's merged data, and all 26 default-build prefetch tests, the long forms ``top_pf_throttle_fall`` and ``top_pf_perf_progress`` included, passed under Verilator without coverage, and ``top_pf_smoke``, ``top_pf_regs``, ``top_pf_clear_timing``, ``top_pf_stream``, ``top_pf_random`` (default and b2s4), ``top_pf_reset``, ``top_pf_collide_read``, ``top_pf_regs_b2s4`` and eight prefetcher unit tests passed in the simulator.
+No whole ``.ci/run`` was made after the mend.
+
 The closing line of ``.ci/run`` counts the runs of ``make test`` and of the coverage run together, because each gives the only CI result of some tests.
 The nine tests of ``TESTS_SIMULATOR`` run in both, so they are counted twice.
 

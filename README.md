@@ -251,7 +251,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
 | Prefetcher closure | the prefetcher and the bank's, arbiter's, port's and register block's changes for it have not been through `make synth`, `make pnr`, equivalence or the netlist test, so its timing (the stream table's one-cycle training stage, the new crossings into the register block and the arbiters) is not measured. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the bank, arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,474 bits against the plan's 6,000, counted from the RTL |
-| Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that were not run; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
+| Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
 | Layout of the fix | `make pnr UNIT="bank engines"` on sources 9b72626 (the patrol fix and the prefetcher's bank changes). Engines: slow setup +0.618 ns, hold +0.357 ns, fast +1.600 ns and +0.190 ns, 20,874 cells, no DRC violation, every net routed, equivalence exit 0 in replace mode. Bank (16 ways, 8 sets, 16 MSHRs): slow +0.152 ns and +0.197 ns, fast +0.559 ns and +0.105 ns, 238,150 cells, no DRC violation, every net routed, but the equivalence checker ended inconclusive (exit 2) after about 24 minutes, naming registers without a partner (merged, constant, unread) and no relation found between the registers. On release 1.0 the same check of the bank exited 0. The cause was not looked into, so the bank's routed netlist is not proved equal to its RTL and release 1.0.1 is not made |
