@@ -3472,6 +3472,8 @@ The block is laid out unit by unit, because the whole of it is far past the size
 Each unit is synthesized alone from a thin wrapper that gives it flat ports (``syn/layout``), then placed and routed by the open flow on the IHP SG13G2 kit with its SRAM macros.
 Every unit uses one configuration (``syn/layout/config.mk``) and the block's own constraints (``syn/sbk_llc.sdc``).
 The constraints give a port between two units half of the cycle on each side, and another split where a path is known to need one, so that units laid out apart still meet together.
+For hold, every unit input is credited a minimum delay of 0.2 ns after the edge and every unit output is held to that same 0.2 ns, so the two ends of a boundary check the same figure.
+The ready flag of the reset sweep (``init_done``) is the one boundary with three shares: each bank and directory slice drives its flag by 0.15 of the cycle, the AND of the eight flags in the top level takes 0.1, and the receiving units have the last 0.75.
 The routed netlist of each unit is then checked against the unit's RTL by the equivalence checker, with the macros compared at their pins.
 
 ``make pnr`` runs every unit and then the netlist test, and ``make pnr UNIT=name`` runs one unit.

@@ -101,6 +101,9 @@ if {[llength $reset_input] > 0} {
 # Ports between units are split at half the cycle. The driving unit has until the middle of the
 # cycle to present a signal, and the receiving unit has the second half, including the wire
 # between them, to capture it. A unit laid out alone is then given the half its neighbour leaves.
+# For hold, every unit input is credited a minimum delay of 0.2 ns, and every unit output is held
+# to change no earlier than 0.2 ns after the edge (a minimum output delay of -0.2 ns), so that the
+# driving unit guarantees what the receiving unit assumes.
 set top_ports [concat $axi_slave_inputs $axi_slave_outputs $master_inputs $master_outputs \
     $apb_inputs $apb_outputs $interrupt_outputs $reset_input $clock_port]
 set unit_inputs [sbk_without [all_inputs] $top_ports]
@@ -130,8 +133,9 @@ if {[info exists ::env(UNIT_CLOCK_REFERENCE)] && $::env(UNIT_CLOCK_REFERENCE) ne
 }
 
 set unit_share 0.5
-sbk_delay input [expr {$unit_share * $clock_period}] 0.2 $unit_inputs $unit_reference
-sbk_delay output [expr {$unit_share * $clock_period}] 0.0 $unit_outputs $unit_reference
+set unit_hold 0.2
+sbk_delay input [expr {$unit_share * $clock_period}] $unit_hold $unit_inputs $unit_reference
+sbk_delay output [expr {$unit_share * $clock_period}] [expr {-$unit_hold}] $unit_outputs $unit_reference
 
 # In a unit laid out alone, rst_n arrives through the upper levels of the block's reset tree,
 # which are given 1.5 ns on top of the block's own input delay.
@@ -140,7 +144,8 @@ if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
 }
 
 # Unit ports whose split differs, as name patterns with the input and the output share. Each
-# pair of shares adds up to one cycle, so the two ends of a boundary still meet together.
+# pair of shares adds up to one cycle, so the two ends of a boundary still meet together, but for
+# init_done, whose two ends leave a share to the AND between them.
 set unit_budgets {
   {evt_perf* 0.25 0.75}
   {evt_err* 0.25 0.75}
@@ -159,7 +164,8 @@ set unit_budgets {
   {ctl_maint_bank* 0.55 0.45}
   {ctl_maint_set* 0.55 0.45}
   {ctl_maint_way* 0.55 0.45}
-  {init_done 0.25 0.75}
+  {init_done 0.25 0.85}
+  {stat_init_done 0.25 0.85}
   {evt 0.25 0.75}
   {umon_epoch_len* 0.25 0.75}
   {umon_alloc* 0.25 0.75}
@@ -222,10 +228,14 @@ set unit_budgets {
   {pfctl_read_index* 0.53 0.47}
   {pfctl_read_data* 0.81 0.19}
 }
-# evt_perf, evt_err, perf, evt, init_done, umon_epoch_len, umon_alloc_busy, umon_alloc_err and
+# evt_perf, evt_err, perf, evt, umon_epoch_len, umon_alloc_busy, umon_alloc_err and
 # umon_epoch_irq: the banks, the slices, the master, the allocation engine and the register block
 # drive them from registers, so the receiving unit sees them a clock-to-output, a wire and one gate
 # after the edge. The status levels among them reach prdata in the access phase.
+# init_done and stat_init_done: each slice and bank drives its flag from a register by 0.15 of the
+# cycle, the AND of the eight flags in the top level and its wires take the next 0.1, and the
+# ports, the eviction buffer, the register block, the engines and the counter block receive the
+# result by 0.25, as for the other registered status levels. It gates every slave and master ready.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block looks the slot and counter up from paddr by 0.53 of the cycle, the
 # counter block selects the counter by 0.81, and the register block captures it in the rest.
@@ -294,8 +304,8 @@ foreach budget $unit_budgets {
       lappend outputs $port
     }
   }
-  sbk_delay input [expr {$input_share * $clock_period}] 0.2 $inputs $unit_reference
-  sbk_delay output [expr {$output_share * $clock_period}] 0.0 $outputs $unit_reference
+  sbk_delay input [expr {$input_share * $clock_period}] $unit_hold $inputs $unit_reference
+  sbk_delay output [expr {$output_share * $clock_period}] [expr {-$unit_hold}] $outputs $unit_reference
 }
 
 # The macros' address, data and mask pins allow 0.6 ns of slew. The same limit and a fan-out
