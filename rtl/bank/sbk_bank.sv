@@ -114,6 +114,7 @@ module sbk_bank
   logic                                               mshr_pass;
   logic                                               mshr_pass_bypass;
   logic         [    LINE_BYTES-1:0]                  pass_wr_bytes;
+  logic                                               pass_has_write;
   logic         [WORDS_PER_LINE-1:0]                  pass_poison;
   logic         [        LINE_W-1:0]                  pass_data;
   mshr_target_t [   MAX_TARGETS-1:0]                  pass_targets;
@@ -323,6 +324,7 @@ module sbk_bank
       .mshr_prefetch     (mshr_prefetch),
       .mshr_parts        (mshr_parts),
       .pass_wr_bytes     (pass_wr_bytes),
+      .pass_has_write    (pass_has_write),
       .pass_poison       (pass_poison),
       .pass_data         (pass_data),
       .pass_targets      (pass_targets),
@@ -439,6 +441,7 @@ module sbk_bank
       .pass_bypass      (mshr_pass_bypass),
       .pass_idx         (d_req.req.mshr),
       .pass_wr_bytes    (pass_wr_bytes),
+      .pass_has_write   (pass_has_write),
       .pass_poison      (pass_poison),
       .pass_data        (pass_data),
       .pass_targets     (pass_targets),

@@ -52,6 +52,7 @@ module sbk_bank_ctl
 
     // entry making the fill pass at D
     input logic         [    LINE_BYTES-1:0] pass_wr_bytes,
+    input logic                              pass_has_write,
     input logic         [WORDS_PER_LINE-1:0] pass_poison,
     input logic         [        LINE_W-1:0] pass_data,
     input mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
@@ -204,7 +205,6 @@ module sbk_bank_ctl
   logic                          match_has_read;
   logic                          partial_write;
   logic                          eb_ready;
-  logic                          pass_has_write;
 
   assign req            = d_req.req;
   assign d_set          = line_set(req.line, BANK_BITS, SET_BITS);
@@ -233,7 +233,6 @@ module sbk_bank_ctl
 
   assign partial_write  = |(touched_words(d_wstrb) & ~full_words(d_wstrb));
   assign eb_ready       = eb_grant_ready && !victim_busy;
-  assign pass_has_write = |pass_wr_bytes;
 
   // hazards that hold D, all from registered state
   logic need_now;

@@ -47,6 +47,7 @@ module sbk_mshr
 
     // entry of the fill pass at D
     output logic         [    LINE_BYTES-1:0] pass_wr_bytes,
+    output logic                              pass_has_write,
     output logic         [WORDS_PER_LINE-1:0] pass_poison,
     output logic         [        LINE_W-1:0] pass_data,
     output mshr_target_t [   MAX_TARGETS-1:0] pass_targets,
@@ -141,6 +142,7 @@ module sbk_mshr
   logic         [MSHRS_PER_BANK-1:0][          EB_W-1:0] eb_idx;
   logic         [MSHRS_PER_BANK-1:0][        LINE_W-1:0] data;
   logic         [MSHRS_PER_BANK-1:0][    LINE_BYTES-1:0] wr_bytes;
+  entry_vec_t                                            has_write;
   logic         [MSHRS_PER_BANK-1:0][WORDS_PER_LINE-1:0] poison;
   mshr_target_t [MSHRS_PER_BANK-1:0][   MAX_TARGETS-1:0] targets;
   logic         [MSHRS_PER_BANK-1:0][   MAX_TARGETS-1:0] target_valid;
@@ -193,6 +195,7 @@ module sbk_mshr
         .prefetch         (prefetch[i]),
         .visible          (visible[i]),
         .has_read         (has_read[i]),
+        .has_write        (has_write[i]),
         .full             (full[i]),
         .data             (data[i]),
         .wr_bytes         (wr_bytes[i]),
@@ -229,6 +232,7 @@ module sbk_mshr
   // entry of the fill pass at D
   always_comb begin
     pass_wr_bytes     = wr_bytes[pass_idx[IDX_W-1:0]];
+    pass_has_write    = has_write[pass_idx[IDX_W-1:0]];
     pass_poison       = poison[pass_idx[IDX_W-1:0]];
     pass_data         = data[pass_idx[IDX_W-1:0]];
     pass_targets      = targets[pass_idx[IDX_W-1:0]];

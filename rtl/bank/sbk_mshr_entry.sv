@@ -46,6 +46,7 @@ module sbk_mshr_entry
     output logic                              prefetch,
     output logic                              visible,
     output logic                              has_read,
+    output logic                              has_write,
     output logic                              full,
     output logic         [        LINE_W-1:0] data,
     output logic         [    LINE_BYTES-1:0] wr_bytes,
@@ -74,6 +75,7 @@ module sbk_mshr_entry
   logic         [WORDS_PER_LINE-1:0] poison_q;
   logic                              failed_q;
   logic                              has_read_q;
+  logic                              has_write_q;
   logic                              preload_q;
   logic                              prefetch_q;
   logic         [       COUNT_W-1:0] count_q;
@@ -165,24 +167,27 @@ module sbk_mshr_entry
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q    <= '0;
-      writes_q   <= '0;
-      has_read_q <= 1'b0;
-      failed_q   <= 1'b0;
-      next_q     <= '0;
-      beat_q     <= '0;
+      count_q     <= '0;
+      writes_q    <= '0;
+      has_read_q  <= 1'b0;
+      has_write_q <= 1'b0;
+      failed_q    <= 1'b0;
+      next_q      <= '0;
+      beat_q      <= '0;
     end else if (alloc) begin
-      count_q    <= COUNT_W'(!no_target);
-      writes_q   <= COUNT_W'(target.is_write && !no_target);
-      has_read_q <= !target.is_write && !no_target;
-      failed_q   <= 1'b0;
-      next_q     <= '0;
-      beat_q     <= '0;
+      count_q     <= COUNT_W'(!no_target);
+      writes_q    <= COUNT_W'(target.is_write && !no_target);
+      has_read_q  <= !target.is_write && !no_target;
+      has_write_q <= target.is_write && !no_target;
+      failed_q    <= 1'b0;
+      next_q      <= '0;
+      beat_q      <= '0;
     end else begin
       if (merge) begin
-        count_q    <= count_q + 1'b1;
-        writes_q   <= writes_q + COUNT_W'(target.is_write);
-        has_read_q <= has_read_q || !target.is_write;
+        count_q     <= count_q + 1'b1;
+        writes_q    <= writes_q + COUNT_W'(target.is_write);
+        has_read_q  <= has_read_q || !target.is_write;
+        has_write_q <= has_write_q || target.is_write;
       end
       if (beat) begin
         beat_q   <= beat_q + 1'b1;
@@ -242,19 +247,20 @@ module sbk_mshr_entry
   end
 
   // outputs
-  assign state    = state_q;
-  assign line     = line_q;
-  assign part     = part_q;
-  assign eb_idx   = eb_idx_q;
-  assign preload  = preload_q;
-  assign prefetch = prefetch_q && state_q != MS_IDLE;
-  assign visible  = state_q inside {MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS};
-  assign has_read = has_read_q;
-  assign full     = count_q == COUNT_W'(MAX_TARGETS);
-  assign data     = data_q;
-  assign wr_bytes = wr_bytes_q;
-  assign poison   = poison_q & ~whole_q;
-  assign failed   = failed_q;
+  assign state     = state_q;
+  assign line      = line_q;
+  assign part      = part_q;
+  assign eb_idx    = eb_idx_q;
+  assign preload   = preload_q;
+  assign prefetch  = prefetch_q && state_q != MS_IDLE;
+  assign visible   = state_q inside {MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS};
+  assign has_read  = has_read_q;
+  assign has_write = has_write_q;
+  assign full      = count_q == COUNT_W'(MAX_TARGETS);
+  assign data      = data_q;
+  assign wr_bytes  = wr_bytes_q;
+  assign poison    = poison_q & ~whole_q;
+  assign failed    = failed_q;
 
   // a partial write into a word that the line brought poisoned fails
   always_comb begin
