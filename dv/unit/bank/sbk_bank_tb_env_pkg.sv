@@ -197,6 +197,9 @@ package sbk_bank_tb_env_pkg;
     // statistics and progress
     int unsigned last_progress;
     int unsigned n_responses, n_accepts, n_rejects, n_fill_reads, n_writebacks, n_forwards, n_issues;
+    // downstream writes whose B has returned, in order
+    line_t wb_done_line[$];
+    strb_t wb_done_strb[$];
     int unsigned n_correct_passes;
     int unsigned err_events[16];
     int unsigned perf_hit[MAX_PARTS], perf_miss[MAX_PARTS], perf_writeback[MAX_PARTS];
@@ -830,6 +833,8 @@ package sbk_bank_tb_env_pkg;
         if (ebs_state[k] == EB_SENT && !hold_b && cycle >= ebs_b_cycle[k]) begin
           phys.write(ebs_line[k], ebs_data[k], ebs_strb[k], ebs_poison[k]);
           n_writebacks++;
+          wb_done_line.push_back(ebs_line[k]);
+          wb_done_strb.push_back(ebs_strb[k]);
           last_progress = cycle;
           for (int i = 0; i < MAX_TARGETS; i++) begin
             if (ebs_rec[k].target_valid[i]) begin

@@ -1081,6 +1081,12 @@ package sbk_bank_tb_pkg;
       if (m.rsp_left == 0) m.retire_after = cycle;
     endfunction
 
+    // A write with every strobe clear still counts, so this looks at the targets, not the strobes.
+    function bit has_write(mshr_c m);
+      foreach (m.tgt_write[i]) if (m.tgt_write[i]) return 1;
+      return 0;
+    endfunction
+
     // fill pass accepted at D
     function void fill_accept(sbk_req_t fr, d_obs_t o);
       mshr_c   m;
@@ -1119,7 +1125,7 @@ package sbk_bank_tb_pkg;
         stat_bypass_fills++;
         if (m.prefetch) stat_pf_bypass++;
         trace($sformatf("%s: bypass", where));
-        if (m.wmask != '0) begin
+        if (has_write(m)) begin
           reserve_eb(o, m.line, EB_BYPASS, &m.wmask, d, m.wmask, p & touched_words(m.wmask), '0, where);
           if (o.alloc) check_targets(m, o.rec, where);
           backing.write(m.line, d, m.wmask, p & touched_words(m.wmask));
@@ -1147,7 +1153,7 @@ package sbk_bank_tb_pkg;
         dump_set(s);
       end
       ways[s][v].valid = 1;
-      ways[s][v].dirty = (m.wmask != '0);
+      ways[s][v].dirty = has_write(m);
       ways[s][v].lock = m.preload;
       ways[s][v].owner = PART_W'(m.part);
       ways[s][v].line = m.line;
@@ -1197,7 +1203,7 @@ package sbk_bank_tb_pkg;
       drop_uncorrectable(s, "rejected fill pass");
       v = choose_victim(s, m.part);
       case (reason)
-        RSN_EB_FULL: ok = ((v < 0) ? (m.wmask != '0) : (ways[s][v].valid && ways[s][v].dirty)) && (o.eb_busy_may || o.eb_hidden);
+        RSN_EB_FULL: ok = ((v < 0) ? has_write(m) : (ways[s][v].valid && ways[s][v].dirty)) && (o.eb_busy_may || o.eb_hidden);
         default: ok = 0;
       endcase
       if (!ok) fail($sformatf("fill pass MSHR %0d line %h rejected %s, which does not hold", fr.mshr, m.line,

@@ -202,6 +202,151 @@ package sbk_bank_tb_test_pkg;
       readback();
     endtask
 
+    // downstream writes of a line completed since mark
+    function int wb_done_count(line_t line, int mark, strb_t strb);
+      int n;
+      n = 0;
+      for (int i = mark; i < env.wb_done_line.size(); i++) begin
+        if (env.wb_done_line[i] == line && env.wb_done_strb[i] == strb) n++;
+      end
+      return n;
+    endfunction
+
+    // a clean by line must write the line back whole and count one write-back for its owner
+    task clean_writes_back(line_t line, int part, string what);
+      int mark, wb_before, model_before;
+      mark = env.wb_done_line.size();
+      wb_before = env.perf_writeback[part];
+      model_before = model.cnt_writeback[part];
+      maint_line(OP_CLEAN, line);
+      wait_idle();
+      if (model.cnt_writeback[part] != model_before + 1)
+        fail($sformatf("%s: the model counted %0d write-backs for the clean, 1 expected", what,
+                       model.cnt_writeback[part] - model_before));
+      if (env.perf_writeback[part] != wb_before + 1)
+        fail($sformatf("%s: write-back counter of partition %0d rose by %0d, 1 expected", what, part,
+                       env.perf_writeback[part] - wb_before));
+      if (wb_done_count(line, mark, '1) != 1)
+        fail($sformatf("%s: %0d whole-line write-backs of line %h, 1 expected", what,
+                       wb_done_count(line, mark, '1), line));
+    endtask
+
+    // a fill pass that bypasses: one downstream write of the line with the merged strobes
+    task bypass_writes_once(line_t line, strb_t strb, int mark, int bypass_before, string what);
+      if (model.stat_bypass_fills == bypass_before) fail($sformatf("%s: the fill pass did not bypass", what));
+      if (env.wb_done_line.size() - mark != 1 || wb_done_count(line, mark, strb) != 1)
+        fail($sformatf("%s: %0d downstream writes, of which %0d of line %h with strobes %h, 1 expected", what,
+                       env.wb_done_line.size() - mark, wb_done_count(line, mark, strb), line, strb));
+    endtask
+
+    // writes with every strobe clear are writes: installed dirty, or sent downstream at a bypass
+    task test_zero_strobe();
+      line_t x, y;
+      int mark, bypass_before, forwards_before;
+      strb_t some;
+
+      // a miss alone
+      x = ln(6000, 130);
+      wr(0, x, rng_data(), '0);
+      wait_idle();
+      clean_writes_back(x, 0, "miss");
+
+      // a miss with a read merged behind the write
+      x = ln(6001, 131);
+      env.fill_lat_min = 60;
+      env.fill_lat_max = 70;
+      wr(1, x, rng_data(), '0, 0, 1);
+      wait_fill_read(x);
+      rd(2, x, 0, 1);
+      wait_idle();
+      clean_writes_back(x, 0, "miss with a read merged");
+
+      // a write merged into a preload's miss entry
+      x = ln(6002, 132);
+      preload(x, 0);
+      wait_fill_read(x);
+      wr(3, x, rng_data(), '0, 0, 2);
+      wait_idle();
+      clean_writes_back(x, 0, "merge into a preload");
+
+      // a miss forwarded from a full bypass write still in the eviction buffer
+      x = ln(6003, 133);
+      env.fill_lat_min = 4;
+      env.fill_lat_max = 8;
+      env.eb_b_lat_min = 200;
+      env.eb_b_lat_max = 220;
+      set_mask(5, '0);
+      forwards_before = model.stat_forwards;
+      wr(4, x, rng_data(), '1, 5);
+      tick(10);
+      wr(0, x, rng_data(), '0, 0, 3);
+      wait_idle();
+      if (model.stat_forwards == forwards_before) fail("forwarded miss: the line was not forwarded");
+      env.eb_b_lat_min = 4;
+      env.eb_b_lat_max = 24;
+      clean_writes_back(x, 0, "forwarded miss");
+
+      // the mask emptied while the fill is out, so the fill pass bypasses
+      env.fill_lat_min = 150;
+      env.fill_lat_max = 160;
+      set_mask(2, 16'h0004);
+      x = ln(6010, 134);
+      mark = env.wb_done_line.size();
+      bypass_before = model.stat_bypass_fills;
+      wr(1, x, rng_data(), '0, 2, 4);
+      tick(30);
+      set_mask(2, '0);
+      wait_idle();
+      bypass_writes_once(x, '0, mark, bypass_before, "bypass");
+
+      // the same with a read merged behind the write
+      set_mask(2, 16'h0004);
+      x = ln(6011, 135);
+      mark = env.wb_done_line.size();
+      bypass_before = model.stat_bypass_fills;
+      wr(2, x, rng_data(), '0, 2, 5);
+      wait_fill_read(x);
+      rd(3, x, 2, 5);
+      tick(30);
+      set_mask(2, '0);
+      wait_idle();
+      bypass_writes_once(x, '0, mark, bypass_before, "bypass with a read merged");
+
+      // the same with a write of some strobes merged behind, whose strobes go downstream
+      set_mask(2, 16'h0004);
+      x = ln(6012, 136);
+      some = strb_at(17) | strb_at(40);
+      mark = env.wb_done_line.size();
+      bypass_before = model.stat_bypass_fills;
+      wr(3, x, rng_data(), '0, 2, 6);
+      wait_fill_read(x);
+      wr(4, x, rng_data(), some, 2, 7);
+      tick(30);
+      set_mask(2, '0);
+      wait_idle();
+      bypass_writes_once(x, some, mark, bypass_before, "bypass with a partial write merged");
+
+      // every way of the mask locked by a preload of another partition
+      env.fill_lat_min = 4;
+      env.fill_lat_max = 8;
+      set_mask(1, 16'h0008);
+      set_mask(3, 16'h0008);
+      y = ln(6020, 137);
+      preload(y, 1);
+      wait_idle();
+      set_mask(1, all_ways());
+      x = ln(6021, 137);
+      mark = env.wb_done_line.size();
+      bypass_before = model.stat_bypass_fills;
+      wr(0, x, rng_data(), '0, 3, 8);
+      wait_idle();
+      bypass_writes_once(x, '0, mark, bypass_before, "bypass past locked ways");
+      set_mask(2, all_ways());
+      set_mask(3, all_ways());
+      set_mask(5, all_ways());
+      readback();
+    endtask
+
     // DR-1: two reads of one missing line in consecutive cycles
     task test_dr1();
       line_t l;
@@ -1075,7 +1220,7 @@ package sbk_bank_tb_test_pkg;
         part = rng_below(parts);
         is_write = rng_percent(write_pct);
         excl = rng_percent(excl_pct);
-        if (is_write) wr(p, l, rng_data(), rand_strb(full_pct), part, rng_below(4), excl);
+        if (is_write) wr(p, l, rng_data(), rng_percent(4) ? '0 : rand_strb(full_pct), part, rng_below(4), excl);
         else rd(p, l, part, rng_below(4), excl);
         if (rng_percent(40)) tick(rng_below(3));
       end
@@ -2248,6 +2393,7 @@ package sbk_bank_tb_test_pkg;
         "lru_run": test_lru_run();
         "lru_hazard": test_lru_hazard();
         "bypass": test_bypass();
+        "zero_strobe": test_zero_strobe();
         "tag_uncorrectable": test_tag_uncorrectable();
         "ecc_data": test_ecc_data();
         "preload_mask_change": test_preload_mask_change();
