@@ -445,12 +445,14 @@ The pass is offered to the arbiter from a register that holds the next ready ent
 A pass rejected at D is loaded into the register again at once, so it is the first pass offered when the fill passes wake.
 The pass reads the set, takes the victim from the replacement logic at C, reserves an eviction buffer entry at D for a dirty victim, and writes the tag row and the line.
 It installs the line dirty if any write merged.
+A write target counts as merged even when every strobe of the write is clear, so the pass takes this from a flag that each write target sets in the entry, not from the byte mask.
 After the pass the entry stays valid in a respond state and emits one read response or write completion per cycle from its line buffer.
 Lookups ignore entries that have installed their line, and the entry is freed after its last target.
 A fill that returns SLVERR or DECERR installs nothing, and every target gets SLVERR.
 
 When the victim logic finds no way (empty mask, or every way of the mask locked in that set), the pass installs nothing.
 Read targets get their data, and if any write merged, the pass reserves an eviction buffer entry for the merged bytes, and the write targets complete on its B.
+When the merged writes set no strobe, that entry is still reserved and goes downstream as a write with every strobe clear.
 
 Eviction buffer and downstream master
 -------------------------------------

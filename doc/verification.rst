@@ -1500,9 +1500,12 @@ Each run of the slot tests prints the refusals, the patrol passes queued, the re
    * - ``bank_bypass``, ``bank_bypass_small``
      - 1, 2
      - empty-mask writes and reads, a mask emptied before a fill pass with merged writes, DR-12 cases (``_small`` run alone)
+   * - ``bank_zero_strobe``, ``bank_zero_strobe_small``
+     - 1, 2
+     - writes with every strobe clear: a miss alone, one with a read merged behind it, one merged into a preload's entry and one forwarded from a full buffer entry, each installed dirty so that a clean by line writes it back whole and counts one write-back. Then fill passes that bypass (mask emptied while the fill is out, alone, with a read or a partial write merged behind, and every way of the mask locked by another partition's preload), each sending exactly one downstream write with the merged strobes and answering the write on its B
    * - ``bank_rand_mix``, ``bank_rand_mix_small``
      - 1, 3
-     - random reads and writes on three sets, random backpressure and latency
+     - random reads and writes on three sets, random backpressure and latency. In this and the other random bank tests 4% of the writes have every strobe clear
    * - ``bank_rand_errors``
      - 4
      - random traffic with 8% fill errors and mask changes
