@@ -317,7 +317,8 @@ Exclusive accesses
 
 The exclusive monitor holds 16 reservations, each a (port, AXI ID, line address).
 It is shared by all ports and is checked and updated when a line request is performed.
-Line requests performed in several banks in the same cycle are all checked against the monitor as it stood before that cycle, and they update it in bank index order.
+A line request merged into a miss entry is checked against the monitor and updates it when it merges, even if the fill then fails.
+Line requests of several banks that reach the monitor in the same cycle are all checked against it as it stood before that cycle, and they update it in bank index order.
 With one exclusive access per cycle this is the plain serial rule, and the following only settles the rare cycle with several:
 
 * A performed write clears the reservations of the line held by other pairs, and a successful exclusive write also clears its own pair's reservation, as the lower-numbered banks of the cycle left them.
@@ -328,7 +329,7 @@ With one exclusive access per cycle this is the plain serial rule, and the follo
 
 * An exclusive read (ARLOCK=1) whose bytes all lie in one line sets the reservation of its (port, ID) to that line, replacing that pair's previous reservation, and returns EXOKAY on every beat that has no error.
   When all 16 reservations belong to other pairs, the one set longest ago is replaced.
-* An exclusive write (AWLOCK=1) whose bytes all lie in one line is performed only if its (port, ID) holds a reservation for that line when the write is performed.
+* An exclusive write (AWLOCK=1) whose bytes all lie in one line is performed only if its (port, ID) holds a reservation for that line when the monitor checks it.
   It then returns EXOKAY (unless the write fails) and clears its own reservation.
   Otherwise it performs nothing, changes no reservation and returns OKAY.
 * Every performed write to a line, exclusive or not, clears the reservations that every other (port, ID) holds on that line.
@@ -480,7 +481,9 @@ HIT and MISS count every port line request that reaches a bank, including failed
 Requests answered SLVERR for an uncorrectable tag entry count in neither.
 Engine, fill, correction and scrub passes count in neither.
 HIT, MISS and WB are 32-bit and wrap, and CNT_CLEAR clears them.
-An event reaches its counter in time for a read whose setup phase is 2 cycles after the bank reported it, and CNT_CLEAR also drops the events of the cycle before it.
+An event reaches its counter in time for a read whose setup phase is 2 cycles after the bank reported it.
+CNT_CLEAR drops the events reported before the cycle of its access phase and keeps those reported in it or later.
+An uncontended read hit is reported 5 cycles after its AR handshake.
 The counters follow the serialization point by a few cycles, so software reads them after the traffic it counts has drained.
 OCC is never cleared except by reset.
 The valid bit and owner of an uncorrectable tag entry cannot be trusted, so when such an entry is invalidated OCC is decremented for the owner its stored bits give, only if its stored valid bit is 1 and that owner is below ``NUM_PARTITIONS``, and OCC never goes below 0.
@@ -554,7 +557,7 @@ A line request refused because its bank has no free MSHR, because its partition 
 The order is by the time of the first such refusal of its source, and a source keeps its place when its wait changes from one of these resources to another.
 While a source waits, a freed MSHR, quota unit or buffer entry is given to the source that has waited longest for it, and to no source that arrives later.
 A source that waits for an MSHR competes for MSHRs with the first waiter for a quota whose quota is free, by age.
-Quota orders are kept per partition, so a partition at its quota never holds another partition's misses.
+Quota orders are kept per partition, so a partition at its quota never holds another partition's misses, except those behind its own in one port's queue for the bank.
 A source that waits for a miss entry of its own line (a merge into a full target list, a write to a line with a read in flight) keeps its place but holds no resource meanwhile.
 The sources of a bank are the five ports and the engine input, and for the eviction buffer also the bank's fill passes.
 The banks whose order has a first waiter for the buffer own it in turn, in bank order, and the owner keeps the last free entry until that first waiter has been decided.
@@ -995,7 +998,8 @@ Each slot has 17 counters of 24 bits: C1 to C16 and the miss counter, readable a
 They saturate at 0xFFFFFF.
 An epoch lasts max(EPOCH_LEN, 65536) cycles, counted from INIT_DONE.
 Writing EPOCH_LEN does not restart the running epoch.
-The timer sees a new length two cycles after the register takes it, so if the running count already exceeds the new length, the epoch ends in the third cycle after the write.
+The timer sees a new length two cycles after the register takes it, so if the running count already exceeds the new length, the epoch ends in the third cycle after the write's access phase.
+The epoch end is the last cycle of the epoch.
 At the end of every epoch each counter is copied to the allocation engine and then halved (shifted right by one) in the same cycle.
 An event in that same cycle is applied to the halved value.
 A write to UMON_BIND[s] clears that slot's counters and leaves its directory as it is, even when all its strobes are clear.
@@ -1017,7 +1021,7 @@ Participants and starting counts
 A participant is an enabled slot whose partition q is below ``NUM_PARTITIONS`` and has PART_CFG[q].AUTO set.
 When several enabled slots hold the same partition, only the lowest-numbered one takes part.
 Participants are taken in slot order wherever an order is needed.
-With no participant, the engine does nothing and sets IRQ_STATUS.EPOCH at the epoch end.
+With no participant, the engine does nothing, and IRQ_STATUS.EPOCH is set as when CTRL.AUTO_ALLOC_EN is 0 (see `Interrupts`_).
 
 * The pool P is ALLOC_POOL limited to the low ``NUM_WAYS`` bits, and the pinned set is ALLOC_PIN within P.
 * The current ways of participant q are cur(q) = MASK_ACTIVE[q] within P.
@@ -1066,13 +1070,15 @@ The lock engine takes one command at a time through LOCK_CMD.
 A PRELOAD or RELEASE written while LOCK_STATUS.BUSY is 1 is ignored.
 A write with CMD 0 is ignored.
 A command naming a partition at or above ``NUM_PARTITIONS`` completes at once without effect.
-LOCK_STATUS.DONE and IRQ_STATUS.LOCK_DONE are set when a command completes, and DONE is cleared when the next command starts.
+LOCK_STATUS.DONE and IRQ_STATUS.LOCK_DONE are set when a command completes.
+DONE is cleared when a PRELOAD or RELEASE starts.
 DONE rises, and BUSY falls, at least 3 cycles after the last line has been acted on, once no write-back of a clean is waiting for its B.
 BUSY falls in the cycle in which DONE rises, 2 cycles after the last line or set of the command has its result.
 A command written before INIT_DONE is held with BUSY set and starts when INIT_DONE rises, and every later command until then is ignored.
 
 PRELOAD(q) works on every line from LOCK_START/64 to LOCK_END/64 inclusive (none when the end is below the start), one request per line.
-LOCK_START and LOCK_END are read when a command starts, so a write to them while BUSY is 1 applies to the next command.
+In each bank its lines are requested in ascending address order.
+LOCK_START and LOCK_END are read when a command starts, which is when INIT_DONE rises for a command held during the reset sweep, so a write to them while a command runs applies to the next command.
 LOCK_FAIL_CNT is cleared when a PRELOAD starts and counts each line that could not be locked (saturating at 0xFFFFFFFF).
 It holds the command's final count from the cycle in which DONE rises.
 For each line:
@@ -1139,7 +1145,7 @@ A command written while MAINT_STATUS.BUSY is 1, or with OP 0 or SCOPE 3, is igno
 Range and partition operations run in all banks at once.
 A partition operation visits every way of every set, so it takes ``SETS_PER_BANK`` x ``NUM_WAYS`` engine requests in each bank.
 A range request whose line has a miss entry in flight waits until the line is installed and then acts on it, or finds the line absent when the fill fails.
-MAINT_START and MAINT_END are read when a command starts, so a write to them while BUSY is 1 applies to the next command.
+MAINT_START and MAINT_END are read when a command starts, which is when INIT_DONE rises for a command held during the reset sweep, so a write to them while a command runs applies to the next command.
 MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE are set when every line has been acted on and every write-back that the command made has its B, so cleaned data is in memory when DONE is seen.
 DONE is cleared when the next command starts.
 
@@ -1277,7 +1283,9 @@ A write honours ``pstrb`` byte by byte.
 A write to a command register (COMMIT, ERR_CLEAR, LOCK_CMD, MAINT_CMD, CNT_CLEAR) acts once, with the bytes whose strobe is clear taken as 0.
 RO registers ignore writes, WO registers read 0, and RW1C bits clear where a 1 is written.
 When an event sets an RW1C bit in the same cycle as software clears it, the bit stays set.
+A field reads back the value written, also where that value acts as another.
 Offsets that the map does not list read 0 and ignore writes.
+Bits outside the fields of a listed register read 0 and ignore writes.
 Array entries for partitions at or above ``NUM_PARTITIONS`` read 0 and ignore writes.
 Way bits at or above ``NUM_WAYS`` in MASK_SHADOW, MASK_ACTIVE, ALLOC_POOL and ALLOC_PIN read 0.
 A write takes effect in the cycle after its access phase.
@@ -1369,7 +1377,8 @@ The outputs are levels that follow the registers in the same cycle:
    irq_epoch =   IRQ_STATUS[5]   & IRQ_ENABLE[5]
    irq_done  = |(IRQ_STATUS[7:6] & IRQ_ENABLE[7:6])
 
-EPOCH is set at each epoch end when CTRL.AUTO_ALLOC_EN is 0, and when the allocation engine commits or gives up when it is 1.
+When CTRL.AUTO_ALLOC_EN is 0, EPOCH reads 1 from the second cycle after each epoch end.
+When it is 1, EPOCH is set when the allocation engine commits, gives up or finds no participant (see `Allocation engine`_).
 
 Reset
 -----
@@ -1399,7 +1408,7 @@ The APB slave works from the first cycle after ``rst_n`` rises, so software can 
 Commands written during the sweep start when it ends.
 The epoch count starts at INIT_DONE.
 
-The first access in the first cycle after INIT_DONE is accepted.
+An access presented in the first cycle in which STATUS.INIT_DONE reads 1 is accepted in that cycle.
 It sees an empty cache: every lookup misses, the first victim in a set is the lowest-indexed way of the requester's mask, every mask is the low ``NUM_WAYS`` bits, every quota is ``MSHRS_PER_BANK``, no reservation exists (so an exclusive write fails with OKAY), and every counter reads 0.
 
 Performance targets
@@ -1417,7 +1426,7 @@ The targets hold for the default build.
    * - aggregate read data of at least 3.2 beats per cycle
      - five ports issue random 64-byte reads to a resident working set, every R ready
    * - downstream R busy in at least 90% of cycles
-     - one port streams misses, memory latency 60 cycles, downstream always ready
+     - one port streams misses, memory latency 60 cycles, each line's four beats back to back, downstream always ready
    * - zero extra misses for a partition whose working set fits its ways
      - fixed disjoint masks, four other partitions streaming through their own ways
    * - no stall cycle on any port from an automatic reallocation

@@ -3109,7 +3109,7 @@ The figures below were taken from runs of ``make test-NAME``, which runs the tes
      - at least 3.2
    * - miss bandwidth
      - ``top_dr9_miss_bandwidth``
-     - port 0 streams 64-byte reads of new lines with up to 64 outstanding, memory latency 60 cycles, downstream always ready, 20,000 cycles after 2,000 of warm-up
+     - port 0 streams 64-byte reads of new lines with up to 64 outstanding, memory latency 60 cycles, each line's four beats back to back, downstream always ready, 20,000 cycles after 2,000 of warm-up
      - R busy in 100.0% of cycles, at most 24 fills outstanding
      - at least 90%
    * - miss bandwidth at 4 MSHRs per bank

@@ -147,13 +147,13 @@
 #define SBK_ERR_INFO_VALID_SHIFT 31u
 #define SBK_ERR_INFO_VALID_MASK 0x80000000u
 
-/* ERR_ADDR_LO (RO): First error line address bits 31:0 */
+/* ERR_ADDR_LO (RO): First error line's byte address bits 31:0 (bits 5:0 read 0) */
 #define SBK_ERR_ADDR_LO_OFFSET 0x044u
 #define SBK_ERR_ADDR_LO_RESET 0x00000000u
 #define SBK_ERR_ADDR_LO_ADDR_SHIFT 0u
 #define SBK_ERR_ADDR_LO_ADDR_MASK 0xFFFFFFFFu
 
-/* ERR_ADDR_HI (RO): First error line address bits 39:32 */
+/* ERR_ADDR_HI (RO): First error line's byte address bits 39:32 */
 #define SBK_ERR_ADDR_HI_OFFSET 0x048u
 #define SBK_ERR_ADDR_HI_RESET 0x00000000u
 #define SBK_ERR_ADDR_HI_ADDR_SHIFT 0u

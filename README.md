@@ -177,8 +177,8 @@ In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that o
 | --- | --- | --- | --- |
 | Hit latency, AR handshake to first R beat | at most 8 cycles | 8 cycles | `make test` (`top_perf_hit_latency`) |
 | Hit bandwidth, five ports, random 64-byte reads of resident lines | at least 3.2 beats per cycle | 5.0 beats per cycle | `make test` (`top_perf_hit_bw`) |
-| Miss bandwidth, one port streaming misses, memory latency 60 cycles | downstream R busy at least 90% | 100% | `make test` (`top_dr9_miss_bandwidth`) |
-| Miss bandwidth at 4 MSHRs per bank | reported | 87.7% | `make test` (`top_dr9_miss_bandwidth_m4`) |
+| Miss bandwidth, one port streaming misses, memory latency 60 cycles, each line's four beats back to back, downstream always ready | downstream R busy at least 90% | 100% | `make test` (`top_dr9_miss_bandwidth`) |
+| Miss bandwidth at 4 MSHRs per bank, same memory | reported | 87.7% | `make test` (`top_dr9_miss_bandwidth_m4`) |
 | Isolation, disjoint masks, four partitions streaming | zero extra misses | 0 | `make test` (`top_isolation`) |
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
@@ -206,7 +206,7 @@ of this change, which are not yet a release:
 | Prefetch limits at 4 MSHRs per bank | never past PF_RESERVE or PF_CFG.MSHR_MAX | at most 2 prefetch fills of one partition in a bank at MSHR_MAX 2, at most 3 in a bank at RESERVE 1 | `make test` (`top_pf_limits_m4`) |
 | Hit latency, every partition prefetching at level 4 | at most 8 cycles | 8 cycles | `make test` (`top_pf_perf_hit_latency`) |
 | Hit bandwidth, every partition prefetching at level 4 | at least 3.2 beats per cycle | 5.0 beats per cycle | `make test` (`top_pf_perf_hit_bw`) |
-| Miss bandwidth with prefetching at level 4 | downstream R busy at least 90% | 100% | `make test` (`top_pf_perf_miss_bw`) |
+| Miss bandwidth with prefetching at level 4, memory latency 60 cycles, each line's four beats back to back, downstream always ready | downstream R busy at least 90% | 100% | `make test` (`top_pf_perf_miss_bw`) |
 | Isolation, four other partitions streaming and prefetching at level 4 | zero extra misses | 0 | `make test` (`top_pf_perf_isolation`) |
 | Reallocation stall with prefetching | zero stall cycles | not measured (Known issues) | |
 
