@@ -66,39 +66,38 @@ module sbk_mshr_entry
   localparam int unsigned BEAT_BYTES = AXI_STRB_W;
   localparam int unsigned WORDS_PER_BEAT = WORDS_PER_LINE / BEATS_PER_LINE;
 
-  mshr_state_e                       state_q;
-  logic         [   LINE_ADDR_W-1:0] line_q;
-  logic         [        PART_W-1:0] part_q;
-  logic         [          EB_W-1:0] eb_idx_q;
-  logic         [        LINE_W-1:0] data_q;
-  logic         [    LINE_BYTES-1:0] wr_bytes_q;
-  logic         [WORDS_PER_LINE-1:0] poison_q;
-  logic                              failed_q;
-  logic                              has_read_q;
-  logic                              has_write_q;
-  logic                              preload_q;
-  logic                              prefetch_q;
-  logic         [       COUNT_W-1:0] count_q;
-  logic         [       COUNT_W-1:0] writes_q;
-  logic         [      TARGET_W-1:0] next_q;
-  logic         [        BEAT_W-1:0] beat_q;
-  mshr_slot_t   [   MAX_TARGETS-1:0] targets_q;
+  mshr_state_e                      state_q;
+  logic        [   LINE_ADDR_W-1:0] line_q;
+  logic        [        PART_W-1:0] part_q;
+  logic        [          EB_W-1:0] eb_idx_q;
+  logic        [        LINE_W-1:0] data_q;
+  logic        [    LINE_BYTES-1:0] wr_bytes_q;
+  logic        [WORDS_PER_LINE-1:0] poison_q;
+  logic                             failed_q;
+  logic                             has_read_q;
+  logic                             preload_q;
+  logic                             prefetch_q;
+  logic        [       COUNT_W-1:0] count_q;
+  logic        [       COUNT_W-1:0] writes_q;
+  logic        [      TARGET_W-1:0] next_q;
+  logic        [        BEAT_W-1:0] beat_q;
+  mshr_slot_t  [   MAX_TARGETS-1:0] targets_q;
 
-  logic                              add;
-  logic                              no_target;
-  logic                              add_target;
-  logic         [    LINE_BYTES-1:0] add_bytes;
-  logic                              failed_now;
-  logic                              fill_dropped;
-  logic         [       COUNT_W-1:0] first_emit;
+  logic                             add;
+  logic                             no_target;
+  logic                             add_target;
+  logic        [    LINE_BYTES-1:0] add_bytes;
+  logic                             failed_now;
+  logic                             fill_dropped;
+  logic        [       COUNT_W-1:0] first_emit;
 
   // a preload or a prefetch allocates with no target
-  assign add        = alloc || merge;
-  assign no_target  = alloc_preload || alloc_prefetch;
-  assign add_target = (alloc && !no_target) || merge;
-  assign add_bytes  = (add && target.is_write) ? wstrb : '0;
-  assign failed_now = failed_q || beat_err;
-  assign first_emit = pass_bypass ? writes_q : '0;
+  assign add          = alloc || merge;
+  assign no_target    = alloc_preload || alloc_prefetch;
+  assign add_target   = (alloc && !no_target) || merge;
+  assign add_bytes    = (add && target.is_write) ? wstrb : '0;
+  assign failed_now   = failed_q || beat_err;
+  assign first_emit   = pass_bypass ? writes_q : '0;
 
   // A prefetch whose fill fails frees at once, unless a demand merges in that very cycle.
   assign fill_dropped = beat && beat_last && failed_now && prefetch_q && !merge;
@@ -167,27 +166,24 @@ module sbk_mshr_entry
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q     <= '0;
-      writes_q    <= '0;
-      has_read_q  <= 1'b0;
-      has_write_q <= 1'b0;
-      failed_q    <= 1'b0;
-      next_q      <= '0;
-      beat_q      <= '0;
+      count_q    <= '0;
+      writes_q   <= '0;
+      has_read_q <= 1'b0;
+      failed_q   <= 1'b0;
+      next_q     <= '0;
+      beat_q     <= '0;
     end else if (alloc) begin
-      count_q     <= COUNT_W'(!no_target);
-      writes_q    <= COUNT_W'(target.is_write && !no_target);
-      has_read_q  <= !target.is_write && !no_target;
-      has_write_q <= target.is_write && !no_target;
-      failed_q    <= 1'b0;
-      next_q      <= '0;
-      beat_q      <= '0;
+      count_q    <= COUNT_W'(!no_target);
+      writes_q   <= COUNT_W'(target.is_write && !no_target);
+      has_read_q <= !target.is_write && !no_target;
+      failed_q   <= 1'b0;
+      next_q     <= '0;
+      beat_q     <= '0;
     end else begin
       if (merge) begin
-        count_q     <= count_q + 1'b1;
-        writes_q    <= writes_q + COUNT_W'(target.is_write);
-        has_read_q  <= has_read_q || !target.is_write;
-        has_write_q <= has_write_q || target.is_write;
+        count_q    <= count_q + 1'b1;
+        writes_q   <= writes_q + COUNT_W'(target.is_write);
+        has_read_q <= has_read_q || !target.is_write;
       end
       if (beat) begin
         beat_q   <= beat_q + 1'b1;
@@ -255,7 +251,7 @@ module sbk_mshr_entry
   assign prefetch  = prefetch_q && state_q != MS_IDLE;
   assign visible   = state_q inside {MS_WAIT_EB, MS_FILL_REQ, MS_FILL_WAIT, MS_FWD_WAIT, MS_PASS};
   assign has_read  = has_read_q;
-  assign has_write = has_write_q;
+  assign has_write = writes_q != '0;
   assign full      = count_q == COUNT_W'(MAX_TARGETS);
   assign data      = data_q;
   assign wr_bytes  = wr_bytes_q;
