@@ -169,6 +169,8 @@ module tb_bank_model
       bit performed;
       performed  = !d.req.excl || hit;
       r.is_write = 1;
+      write_lines++;
+      if (d.wstrb == '0) zero_strobe_lines++;
       if (d.req.full_line != (&d.wstrb))
         fail($sformatf("bank %0d: full_line flag wrong", BANK_INDEX));
       if (error_line(longint'(d.req.line))) begin

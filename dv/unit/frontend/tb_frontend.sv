@@ -480,13 +480,13 @@ module tb_frontend
 
   task automatic exclusive_write(input int port, input int id, input longint unsigned addr,
                                  input int len, input int size, input int kind, input bit lock,
-                                 input int expect_resp);
+                                 input int expect_resp, input int strobe_pct = 100);
     tb_burst b;
     bit performed;
     longint unsigned list[$];
     b = new_burst(port, 1, addr, len, size, kind, id);
     b.lock = lock;
-    b.fill_write_data(100);
+    b.fill_write_data(strobe_pct);
     b.lines(list);
     performed = 1;
     foreach (list[k]) performed = monitor.write(port, id, list[k], b.exclusive()) && performed;
@@ -575,6 +575,100 @@ module tb_frontend
       queue_read(new_burst(int'((offset >> 8) % NUM_PORTS), 0, base + offset, 15, 4, TB_INCR, 3));
     end
     wait_idle(50000, "read back region");
+  endtask
+
+  // Writes with every strobe clear, over lines written before. Each line request must reach a
+  // bank as a write and be answered, exclusive writes must pass and end other reservations, and
+  // no byte may change.
+  localparam longint unsigned ZERO_BASE = 40'h2c_0000_0000;
+  localparam int ZERO_PAGES = 8;
+
+  task automatic test_zero_strobes();
+    longint unsigned list[$];
+    int lines_before;
+    int zero_before;
+    int writes_before;
+    int expected_lines;
+    int bursts;
+    default_knobs();
+    min_latency = 2;
+    max_latency = 20;
+    in_order_rsp = 0;
+    bank_ready_pct = 80;
+    bready_pct = 70;
+    valid_gap_pct = 20;
+    monitor = new();
+    monitor.reset();
+
+    // known bytes in every line of the region, bypass lines included
+    for (longint unsigned offset = 0; offset < ZERO_PAGES * 4096; offset += 256) begin
+      tb_burst b;
+      b = new_burst(
+          int'((offset >> 8) % NUM_PORTS),
+          1,
+          ZERO_BASE + offset,
+          15,
+          4,
+          TB_INCR,
+          int'((offset >> 8) % TB_IDS)
+      );
+      b.fill_write_data(100);
+      queue_write(b);
+    end
+    wait_idle(50000, "zero strobes setup");
+
+    // random bursts of every kind and size, no strobe set
+    lines_before = write_lines;
+    zero_before = zero_strobe_lines;
+    writes_before = writes_done;
+    expected_lines = 0;
+    bursts = 0;
+    for (int k = 0; k < 60; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        tb_burst b;
+        b = random_burst(p, 1, ZERO_BASE, ZERO_PAGES);
+        b.fill_write_data(0);
+        b.lines(list);
+        expected_lines += list.size();
+        bursts++;
+        queue_write(b);
+      end
+    end
+    wait_idle(200000, "zero strobes");
+    if (writes_done - writes_before != bursts)
+      fail($sformatf("zero strobes: %0d of %0d bursts answered", writes_done - writes_before, bursts
+           ));
+    if (write_lines - lines_before != expected_lines)
+      fail($sformatf(
+           "zero strobes: %0d write line requests reached the banks, expected %0d",
+           write_lines - lines_before,
+           expected_lines
+           ));
+    if (zero_strobe_lines - zero_before != expected_lines)
+      fail($sformatf(
+           "zero strobes: %0d line requests without strobes, expected %0d",
+           zero_strobe_lines - zero_before,
+           expected_lines
+           ));
+    $display("zero strobes: %0d bursts, %0d line requests", bursts, expected_lines);
+
+    // exclusive pair with no strobe set, and a plain zero-strobe write that ends a reservation
+    exclusive_read(0, 1, ZERO_BASE + 40'h2000, 3, 4, TB_INCR);
+    exclusive_write(0, 1, ZERO_BASE + 40'h2000, 3, 4, TB_INCR, 1, TB_EXOKAY, 0);
+    exclusive_read(0, 2, ZERO_BASE + 40'h2040, 3, 4, TB_INCR);
+    exclusive_write(1, 3, ZERO_BASE + 40'h2050, 0, 2, TB_INCR, 0, TB_OKAY, 0);
+    exclusive_write(0, 2, ZERO_BASE + 40'h2040, 3, 4, TB_INCR, 1, TB_OKAY, 100);
+    exclusive_read(2, 4, ZERO_BASE + 40'h2080, 0, 4, TB_INCR);
+    exclusive_write(3, 5, ZERO_BASE + 40'h2088, 0, 3, TB_FIXED, 0, TB_OKAY, 0);
+    exclusive_write(2, 4, ZERO_BASE + 40'h2080, 0, 4, TB_INCR, 1, TB_OKAY, 100);
+
+    // the setup bytes are unchanged, and no other byte of the region was written
+    check_memory("zero strobes");
+    foreach (mem[addr]) begin
+      if (addr >= ZERO_BASE && addr < ZERO_BASE + ZERO_PAGES * 4096 && !written.exists(addr))
+        fail($sformatf("zero strobes: byte %h written", addr));
+    end
+    read_back_region(ZERO_BASE, ZERO_PAGES * 4096);
   endtask
 
   // shares of one bank under full load from every port and the engine
@@ -773,6 +867,7 @@ module tb_frontend
     if (test_name == "reset" || test_name == "all") test_reset();
     if (test_name == "unblock" || test_name == "all") test_unblock();
     if (test_name == "rrb_successor" || test_name == "all") test_rrb_successor();
+    if (test_name == "zero_strobes" || test_name == "all") test_zero_strobes();
 
     if (partition_lines.size() != 0)
       fail($sformatf("%0d partition errors without an event", partition_lines.size()));

@@ -246,6 +246,9 @@ package tb_frontend_pkg;
   tb_burst r_active[TB_PORTS];
   int reads_done = 0;
   int writes_done = 0;
+  // write line requests performed by the bank models, and those with every strobe clear
+  int write_lines = 0;
+  int zero_strobe_lines = 0;
   longint unsigned r_beats = 0;
   int last_latency = 0;
   int partition_events = 0;

@@ -60,3 +60,7 @@ test-frontend_xmon:
 
 test-frontend_xmon_two_banks:
 	$(call sim_test,frontend_xmon_two_banks,tb_xmon,$(FRONTEND_SIM_FILES) $(FRONTEND_TB)/tb_xmon.sv,2,-G NUM_BANKS=2 +seed=2)
+
+# writes with every strobe clear
+$(eval $(call frontend_test,zero_strobes,zero_strobes,25,4,12))
+$(eval $(call frontend_test,zero_strobes_one_bank,zero_strobes,26,1,16))
