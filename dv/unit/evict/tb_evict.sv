@@ -1535,6 +1535,66 @@ module tb_evict;
     wait_quiet(2000);
   endtask
 
+  // Bypass writes with every strobe clear. Each goes out as a whole burst with WSTRB clear and
+  // completes its targets on the B. Such an entry is partial, so a miss behind it waits for the B
+  // and reads memory. A marked word that such a write leaves alone keeps its mark and fails no
+  // target.
+  task automatic test_zero_strobes();
+    cmd_t  cmd;
+    line_t line;
+    int    start_writebacks;
+    int    start_completions;
+    int    held_count;
+    line = pool_line(0, 5);
+    start_writebacks = writebacks;
+    start_completions = completions;
+    hold_b = 1;
+    cmds[0].push_back(reserve_cmd(line, EB_VICTIM, 0));
+    cmds[0].push_back(partial_cmd(line, '0, 0));
+    wait_cmds(50);
+    repeat (10) tick();
+    cmds[0].push_back(read_cmd(line));
+    wait_cmds(50);
+    repeat (40) tick();
+    if (fills != 0 || forwards != 0) fail("miss behind a zero-strobe entry took data before its B");
+    hold_b = 0;
+    wait_quiet(2000);
+    if (fills != 1) fail("fill read never issued after the zero-strobe B");
+    if (forwards != 0) fail("zero-strobe entry forwarded");
+    if (writebacks != start_writebacks + 2) fail("zero-strobe write not sent downstream");
+    if (completions != start_completions + 2) fail("zero-strobe write targets not completed");
+
+    // one per bank at once, each with every target
+    start_writebacks  = writebacks;
+    start_completions = completions;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      cmd = partial_cmd(pool_line(b, 6), '0, b);
+      cmd.targets = MAX_TARGETS;
+      cmds[b].push_back(cmd);
+    end
+    wait_quiet(3000);
+    if (writebacks != start_writebacks + NUM_BANKS) fail("zero-strobe writes not all sent");
+    if (completions != start_completions + NUM_BANKS * MAX_TARGETS)
+      fail("zero-strobe write targets not all completed");
+
+    // marked words 0 and 5, then a write with no strobe at all
+    line = pool_line(0, 7);
+    cmd = reserve_cmd(line, EB_VICTIM, 0);
+    cmd.poison = 8'b0010_0001;
+    cmds[0].push_back(cmd);
+    wait_quiet(2000);
+    if (ptable_read(line) != 8'b0010_0001) fail("model: words 0 and 5 not marked");
+    held_count = poisoned_writes;
+    cmd = partial_cmd(line, '0, 0);
+    cmd.targets = 1;
+    cmds[0].push_back(cmd);
+    wait_quiet(2000);
+    if (poisoned_writes != held_count) fail("model: zero-strobe write held as a part-word write");
+    if (ptable_read(line) != 8'b0010_0001) fail("model: marks changed by a zero-strobe write");
+    cmds[0].push_back(read_cmd(line));
+    wait_quiet(2000);
+  endtask
+
   // reset in mid-traffic, with traffic again in the first cycle after it
   function automatic void model_reset();
     err_rec_t pending[$];
@@ -1671,6 +1731,10 @@ module tb_evict;
       "bypass_poison": begin
         p_wdone_ready = 100;
         test_bypass_poison();
+      end
+      "zero_strobes": begin
+        p_wdone_ready = 100;
+        test_zero_strobes();
       end
       "random": test_random(50000);
       "reset": test_reset();

@@ -42,3 +42,7 @@ $(eval $(call evict_test,full_two_banks,full,8,2))
 $(eval $(call evict_test,bypass_poison_one_bank,bypass_poison,13,1))
 $(eval $(call evict_test,random_stress_two_banks,random_stress,9,2))
 $(eval $(call evict_test,reset_one_bank,reset,12,1,$(call EVICT_RANDOM_START,12)))
+
+# bypass writes with every strobe clear
+$(eval $(call evict_test,zero_strobes,zero_strobes,14,4))
+$(eval $(call evict_test,zero_strobes_one_bank,zero_strobes,15,1))
