@@ -1606,6 +1606,9 @@ The evict tests run at four banks unless the name says otherwise.
    * - ``evict_bypass_poison``, ``evict_bypass_poison_one_bank``
      - 1, 13
      - bypass writes into marked words: a word set in part leaves with its strobes clear and its targets answer SLVERR, a whole-word write clears the mark, and a write outside the marks answers OKAY
+   * - ``evict_zero_strobes``, ``evict_zero_strobes_one_bank``
+     - 14, 15
+     - bypass writes with every strobe clear: each is sent as a whole burst with WSTRB clear and its targets complete on the B, a miss behind one waits for the B and reads memory, and the marks of words it leaves alone stay without an SLVERR
    * - ``evict_random``
      - 1
      - random reservations, claims and fills
@@ -1676,6 +1679,9 @@ The front-end tests run at four banks with 12 partitions, so that IDs 12 to 15 a
    * - ``frontend_rrb_successor``
      - 24
      - a one-beat burst sent from the bank response while the next burst of its ID waits in the read return buffer
+   * - ``frontend_zero_strobes``, ``frontend_zero_strobes_one_bank``
+     - 25, 26
+     - bursts of every kind and size with every strobe clear over written lines: every line request reaches a bank as a write with no strobe set, every burst is answered, an exclusive write still passes and a plain one still ends other reservations, and no byte changes (``_one_bank`` at 16 partitions)
    * - ``frontend_all_seed_17``
      - 17
      - every front-end test in one run
