@@ -1001,7 +1001,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
    * - Arbitration (``queue_valid``, ``queue_req``, ``engine_q_*`` and ``pf_q_*`` to ``bank_req_*``, and ``queue_issue``, ``engine_q_issue``, ``pf_q_issue``)
      - port, engines, prefetcher, front end, bank
      - The 8-cycle hit latency. The first cycle holds the burst split, the queue bypass and stage A, so the arbiter's choice must reach the tag array address in that cycle.
-     - 0.5, 0.7, issue 0.75
+     - 0.5, 0.71, issue 0.75
    * - Bank ready (``req_ready``)
      - bank, front end, port, engines
      - The 8-cycle hit latency. The arbiter's issue strobes and its turn take the bank's ready in the cycle of the offer. The ready comes from registers but for the mask change of a fill pass or preload at D, which passes one compare and a one-hot select.

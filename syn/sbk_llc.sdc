@@ -197,12 +197,12 @@ set unit_budgets {
   {eb_done* 0.63 0.37}
   {dres* 0.55 0.45}
   {wake* 0.3 0.7}
-  {req_valid 0.7 0.3}
-  {req_src* 0.7 0.3}
-  {req_req* 0.7 0.3}
-  {bank_req_valid* 0.7 0.3}
-  {bank_req_src* 0.7 0.3}
-  {bank_req_req* 0.7 0.3}
+  {req_valid 0.71 0.29}
+  {req_src* 0.71 0.29}
+  {req_req* 0.71 0.29}
+  {bank_req_valid* 0.71 0.29}
+  {bank_req_src* 0.71 0.29}
+  {bank_req_req* 0.71 0.29}
   {queue_issue* 0.75 0.25}
   {engine_q_issue* 0.75 0.25}
   {fill_q_issue* 0.75 0.25}
@@ -256,8 +256,10 @@ set unit_budgets {
 # which leaves the monitor 0.45 to update its entries and the registered answers.
 # The wake levels are registers but for the eviction buffer's free flag, one gate past its
 # registered grant, so wake and stat_wake take 0.3. A port's queue heads then settle by the
-# middle of the cycle, and the arbiter's choice reaches the bank's tag RAM address by 0.7 and the
-# issue strobes reach their queues by 0.75.
+# middle of the cycle, the arbiter's choice leaves the front end by 0.71 and the issue strobes
+# reach their queues by 0.75. The front end's request outputs carry the hold delay of the
+# queue fields that pass the arbiter's select without a register, so its share is 0.01 more
+# than the bank's setup into its tag RAM address needs.
 # eb_grant_ready takes 0.2, because the eviction buffer drives it straight from its promise
 # register, and the bank passes it to the free flag of stat_wake with one gate.
 # stat_dres and dres: the bank forms its decision from its own registers and from inputs that
