@@ -15,6 +15,8 @@ module sbk_bank_layout
     input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] cfg_mask,
     input logic [MAX_PARTS-1:0][    MSHR_W:0] cfg_quota,
     input logic [  NUM_PORTS:0][WEIGHT_W-1:0] cfg_weight,
+    input logic [     MSHR_W:0]               cfg_pf_reserve,
+    input logic [MAX_PARTS-1:0][    MSHR_W:0] cfg_pf_mshr_max,
 
     // arbiter winner into stage A
     input  logic                 req_valid,
@@ -196,6 +198,8 @@ module sbk_bank_layout
   assign cfg.mask        = cfg_mask;
   assign cfg.quota       = cfg_quota;
   assign cfg.weight      = cfg_weight;
+  assign cfg.pf_reserve  = cfg_pf_reserve;
+  assign cfg.pf_mshr_max = cfg_pf_mshr_max;
 
   sbk_bank #(
       .BANK_INDEX    (BANK_INDEX),
