@@ -41,6 +41,7 @@ help:
 	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
 	@echo "make durations  copies the test durations of the last make test to $(TEST_MEASURED)"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make lint-layout  the same synthesis lint on every layout unit's wrapper at its build"
 	@echo "make model    protocol models (outside CI)"
 	@echo "make synth    synthesis of the default build at the slow corner (outside CI)"
 	@echo "make census   register bits and macros by unit and array, from the netlist of make synth"
@@ -289,6 +290,7 @@ pnr:
 # A synthesis that misses timing still goes on to layout, which repairs with real wires.
 pnr-unit-%:
 	@$(MAKE) --no-print-directory pnr-unit-prepare-$*
+	@$(MAKE) --no-print-directory pnr-lint-$*
 	@$(MAKE) --no-print-directory pnr-synth-$* || echo "layout $*: synthesis missed timing or failed"
 	@test -s $(call layout_netlist,$*) || { echo "layout $*: no netlist"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-flow-$*
@@ -310,6 +312,27 @@ pnr-clean-%:
 	@rm -rf $(LAYOUT_BUILD)/$*/flow/objects $(LAYOUT_BUILD)/$*/equivalence/in $(LAYOUT_BUILD)/$*/synth/stages
 	@find $(call layout_results,$*) -type f ! -name 6_final.v ! -name '*.sdc' -delete
 
+# A wrapper input left without a driver reaches synthesis as a constant, which removes the logic
+# behind it from the layout and leaves the proof without an answer, so the unit stops here.
+pnr-lint-%:
+	@test -s $(LAYOUT_BUILD)/$*/sources.txt || { echo "layout $*: no source copy, run make pnr UNIT=$*"; exit 1; }
+	@$(call synth_lint,$(LAYOUT_TOP_$*),$(LAYOUT_PARAMS_$*),$(LAYOUT_BUILD)/$*/files.f,$(MACRO_FILES),$(MACRO_NAMES)) \
+	  > $(LAYOUT_BUILD)/$*/lint.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ]; then cat $(LAYOUT_BUILD)/$*/lint.log; echo "layout $*: wrapper lint failed"; fi; \
+	  exit $$status
+
+# every unit's wrapper, on the working tree
+lint-layout: $(addprefix lint-layout-,$(LAYOUT_UNITS))
+	@echo "lint-layout: done"
+
+lint-layout-%:
+	@mkdir -p $(LAYOUT_BUILD)/lint
+	@printf '%s\n' $(abspath $(LAYOUT_SOURCES)) > $(LAYOUT_BUILD)/lint/files.f
+	@$(call synth_lint,$(LAYOUT_TOP_$*),$(LAYOUT_PARAMS_$*),$(LAYOUT_BUILD)/lint/files.f,$(MACRO_FILES),$(MACRO_NAMES)) \
+	  > $(LAYOUT_BUILD)/lint/$*.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ]; then cat $(LAYOUT_BUILD)/lint/$*.log; fi; \
+	  echo "lint-layout $*: exit $$status"; exit $$status
+
 pnr-synth-%: SYNTH_SOURCES_ID = $(shell cut -d, -f1 $(LAYOUT_BUILD)/$*/sources.txt 2>/dev/null)
 pnr-synth-%:
 	@test -s $(LAYOUT_BUILD)/$*/sources.txt || { echo "layout $*: no source copy, run make pnr UNIT=$*"; exit 1; }
@@ -320,6 +343,11 @@ pnr-flow-%:
 
 pnr-equiv-%:
 	$(call equiv_run,$(LAYOUT_TOP_$*),$(LAYOUT_BUILD)/$*/files.f,$(call layout_results,$*)/6_final.v,$(LAYOUT_BUILD)/$*/synth/stages,$(SYNTH_LIBS),$(MACRO_NAMES),$(LAYOUT_BUILD)/$*/equivalence,$(LAYOUT_PARAMS_$*))
+
+# the same proof on the synthesized netlist, minutes ahead of the layout
+pnr-equiv-synth-%:
+	@test -s $(call layout_netlist,$*) || { echo "layout $*: no netlist, run make pnr-synth-$*"; exit 1; }
+	$(call equiv_run,$(LAYOUT_TOP_$*),$(LAYOUT_BUILD)/$*/files.f,$(call layout_netlist,$*),$(LAYOUT_BUILD)/$*/synth/stages,$(SYNTH_LIBS),$(MACRO_NAMES),$(LAYOUT_BUILD)/$*/equivalence-synth,$(LAYOUT_PARAMS_$*))
 
 # the top level at its smallest build, synthesized and simulated from unknown values with the
 # kit's cell models
