@@ -3815,7 +3815,25 @@ The patrol fix was laid out for the bank and the engines by ``make pnr UNIT="ban
      - exit 2, inconclusive
 
 Both have every net routed and no DRC violation.
-The bank's equivalence run ended without an answer after about 24 minutes, with registers of the RTL that have no partner in the netlist (merged, constant or unread) and no relation found between the registers, so the bank does not pass and the cause is not known.
+The bank's equivalence run ended without an answer after about 24 minutes, with registers of the RTL that have no partner in the netlist (merged, constant or unread) and no relation found between the registers, so the bank did not pass.
+
+The cause was the bank's layout wrapper, which had no ports for the prefetch limits (PF_CTRL.RESERVE and PF_CFG[p].MSHR_MAX) that the prefetcher added to the configuration interface.
+Synthesis warned that both inputs were read without a driver and took them as constants, under which the prefetch room found at C is never set.
+It then removed as constant the room register of ``u_pf``, the prefetch flag of all 16 miss entries and the PF_ISSUED bit of the events, and as unread the allocation term of ``u_pf``, 19 bits beyond those of the table above.
+The reference left the same inputs open, so its prefetch logic could still act, and the equivalence checker found no relation for an open bit of the reference.
+The proof of the synthesized netlist of sources 75cb00b (``make pnr-synth-bank`` and the proof job of ``make pnr-equiv-bank`` on that netlist) ended in the same way, with exit 2 after 545 s.
+The layout of sources 9b72626 therefore holds no prefetch admission, and its slacks above do not time it.
+
+The wrapper now carries both limits as ports (``cfg_pf_reserve`` and ``cfg_pf_mshr_max``).
+On sources c6f688d synthesis removes and merges the register bits of the table and no others, and ``make pnr-equiv-synth-bank``, which runs the same proof on the synthesized netlist, ended with exit 0 in 60 s.
+The routed netlist has not been proved yet.
+Each unit's wrapper is now linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, and ``make lint-layout`` lints every wrapper. All nine passed on sources c6f688d.
+
+With the prefetch admission built, the synthesis timing estimate of the bank (``make pnr-synth-bank``, wires estimated by fan-out, before repair) has a worst slack of -1.652 ns and 924 failing endpoints on sources c6f688d, against -0.597 ns and 43 endpoints on 75cb00b.
+The worst are 65 bits of the partition counts of the miss entries (``u_mshr.held_q``).
+Their paths start at the fill read channel (``fill_r_last``, ``fill_r_err`` and ``fill_r_mshr``), pass the drop of a failed prefetch fill (``fill_dropped`` in ``sbk_mshr_entry``) into the entry's leaving flag, and end in the count of leaving entries that is subtracted from each partition's count.
+Most of the others (852, worst -0.551 ns) are the data and partial registers of the miss entries, from ``eb_lookup_hit``.
+The bank has not been laid out with the prefetch admission.
 
 Earlier runs
 ~~~~~~~~~~~~
