@@ -10,6 +10,7 @@ checkers/sbk_evict_sva.sv
 checkers/sbk_fifo_sva.sv
 checkers/sbk_handshake_sva.sv
 checkers/sbk_mshr_sva.sv
+checkers/sbk_mshr_write_sva.sv
 checkers/sbk_port_b_sva.sv
 checkers/sbk_port_queue_sva.sv
 checkers/sbk_port_rrb_sva.sv

@@ -228,3 +228,39 @@ bind sbk_bank sbk_bank_pf_sva #(
     .cfg_pf_reserve  (cfg.pf_reserve),
     .cfg_pf_mshr_max (cfg.pf_mshr_max)
 );
+
+bind sbk_bank sbk_mshr_write_sva #(
+    .NUM_WAYS      (NUM_WAYS),
+    .MSHRS_PER_BANK(MSHRS_PER_BANK)
+) u_mshr_write_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .state            (u_mshr.state),
+    .alloc            (mshr_alloc),
+    .alloc_idx        (mshr_alloc_idx),
+    .alloc_preload    (mshr_alloc_preload),
+    .alloc_prefetch   (mshr_alloc_pf),
+    .alloc_line       (d_req.req.line),
+    .merge            (mshr_merge),
+    .merge_idx        (mshr_merge_idx),
+    .target           (mshr_target),
+    .beat             (fill.r_valid),
+    .beat_mshr        (fill.r_mshr),
+    .beat_err         (fill.r_err),
+    .pass             (mshr_pass),
+    .pass_bypass      (mshr_pass_bypass),
+    .pass_idx         (d_req.req.mshr),
+    .tag_write_install(tag_write_install),
+    .tag_write_row    (tag_write_row),
+    .eb_alloc         (eb.alloc),
+    .eb_kind          (eb.alloc_rec.kind),
+    .eb_line          (eb.alloc_rec.line),
+    .eb_target_valid  (eb.alloc_rec.target_valid),
+    .eb_targets       (eb.alloc_rec.targets),
+    .emit             (u_mshr.emit),
+    .rsp_push         (mshr_rsp_push),
+    .rsp_is_write     (mshr_rsp_line.is_write),
+    .rsp_port         (mshr_rsp_line.port),
+    .rsp_rtag         (mshr_rsp_line.rtag),
+    .rsp_resp         (mshr_rsp_line.resp)
+);
