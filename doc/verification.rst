@@ -214,11 +214,48 @@ Every top-level test of the m4, p8, max and b2s4 builds runs in the simulator in
      - SymbiYosys
      - the properties of the proof harnesses (see `Formal proofs`_)
 
-The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run.
+The checkers use only implications, ``##1``, ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$onehot``, ``$countones`` and ``$isunknown``, which both tools run, and ``$sampled`` in messages.
 Apart from the checks of reset itself, they are disabled while ``rst_n`` is low.
 The specification allows a reset of a single cycle, after which ``rst_n`` is already high when the reset values are first sampled, so an assertion whose ``$fell`` or ``$past`` would compare those values with the cycle before the reset also requires ``$past(rst_n)``.
 The concurrent forms of the proofs' invariants and of the progress bound (``sbk_invariant_bind``, see `Formal proofs`_) are bound into every top-level test, so the simulator runs them in every top-level test of ``make test``, at the proof build (b2s4) among others.
 The tests that CI runs only in the coverage run therefore leave no checker without a run in the simulator in CI, and ``top_alloc_commit_fill`` and ``top_alloc_commit_fill_min`` keep an engine commit at an epoch end in the simulator at the top level.
+
+Miss entry writes
+~~~~~~~~~~~~~~~~~
+
+``sbk_mshr_write_sva``, bound into every bank by ``sbk_bank_bind``, keeps its own copy of the write targets of each miss entry.
+A target is added when a write allocates or merges into the entry, with its port, tag and exclusive flag, and it is removed when the entry answers it or when a bypassing fill pass hands it to the eviction buffer.
+A write counts by its merge alone and never by its strobes, so a write whose strobes are all clear is checked like any other (specification, section Bursts and line requests).
+The checker also notes a downstream error on any beat of the entry's fill.
+Its assertions read only its own registers, taken one cycle after the event, so that both tools sample them alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Requirement
+   * - ``write_pass_installs_dirty``
+     - A fill pass that installs, of an entry with a write target and a fill without error, writes its line dirty.
+   * - ``write_pass_bypass_buffered``
+     - A fill pass that bypasses allocation, of an entry with a write target, makes in that pass an eviction buffer entry of kind bypass for the entry's line that carries exactly its write targets, each in its slot with its port, tag and exclusive flag (the flag is not compared for a poisoned target).
+   * - ``read_pass_installs_clean``
+     - A fill pass that installs, of an entry with no write target, writes its line clean.
+   * - ``read_pass_bypass_unbuffered``
+     - A fill pass that bypasses allocation, of an entry with no write target, makes no eviction buffer entry.
+   * - ``write_answer_owed``
+     - Every write response of an entry answers one of its write targets that was neither answered nor handed over before.
+   * - ``failed_fill_write_error``
+     - A write response of an entry whose fill failed is SLVERR.
+   * - ``write_target_answered_before_free``
+     - An entry goes idle or is allocated again only after each of its write targets was answered, with SLVERR after a failed fill, or handed to the eviction buffer.
+
+The checker was run on a copy of ``rtl/`` outside the repository that held the four bank files of commit 75cb00b, from before writes with every strobe clear counted at the fill pass.
+There ``bank_zero_strobe`` and ``bank_zero_strobe_small`` failed on ``write_pass_installs_dirty`` at the first fill pass of such a write, before the bench's own checks of the missing write-back, and the bench stopped at its tenth error before its bypassing passes.
+``bank_rand_masks``, ``bank_rand_errors`` and ``bank_rand_oneway`` failed on the same assertion.
+With only the bypass half of that design in the copy (the buffer entry of a bypassing pass decided from the byte mask), both zero-strobe tests failed on ``write_pass_bypass_buffered`` and ``write_target_answered_before_free`` at the first bypassing pass of such a write, six cycles after the bench's own check of the missing buffer entry and about 4,000 cycles before its watchdog.
+The Verilator build of ``bank_verilator``, run with ``+test=zero_strobe``, stopped on the same first assertion in both copies and passed on the current design.
+On the current design every ``bank_*`` test passed with the checker bound, and so did ``top_smoke``, ``top_errors`` and ``top_reset_access``.
 
 Tests
 -----
@@ -2343,7 +2380,7 @@ The four correctness invariants of the block are checked in simulation by assert
    * - a fill never evicts a locked line or a way outside the requester's mask
      - bank checker (victim inside the mask and unlocked), ``sbk_tag_array_sva`` (the line that an install overwrites), the lock tests, which require locked lines to stay under pressure (``top_lock_all_ways``, ``top_lock_relocate``, ``bank_preload``), and the ``repl`` and ``pipe`` proofs
    * - every accepted transaction gets one response, in order within its ID
-     - harness AXI masters and watchdog, front-end checkers, ``sbk_port_order_sva`` (no R or B without an open burst of its ID, R burst length against the oldest open AR of the ID), ``sbk_bank_req_sva`` (outcomes at D in issue order), ``sbk_port_rsp_sva`` (every response owed by an accepted line request), ``sbk_progress_sva`` (every burst answered within a bound), and the ``port`` and ``port.progress`` proofs
+     - harness AXI masters and watchdog, front-end checkers, ``sbk_port_order_sva`` (no R or B without an open burst of its ID, R burst length against the oldest open AR of the ID), ``sbk_bank_req_sva`` (outcomes at D in issue order), ``sbk_port_rsp_sva`` (every response owed by an accepted line request), ``sbk_mshr_write_sva`` (every write merged into a miss entry answered or handed to the eviction buffer before the entry is freed), ``sbk_progress_sva`` (every burst answered within a bound), and the ``port`` and ``port.progress`` proofs
    * - data read equals the last data written
      - scoreboard and reference model, and the ``data`` proof
 
