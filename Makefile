@@ -40,7 +40,7 @@ help:
 	@echo "              TEST_COVERED_BUILDS=\"default min\" also leaves out what the coverage run of those builds runs"
 	@echo "make test-long  the tests of TESTS_LONG, the long forms left out of CI"
 	@echo "make durations  copies the test durations of the last make test to $(TEST_MEASURED)"
-	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net, in the top and in every layout wrapper"
 	@echo "make lint-layout  the same synthesis lint on every layout unit's wrapper at its build"
 	@echo "make model    protocol models (outside CI)"
 	@echo "make synth    synthesis of the default build at the slow corner (outside CI)"
@@ -203,7 +203,7 @@ ELAB_LEAF_TARGETS := $(addprefix elab-leaf-,$(LEAF_INDEXES))
 # the default build and the proof build
 ELAB_BUILDS := default proof
 
-elab: $(if $(TOP_PRESENT),$(addprefix elab-top-,$(ELAB_BUILDS)),$(ELAB_LEAF_TARGETS) elab-no-top)
+elab: $(if $(TOP_PRESENT),$(addprefix elab-top-,$(ELAB_BUILDS)) lint-layout,$(ELAB_LEAF_TARGETS) elab-no-top)
 	@echo "elab: done"
 
 elab-top-%:
