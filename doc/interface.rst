@@ -892,10 +892,11 @@ Memory carries no poison, so the master keeps a table of 8 entries, each a line 
 * A fill of a line with an entry installs each marked word as poisoned.
   Every later read of such a word returns SLVERR.
   A read answered from the fill itself also returns SLVERR for the marked word, and logs nothing, because the word is not read out of the cache.
-  In the same way, a write merged into the miss that sets only some bytes of a marked word is answered SLVERR and logs nothing.
+  In the same way, a write merged into the miss that sets some but not all bytes of a marked word is answered SLVERR and logs nothing.
   Merged writes act in the order they were merged, so a write of all 8 bytes of the word makes it good for the writes merged after it, and a word that no single write covers stays poisoned.
 * Both kinds of bypass write follow one rule: the bypass write of a fill pass that installs nothing, and a write that goes downstream directly because its partition's mask is empty and no miss entry holds the line.
-  A marked word that the bypass write sets only in part leaves with its strobes clear and keeps its mark, and the port's write is answered SLVERR when the bypass write's B returns.
+  A marked word of which the bypass write sets some but not all eight bytes leaves with its strobes clear and keeps its mark, and the port's write is answered SLVERR when the bypass write's B returns.
+  A marked word that the bypass write does not touch leaves with its strobes clear and keeps its mark, and is no reason for SLVERR.
   Nothing is logged for it.
   For a fill pass, the writes answered SLVERR are those named by the order of merging above.
 * A downstream write that sets all eight strobes of a marked word clears the mark, and an entry with no marks left is freed.
