@@ -1001,7 +1001,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
    * - Arbitration (``queue_valid``, ``queue_req``, ``engine_q_*`` and ``pf_q_*`` to ``bank_req_*``, and ``queue_issue``, ``engine_q_issue``, ``pf_q_issue``)
      - port, engines, prefetcher, front end, bank
      - The 8-cycle hit latency. The first cycle holds the burst split, the queue bypass and stage A, so the arbiter's choice must reach the tag array address in that cycle.
-     - 0.5, 0.71, issue 0.75
+     - 0.5, 0.71, valid 0.67, issue 0.75
    * - Bank ready (``req_ready``)
      - bank, front end, port, engines
      - The 8-cycle hit latency. The arbiter's issue strobes and its turn take the bank's ready in the cycle of the offer. The ready comes from registers but for the mask change of a fill pass or preload at D, which passes one compare and a one-hot select.
@@ -1009,7 +1009,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
    * - Responses (``rsp_*``, ``wdone_*`` to ``port_rsp``)
      - bank, eviction buffer, front end, port
      - The 8-cycle hit latency. In cycle 7 the line moves from the bank's E register through the response router into the port's R output register. The eviction buffer's write-done channel leaves from registers as well and shares the router.
-     - 0.2, write-done 0.25
+     - 0.2, write-done 0.22
    * - Write buffer read (``wbuf_rd_*``)
      - bank, write buffer multiplexer, port
      - Stage C reads the collected write line of the request it holds. Moving the read to T was not examined.

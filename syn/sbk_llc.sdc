@@ -174,10 +174,10 @@ set unit_budgets {
   {rsp_rsp* 0.2 0.8}
   {bank_rsp_valid 0.2 0.8}
   {bank_rsp_rsp* 0.2 0.8}
-  {wdone_valid 0.25 0.75}
-  {wdone_rsp* 0.25 0.75}
-  {eb_rsp_valid 0.25 0.75}
-  {eb_rsp_rsp* 0.25 0.75}
+  {wdone_valid 0.22 0.78}
+  {wdone_rsp* 0.22 0.78}
+  {eb_rsp_valid 0.22 0.78}
+  {eb_rsp_rsp* 0.22 0.78}
   {xmon_valid 0.25 0.75}
   {xmon_write 0.25 0.75}
   {xmon_excl 0.25 0.75}
@@ -197,10 +197,10 @@ set unit_budgets {
   {eb_done* 0.63 0.37}
   {dres* 0.55 0.45}
   {wake* 0.3 0.7}
-  {req_valid 0.71 0.29}
+  {req_valid 0.67 0.33}
   {req_src* 0.71 0.29}
   {req_req* 0.71 0.29}
-  {bank_req_valid* 0.71 0.29}
+  {bank_req_valid* 0.67 0.33}
   {bank_req_src* 0.71 0.29}
   {bank_req_req* 0.71 0.29}
   {queue_issue* 0.75 0.25}
@@ -246,9 +246,9 @@ set unit_budgets {
 # A bank drives its response (rsp_* in the bank, bank_rsp_* in the front end), the line, port and
 # ID of its exclusive check and those of its request at C (xmon_c_*) straight from registers, so
 # they take 0.2. The check's valid, write and exclusive flags are one gate past a register, so
-# they take 0.25. The eviction buffer's write response (wdone_*, eb_rsp_*) also takes 0.25,
-# because the router and the port's response handling need the rest of the cycle, although its
-# pick over the targets needs about a third of it. Synthesis estimates the pick short of that
+# they take 0.25. The eviction buffer's write response (wdone_*, eb_rsp_*) takes 0.22, because
+# the router and the port's response handling need the rest of the cycle, although its pick
+# over the targets needs about a third of it. Synthesis estimates the pick short of that
 # share, and it meets in the buffer's layout, whose ports count from the clock at its own
 # registers. The monitor drives its hit from a register, so it takes 0.2 as well. The hold of D
 # leaves the bank with its ready, by half of the cycle, and only selects the lookup that the
@@ -259,7 +259,9 @@ set unit_budgets {
 # middle of the cycle, the arbiter's choice leaves the front end by 0.71 and the issue strobes
 # reach their queues by 0.75. The front end's request outputs carry the hold delay of the
 # queue fields that pass the arbiter's select without a register, so its share is 0.01 more
-# than the bank's setup into its tag RAM address needs.
+# than the bank's setup into its tag RAM address needs. The request's valid is the OR of the
+# offers, ahead of the choice, and leaves by 0.67, because it enables every tag RAM macro of
+# the bank, whose clock the bank's tree may bring earlier than its registers' clock.
 # eb_grant_ready takes 0.2, because the eviction buffer drives it straight from its promise
 # register, and the bank passes it to the free flag of stat_wake with one gate.
 # stat_dres and dres: the bank forms its decision from its own registers and from inputs that
