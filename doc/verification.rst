@@ -3335,6 +3335,52 @@ Its line clips a negative limit to 0, and with the fault a limit of 0 takes that
 That run was stopped after 54 partitions and finished in the same work folder by eqy's option to continue, three partitions at a time, and eqy exited 0.
 It is not waived yet. ``waivers.txt`` may hold one more row, and until row 57 is listed there the planted-fault step of ``.ci/run`` reports it as survived and fails.
 
+Rows 62 to 65 were drawn over ``sbk_mshr_entry.sv``, ``sbk_mshr.sv`` and ``sbk_bank_ctl.sv``, the files of the miss entry's write flag and of the D stage that reads it at the fill pass.
+The draw cannot be narrowed to lines, and all four rows fell on other lines of ``sbk_bank_ctl.sv``, so no row of the table changes the write flag, its path out of the miss unit or its use at D.
+Each row was given the test that issues the request its line decides, in the table before the run.
+``python3 dv/mutants/run.py --ids 62 63 64 65 --jobs 2`` at commit a43a4f3 killed all four, each through a failed check of the bench or of ``sbk_bank_sva``, with no build error or time-out.
+The table now holds 61 rows (25 of the bank), and rows 8, 10, 17 and 19 were removed earlier as the document Planted faults describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 14 34 12 12
+
+   * - Row
+     - Line
+     - Operator
+     - Change
+     - Test
+     - Result
+   * - 62
+     - ``sbk_bank_ctl.sv`` 654
+     - ``drop_term``
+     - an exclusive write that fails its monitor still touches a hit line and writes it dirty
+     - ``bank_rand_masks``
+     - killed
+   * - 63
+     - ``sbk_bank_ctl.sv`` 660
+     - ``drop_term``
+     - a prefetch allocates a miss entry while its line waits in the eviction buffer
+     - ``bank_pf_rand``
+     - killed
+   * - 64
+     - ``sbk_bank_ctl.sv`` 542
+     - ``swap_zero_one``
+     - a port miss allocates a miss entry and is rejected as well, with no reason
+     - ``bank_rand_mix``
+     - killed
+   * - 65
+     - ``sbk_bank_ctl.sv`` 525
+     - ``swap_zero_one``
+     - a write under an empty mask is rejected with no reason while its bypass entry is reserved
+     - ``bank_bypass``
+     - killed
+
+The lines of the write flag were then tried by hand, outside the table, in ``bank_zero_strobe``.
+The flag inverted (``writes_q == '0`` in ``sbk_mshr_entry.sv``), a bypassing pass with a write refused whatever the buffer's room, the buffer entry of a bypassing pass made only when the entry holds no write, and an installed line always written clean were each caught.
+The first and last failed ``write_pass_installs_dirty`` and the bench's check of the missing write-back, the second the bench's check of an EB_FULL refusal, and the third ``write_pass_bypass_buffered``, ``write_target_answered_before_free`` and the bench's watchdog.
+These four are no rows of the table and count toward no result of ``make mutants``.
+
 CI time
 -------
 
