@@ -246,7 +246,7 @@ def main():
     with table.open("a", newline="") as handle:
         if write_header:
             handle.write(NOTE)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         if write_header:
             writer.writeheader()
         writer.writerows(new_rows)
