@@ -733,9 +733,9 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 Area by unit
 ------------
 
-The default build synthesizes at the slow corner to 1,289,199 cells, of which 179,963 are register bits and 335 are macros, in 69.18 mm2 of cell area, 50.03 mm2 of it in macros and 19.15 mm2 in standard cells (``make synth``, sources cbc3a4e).
+The default build synthesizes at the slow corner to 1,372,762 cells, of which 188,233 are register bits and 339 are macros, in 70.64 mm2 of cell area, 50.42 mm2 of it in macros and 20.23 mm2 in standard cells (``make synth``, sources 93a086d).
 The netlist is flat, so combinational cells carry no unit name and are counted only in total.
-Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources cbc3a4e), and the rows below add up to the whole of both.
+Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources 93a086d), and the rows below add up to the whole of both.
 
 .. list-table::
    :header-rows: 1
@@ -746,15 +746,19 @@ Register bits and macros are counted by unit from the instance names of that net
      - Macros
    * - Bank (pipeline, MSHRs, data path, responses)
      - 4
-     - 94,528
-     - 192 (144 x ``RM_IHPSG13_1P_1024x64``, 40 x ``RM_IHPSG13_1P_256x64``, 8 x ``RM_IHPSG13_2P_256x32``)
+     - 94,968
+     - 196 (144 x ``RM_IHPSG13_1P_1024x64``, 40 x ``RM_IHPSG13_1P_256x64``, 12 x ``RM_IHPSG13_2P_256x32``)
    * - Port front end (write collector, queues, RRB, B and R paths, skids)
      - 5
-     - 52,305
+     - 52,500
      - 80 (``RM_IHPSG13_2P_64x32``, in the RRBs)
    * - Allocation engine
      - 1
      - 8,285
+     - 0
+   * - Prefetcher (stream tables, throttle, prefetch queues)
+     - 1
+     - 7,449
      - 0
    * - Monitor directory slices
      - 4
@@ -762,19 +766,19 @@ Register bits and macros are counted by unit from the instance names of that net
      - 44 (``RM_IHPSG13_2P_64x32``)
    * - Register block, performance counters and mask table
      - 1
-     - 3,980
+     - 4,172
      - 0
    * - Monitor counters
      - 1
-     - 3,711
+     - 3,710
      - 0
    * - Engines and engine queues
      - 1
-     - 3,274
+     - 3,270
      - 0
    * - Eviction buffer
      - 1
-     - 3,120
+     - 3,119
      - 19 (``RM_IHPSG13_2P_64x32``)
    * - Downstream master
      - 1
@@ -785,7 +789,7 @@ Register bits and macros are counted by unit from the instance names of that net
      - 1,043
      - 0
 
-Of the port front end's bits, the write collectors hold 23,425, the queues 8,980, the RRBs 8,080, the B paths 4,545, the R paths 2,870 and the skids and burst splitter the rest.
+Of the port front end's bits, the write collectors hold 23,425, the queues 8,980, the RRBs 8,080, the B paths 4,545, the R paths 2,870, the prefetcher's training taps 195 and the skids and burst splitter the rest.
 
 The largest register arrays are listed below with the reason each stays in flops, with their sizes from the same census.
 No array above 4,096 bits is read and written as a memory, so none moved to the RAM wrappers.
