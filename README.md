@@ -6,22 +6,29 @@ clock. It is a memory-side cache with 64-byte lines and a 40-bit physical addres
 ports (four cores and one I/O port) feed four banks, one AXI4 master goes to the memory controller,
 and an APB4 port holds the configuration. Ways are divided among 16 partitions by way masks.
 
-The last release is 1.0. Its RTL is that of commit cbc3a4e, on which `make synth`, `make pnr`
-and `make model` were run (section Measured results), and `.ci/run` passed at 7420047. Two changes
-have been made since, and neither is released yet:
+The last release is 1.0.1. Its RTL and constraints are those of commit aea0571, on which one
+`make pnr` laid out every unit and ran the netlist test, and `make synth` ran on the same RTL
+(section Measured results). It changes release 1.0 in these points:
 
 - The patrol's data correction is fixed, so every correctable word that a scrub request finds is
-  rewritten (design review, DR-21). It changes the bank's correction slots and its decision for
-  scrub requests. It becomes release 1.0.1 once the bank and the engines are laid out again with
-  equivalence proved: on sources 9b72626, which also hold the prefetcher's bank changes, both met
-  timing at both corners with every net routed and no DRC violation, and the engines' equivalence
-  was proved, but the bank's ended without an answer (section Known issues, row Layout of the fix).
-- The stride prefetcher throttled per partition (specification, section Prefetching; design review,
-  DR-22 to DR-25) is built and tested at unit and top level. Reset leaves it off. It becomes release
-  1.1 after its synthesis and layout, proofs with the prefetch source, the protocol model,
-  planted faults of the changed bank, arbiter and register lines, and its cover points.
+  rewritten (design review, DR-21). Port reads may hold only one of a bank's two correction slots,
+  and a scrub request waits for the other instead of skipping its correction.
+- A write whose strobes are all clear is a write at the fill pass as everywhere else: its line is
+  installed dirty, and a fill pass that installs nothing sends it downstream and answers it on its
+  B. Before, such a write was installed clean, or never answered when its fill bypassed
+  allocation.
+- The constraints hold every unit output to change no earlier than 0.2 ns after the edge, the
+  minimum delay that every unit input is credited, and give the reset sweep's ready flag a share
+  for the AND that joins the banks' and directory slices' flags.
 
-The synthesis, layout, equivalence and protocol model figures below are those of release 1.0.
+The stride prefetcher throttled per partition (specification, section Prefetching; design review,
+DR-22 to DR-25) is in the RTL of this release, built and tested at unit and top level, and reset
+leaves it off. Its changes to the bank, the front end and the register block are laid out with
+those units, and the prefetcher itself is part of `make synth` and of the netlist test, but it is
+not yet a released feature: it becomes release 1.1 after a layout of its own unit, proofs with the
+prefetch source, the protocol model, planted faults of its changed lines and its cover points.
+
+The protocol model figures below are those of release 1.0, whose models the changes do not touch.
 
 ```
  s0..s3 (cores)   s4 (I/O)                 APB4
@@ -79,9 +86,9 @@ generator.
 | Allocation engine: marginal-utility search, pins, minima, one-cycle commit | built, tested |
 | Lock and preload engine: preload with relocation, release, suspend | built, tested |
 | Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
-| Patrol scrubber, correcting every error it finds | built, tested; the bank and engines not yet laid out again since the fix |
+| Patrol scrubber, correcting every error it finds | built, tested |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
-| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested; not yet synthesized, laid out or proved |
+| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, in `make synth` and the netlist test; its own unit not laid out, its limits not proved (release 1.1) |
 | Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions, 4 to 8 prefetch stream entries per port | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
 
 Per-partition bandwidth regulators on the downstream port, power-down of unallocated ways, stashing
@@ -133,12 +140,13 @@ Each unit but the directory slice is laid out from a flat wrapper in `syn/layout
 Identical copies (the five ports, the four banks and their directory slices) are laid out once. The
 bank is the only unit at a reduced size. Eight sets is the fewest at which its tag array, like its
 data array, is built from SRAM macros rather than flops, so that the layout holds the macros and
-their timing, and a bank at 256 sets was not tried, because the bank at 8 sets already takes about
-77 minutes of layout and 9 minutes of equivalence proof on the shared machine (`make pnr`, sources
-cbc3a4e). The constraints give
-a port between two units half of the cycle on each side, or another split where a path needs one,
-and each unit counts its port delays from the clock at one of its own registers, so that units laid
-out apart meet together. The paths between units are covered only by those budgets, and a few small
+their timing. A bank at 256 sets was not tried. The whole of `make pnr`, nine units three at a
+time and the netlist test, took 15 minutes 40 seconds on the idle 8-core machine (sources aea0571).
+The constraints give a port between two units half of the cycle on each side, or another split
+where a path needs one, and each unit counts its port delays from the clock at one of its own
+registers, so that units laid out apart meet together. For hold, every unit input is credited
+0.2 ns after the edge and every unit output is held to that same 0.2 ns. `make elab` checks every
+layout wrapper for an input without a driver, which synthesis would take as a constant. The paths between units are covered only by those budgets, and a few small
 parts of the front end and of the top level lie in no unit (test plan, section Layout). The
 synthesized netlist of the whole block at its smallest build is then simulated by one top-level test
 from unknown register contents.
@@ -183,18 +191,18 @@ In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that o
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
-| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.212 ns register to register (a bank's D stage request, `u_pipe.d_req_q`, to the exclusive monitor's registered answer), +0.625 ns in and +0.553 ns out; met with +0.017 ns at the smallest build | `make synth`, `make pnr` (`pnr-top-synth`), sources cbc3a4e |
-| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -2.663 ns at the default build (the exclusive monitor's lookup, `u_xmon.entry_q` to `hit_q`), -2.377 ns at the smallest build (see Known issues) | `make synth`, `make pnr` (`pnr-top-synth`), sources cbc3a4e |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources cbc3a4e |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources cbc3a4e |
-| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (489,109 cells, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources cbc3a4e |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.014 ns register to register (a bank's miss entry state, `u_mshr.g_entry[2].u_entry.state_q`, to another entry's partial line register), +0.050 ns in (`paddr` to PF_CTRL) and +0.289 ns out; met with +0.033 ns at the smallest build | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
+| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.347 ns at the default build, -2.611 ns at the smallest build (see Known issues) | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources aea0571 |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571 |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (531,143 cells, 119 macros, the prefetcher included) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources aea0571 |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (`.ci/run` at 7420047) |
 | Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (`.ci/run` at 7420047) |
 | Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found: message model 3,126,446 states (wide copy 2,141,599), pipeline model 4,108,754 states (wide copy 3,581,502), 996 s of CPU for all four with their generation and compilation | `make model MODEL_TIMEOUT=1800`, sources cbc3a4e (see Known issues) |
-| Size, default build | | 1.29 million cells (179,963 registers, 335 SRAM macros), 69.2 mm2 of which 50.0 mm2 macros | `make synth`, sources cbc3a4e |
+| Size, default build | | 1.37 million cells (188,233 registers, 339 SRAM macros), 70.6 mm2 of which 50.4 mm2 macros | `make synth`, sources 93a086d |
 
 Prefetcher figures, from its tests at the default build (and `m4` for the limits) on the sources
 of this change, which are not yet a release:
@@ -210,19 +218,19 @@ of this change, which are not yet a release:
 | Isolation, four other partitions streaming and prefetching at level 4 | zero extra misses | 0 | `make test` (`top_pf_perf_isolation`) |
 | Reallocation stall with prefetching | zero stall cycles | not measured (Known issues) | |
 
-Layout of each unit by `make pnr` on sources cbc3a4e (slack in ns at 96 MHz):
+Layout of each unit by one `make pnr` on sources aea0571 (slack in ns at 96 MHz):
 
 | Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bank` | 16 ways, 8 sets, 16 MSHRs | +0.043 | +0.230 | +0.528 | +0.107 | 233,255 | replace |
-| `port` | default | +0.275 | +0.397 | +1.123 | +0.176 | 80,557 | replace |
-| `frontend` | default | +0.105 | +0.454 | +1.093 | +0.195 | 51,670 | replace |
-| `evict` | default | +0.338 | +0.349 | +1.266 | +0.154 | 81,132 | strict |
-| `engines` | default | +0.582 | +0.343 | +1.588 | +0.187 | 20,901 | replace |
-| `umon_atd` | default | +1.573 | +0.280 | +2.009 | +0.139 | 9,594 | strict |
-| `alloc` | default | +1.555 | +0.449 | +1.997 | +0.184 | 87,948 | replace |
-| `umon_ctr` | default | +0.165 | +0.392 | +1.585 | +0.184 | 50,297 | strict |
-| `regs` | default | +0.474 | +0.276 | +0.846 | +0.190 | 34,762 | strict |
+| `bank` | 16 ways, 8 sets, 16 MSHRs | +0.068 | +0.183 | +0.480 | +0.102 | 241,674 | replace |
+| `port` | default | +0.029 | +0.412 | +1.091 | +0.140 | 81,599 | replace |
+| `frontend` | default | +0.034 | +0.511 | +0.938 | +0.195 | 53,314 | replace |
+| `evict` | default | +0.271 | +0.531 | +1.169 | +0.129 | 82,800 | strict |
+| `engines` | default | +0.044 | +0.357 | +1.356 | +0.182 | 21,221 | replace |
+| `umon_atd` | default | +0.165 | +0.198 | +0.804 | +0.118 | 9,461 | strict |
+| `alloc` | default | +1.070 | +0.463 | +1.789 | +0.180 | 88,034 | replace |
+| `umon_ctr` | default | +0.121 | +0.394 | +1.567 | +0.180 | 52,159 | strict |
+| `regs` | default | +0.119 | +0.297 | +0.682 | +0.174 | 37,369 | strict |
 
 Every unit has every net routed and no router DRC violation.
 
@@ -233,8 +241,8 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 
 | Item | State and reason |
 | --- | --- |
-| Clock at the top level | The layout estimate of `make synth` at the default build (sources cbc3a4e, 1,289,199 cells, 335 macros) meets 96 MHz by 0.212 ns register to register, from a bank's D stage request to the exclusive monitor's registered answer, and by 0.625 ns in and 0.553 ns out. Runs of the same target on earlier sources moved by a few tenths of a nanosecond on paths that the RTL changes did not touch, so the margin of the estimate is small. The synthesis timing report before repair misses by up to 2.663 ns at that build (the exclusive monitor's lookup) and by 2.377 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources cbc3a4e every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
+| Clock at the top level | The layout estimate of `make synth` at the default build (sources 93a086d, 1,372,762 cells, 339 macros) meets 96 MHz by 0.014 ns register to register, inside a bank's miss entries, by 0.050 ns in and by 0.289 ns out. Runs of the same target on earlier sources moved by a few tenths of a nanosecond on paths that the RTL changes did not touch, so the estimate's margin is within its own noise. The synthesis timing report before repair misses by up to 3.347 ns at that build and by 2.611 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
 | CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. Both are missed (known issue): the best 8-core run, on a clean clone at b1cd6c7, used 11,491 s of CPU (`.ci/run`, load average 25 to 55), and the run pinned to two cores at b1cd6c7 (`taskset -c 0,1 bash .ci/run`) had passed every step but the coverage runs after 61 minutes and had passed 35 of its 138 coverage runs after 77 minutes, when it was stopped, so it takes about 90 to 95 minutes on this machine at its present speed, within the CI limit. The machine ran the same tests up to twice as slowly as in the run at 1c89b52 (9,223 s of CPU, 2,122 s on 8 cores). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step, what was changed, and the CPU that the prefetcher may add. With the prefetcher's tests, a `.ci/run` on a clean clone at 210cfb0 used 13,091 s of CPU and 2,317 s on 8 cores shared with a layout run (load average 8 to 26); its `make test` passed 290 tests and failed none, but its coverage step failed, on waivers whose lines had moved, on the prefetcher's folder missing from the list, and on a checker of the prefetcher that fired at its first PF_CFG write under Verilator's sampling; all three were mended after it (see Not run). No run pinned to two cores was made with the prefetcher's tests, which add more than the 1,800 s of CPU that the test plan allows them |
@@ -250,11 +258,10 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
-| Prefetcher closure | the prefetcher and the bank's, arbiter's, port's and register block's changes for it have not been through `make synth`, `make pnr`, equivalence or the netlist test, so its timing (the stream table's one-cycle training stage, the new crossings into the register block and the arbiters) is not measured. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the bank, arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,474 bits against the plan's 6,000, counted from the RTL |
+| Prefetcher closure | the prefetcher's own unit (`sbk_pf`) has not been laid out alone, and its timing is known only from `make synth` and the smallest build's synthesis, whose layout estimates meet (the latest path of the smallest build runs from PF_CTRL into a partition's level register, +0.033 ns). The bank, front end and register block are laid out with their prefetch changes. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,449 bits against the plan's 6,000 (`make census`) |
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
-| Layout of the fix | `make pnr UNIT="bank engines"` on sources 9b72626 (the patrol fix and the prefetcher's bank changes). Engines: slow setup +0.618 ns, hold +0.357 ns, fast +1.600 ns and +0.190 ns, 20,874 cells, no DRC violation, every net routed, equivalence exit 0 in replace mode. Bank (16 ways, 8 sets, 16 MSHRs): slow +0.152 ns and +0.197 ns, fast +0.559 ns and +0.105 ns, 238,150 cells, no DRC violation, every net routed, but the equivalence checker ended inconclusive (exit 2) after about 24 minutes, naming registers without a partner (merged, constant, unread) and no relation found between the registers. On release 1.0 the same check of the bank exited 0. The cause was not looked into, so the bank's routed netlist is not proved equal to its RTL and release 1.0.1 is not made |
 | Occupancy after an uncorrectable tag entry | OCC follows the stored owner of the dropped entry, as the specification states, so it can differ from the lines held until reset |
 | Monitor directory at 128 rows | builds whose slice has 128 rows use 256-row macros, half of each unused, because the kit has no 128-row two-port macro |
 | Allocation tie rule | the rule that ties between extents go to the smaller one cannot be told apart from the other choice by any way count seen in 2 million random snapshots of the reference model, so no test can fail on it |
@@ -264,11 +271,9 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
-- `make formal-full` and `make formal-bugs` were not rerun on the release sources. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
+- `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0 or 1.0.1. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
 - The run of `.ci/run` pinned to two cores at b1cd6c7 was stopped after 77 minutes, with 35 of its 138 coverage runs passed; its lint, synthesis lint, proofs, planted faults, `make test` (232 passed, 0 failed) and coverage builds had passed (test plan, section CI time).
-- `make model` at its 300 s limit stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
-- The patrol fix and the prefetcher had no `make synth`, `make model` or netlist test, and `make pnr` ran for the bank and the engines only (row Layout of the fix).
-- The mended coverage waivers and the prefetcher's folder were checked by rerunning the coverage summary on the merged data of the run at 210cfb0. The rewritten level checks of the prefetcher checker were run in the tests named in the test plan (section CI time), not in a whole `.ci/run`.
+- `make model` was not rerun for release 1.0.1, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
 - No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
 
 ## Layout
