@@ -165,7 +165,7 @@ These are the checks that `.ci/run` runs after installing what it needs, with th
 | `make test` | every self-checking test but the long forms, ending with `N passed, N failed` |
 | `make durations` | copies the test durations of the last `make test` to `dv/test_durations.txt`, which orders the next runs longest first |
 | `make test-long` | the long forms of the monitor, allocation, release stress and reset tests, outside CI (test plan, section Long forms) |
-| `make elab` | synthesis lint of the default and proof builds: no unintended latch, combinational loop, undriven or multiply driven net |
+| `make elab` | synthesis lint of the default and proof builds and of every layout wrapper: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Verilator line, branch and cover-point coverage of the top-level tests, against the 90% target and the test plan's list of unreached points |
 | `make formal` | SymbiYosys proofs of the invariants at the proof build (`make formal-full` for the longer runs, `make formal-bugs` for the deliberate test bugs of each proof) |
 | `make mutants` | planted faults against their tests (`UNIT=name` for one unit) |
