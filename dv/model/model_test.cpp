@@ -797,6 +797,104 @@ static void test_lock() {
   CHECK(m.check_invariants().empty());
 }
 
+// a write line request with every strobe clear is a write that changes no byte
+static void test_zero_strobe() {
+  g_case = "zero strobes";
+  ModelConfig c;
+  CacheModel m(c);
+  const uint64_t x = set_line(m, 1), y = set_line(m, 2), z = set_line(m, 3), v = set_line(m, 4);
+  const LineData x_mem = m.memory().line(x);
+
+  // a miss fetches and installs the line dirty, and a clean writes the fetched data back
+  LineResult r = wr(m, x, 0x5A, 0);
+  CHECK(r.outcome == Outcome::kMiss && r.resp == kOkay && r.data == x_mem);
+  CHECK(m.way(1, 5, r.way).dirty && m.way(1, 5, r.way).data == x_mem);
+  auto ops = m.take_down_ops();
+  CHECK(ops.size() == 1 && ops[0].kind == DownOp::kFill);
+  m.maint_range(CacheModel::kClean, x << 6, (x << 6) + 63);
+  ops = m.take_down_ops();
+  CHECK(ops.size() == 1 && ops[0].kind == DownOp::kWriteBack && ops[0].strobe == ~0ull && ops[0].data == x_mem);
+  CHECK(m.counters(0).wb == 1);
+
+  // a hit on a clean line marks it dirty
+  rd(m, y);
+  m.take_down_ops();
+  CHECK(!m.way(1, 5, m.find_way(y)).dirty);
+  CHECK(wr(m, y, 0x11, 0).outcome == Outcome::kHit);
+  CHECK(m.way(1, 5, m.find_way(y)).dirty && m.way(1, 5, m.find_way(y)).data == m.memory().line(y));
+
+  // it clears the reservations of other pairs
+  CHECK(rd(m, y, 0, 3, 7, true).resp == kExOkay);
+  wr(m, y, 0x22, 0, 0, 1, 2);
+  r = wr(m, y, 0x33, 0xF, 0, 3, 7, true);
+  CHECK(r.outcome == Outcome::kExclFail && r.resp == kOkay);
+
+  // with the mask empty at the lookup it goes downstream with no strobe and no fill
+  m.write_shadow_mask(6, 0);
+  m.commit_masks();
+  m.take_down_ops();
+  r = wr(m, z, 0x44, 0, 6);
+  ops = m.take_down_ops();
+  CHECK(r.outcome == Outcome::kBypass && r.resp == kOkay);
+  CHECK(ops.size() == 1 && ops[0].kind == DownOp::kBypassWrite && ops[0].strobe == 0);
+
+  // held installs take whole bursts
+  auto burst_write = [&](uint64_t line, uint8_t value, uint64_t strobe, int part, int port, int id) {
+    std::vector<std::array<uint8_t, 16>> data(4);
+    std::vector<uint16_t> strobes(4);
+    for (int n = 0; n < 4; n++) {
+      data[size_t(n)].fill(value);
+      strobes[size_t(n)] = uint16_t(strobe >> (16 * n));
+    }
+    return m.write(port, id, part, line_burst(line), false, data, strobes);
+  };
+
+  // a mask emptied while the fill is out: the fill pass installs nothing and sends the merged
+  // writes as one write with no strobe, and the merged read sees memory's line
+  m.write_shadow_mask(2, 0xFFFF);
+  m.commit_masks();
+  m.hold_installs();
+  WriteResult w = burst_write(v, 0x66, 0, 2, 1, 4);
+  CHECK(w.lines.size() == 1 && w.lines[0].outcome == Outcome::kMiss && w.bresp == kOkay);
+  const ReadResult merged = m.read(2, 5, 0, line_burst(v), false);
+  CHECK(merged.lines.size() == 1 && merged.lines[0].outcome == Outcome::kMiss &&
+        merged.lines[0].data == m.memory().line(v));
+  m.write_shadow_mask(2, 0);
+  m.commit_masks();
+  m.release_installs();
+  ops = m.take_down_ops();
+  CHECK(ops.size() == 2 && ops[0].kind == DownOp::kFill && ops[1].kind == DownOp::kBypassWrite &&
+        ops[1].line == v && ops[1].strobe == 0);
+  CHECK(m.find_way(v) < 0);
+
+  // a merged write with some strobes set joins the same downstream write
+  m.write_shadow_mask(2, 0xFFFF);
+  m.commit_masks();
+  const uint64_t u = set_line(m, 5);
+  m.hold_installs();
+  burst_write(u, 0x66, 0, 2, 1, 4);
+  burst_write(u, 0x77, 0xF000, 2, 3, 4);
+  m.write_shadow_mask(2, 0);
+  m.commit_masks();
+  m.release_installs();
+  ops = m.take_down_ops();
+  CHECK(ops.size() == 2 && ops[1].kind == DownOp::kBypassWrite && ops[1].strobe == 0xF000);
+  CHECK(m.memory().byte((u << 6) + 13) == 0x77 && m.find_way(u) < 0);
+
+  // a held read miss whose fill pass finds no way is answered and sends nothing downstream
+  m.write_shadow_mask(2, 0xFFFF);
+  m.commit_masks();
+  const uint64_t t = set_line(m, 6);
+  m.hold_installs();
+  m.read(0, 1, 2, line_burst(t), false);
+  m.write_shadow_mask(2, 0);
+  m.commit_masks();
+  m.release_installs();
+  ops = m.take_down_ops();
+  CHECK(ops.size() == 1 && ops[0].kind == DownOp::kFill && m.find_way(t) < 0);
+  CHECK(m.check_invariants().empty());
+}
+
 static void test_maintenance() {
   g_case = "maintenance";
   ModelConfig c;
@@ -1017,6 +1115,7 @@ int main() {
   test_monitor_slots();
   test_allocation();
   test_lock();
+  test_zero_strobe();
   test_maintenance();
   test_counters();
   test_prefetch();

@@ -602,6 +602,7 @@ LineResult CacheModel::access_line(const LineRequest& req) {
       for (int i = 0; i < 64; i++)
         if ((req.strobe >> i) & 1) merged->data[size_t(i)] = req.data[size_t(i)];
       merged->dirty = true;
+      merged->strobe |= req.strobe;
       if (merge_poison(merged->poison, req.strobe)) res.resp = kSlvErr;
     } else {
       merged->has_read = true;
@@ -751,7 +752,8 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   }
   res.outcome = Outcome::kMiss;
   if (defer_installs_ && !full_line) {
-    pending_.push_back(PendingInstall{bank, set, req.line, line_data, req.write, req.partition, poison, !req.write});
+    pending_.push_back(PendingInstall{bank, set, req.line, line_data, req.write, req.partition, poison, !req.write,
+                                      req.write ? req.strobe : 0});
     res.way = -1;
     return res;
   }
@@ -764,20 +766,34 @@ LineResult CacheModel::access_line(const LineRequest& req) {
 // the burst has been looked up, when the fill takes longer than the burst's lookups. Those
 // lookups see the set as it was, and their hits are touched before the victim is chosen. A
 // full-line write miss needs no fill and is installed at once, since the next line of its set
-// in a burst comes at least eight lines, 32 beats, later in every build. Whether the victim may be a way at all does not
-// depend on the order, because installs change neither locks nor masks.
+// in a burst comes at least eight lines, 32 beats, later in every build. Within a burst, whether the victim may be a
+// way at all does not depend on the order, because installs change neither locks nor masks. A mask commit or a
+// preload made while installs are held can leave no way, and that fill pass then bypasses.
 void CacheModel::finish_installs() {
   std::vector<PendingInstall> pending;
   pending.swap(pending_);
   for (const PendingInstall& p : pending) {
     const int victim = choose_victim(p.bank, p.set, p.owner);
     if (victim < 0) {
-      violation("a deferred install finds no way");
+      bypass_fill(p);
       continue;
     }
     install(p.bank, p.set, victim, p.line, p.data, p.dirty, p.owner, p.poison);
     installed_.push_back({p.line, victim});
   }
+}
+
+// The merged writes leave as one write with their strobes, also when none is set. Their answers were
+// given at the merge, so a downstream error or a marked word on this write does not reach them.
+void CacheModel::bypass_fill(const PendingInstall& p) {
+  stats_.bypasses++;
+  if (!p.dirty) return;
+  const uint64_t strobe = downstream_strobe(p.line, p.strobe, 0, nullptr);
+  down_ops_.push_back(DownOp{DownOp::kBypassWrite, p.line, p.data, strobe});
+  if (downstream(p.line, true) == kOkay)
+    memory_.write_line(p.line, p.data, strobe);
+  else
+    log_error(kErrDnWriteBack, p.line, true);
 }
 
 void CacheModel::end_burst(std::vector<LineResult>& lines) {

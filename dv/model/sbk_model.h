@@ -490,11 +490,13 @@ class CacheModel {
     int bank, set;
     uint64_t line;
     LineData data;
-    bool dirty;
+    bool dirty;  // any write merged, whatever its strobes
     int owner;
     uint8_t poison;
     bool has_read;
+    uint64_t strobe;  // bytes of the merged writes
   };
+  void bypass_fill(const PendingInstall& p);
   std::map<uint64_t, uint8_t> poison_table_;
   std::map<uint64_t, LineData> forwards_;
   bool defer_installs_ = false;
