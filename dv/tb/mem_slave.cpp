@@ -137,6 +137,7 @@ void MemSlave::sample(Vsbk_llc* d) {
     Write& w = writes_[size_t(b_cur_)];
     if (knobs.overtake && w.resp == kOkay) image.write_line(w.line, w.data, w.strobe);
     if (w.resp != kOkay) failed_writes.push_back(FailedWrite{w.line, w.resp, now});
+    if (logging) writes_done.push_back(WriteDone{w.line, w.id, w.resp, now});
     writes_.erase(writes_.begin() + b_cur_);
     b_cur_ = -1;
   }

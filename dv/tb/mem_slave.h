@@ -128,6 +128,14 @@ class MemSlave {
     uint64_t cycle;
   };
   std::vector<FillDone> fills_done;
+  // every B handshake, in order
+  struct WriteDone {
+    uint64_t line;
+    int id;
+    int resp;
+    uint64_t cycle;
+  };
+  std::vector<WriteDone> writes_done;
 
   void drive(Vsbk_llc* dut);
   void sample(Vsbk_llc* dut);

@@ -1,5 +1,7 @@
 #include "traffic.h"
 
+#include <algorithm>
+
 namespace sbk {
 
 AxiBurst random_burst(Env& env, const TrafficMix& mix) {
@@ -112,6 +114,10 @@ void TrafficRunner::step() {
     if (h_.env.chance(mix.write_share)) {
       t = h_.make_write(int(p), id, user, b, lock);
       h_.fill_write(*t, h_.env.chance(mix.sparse_strobes));
+      if (h_.env.chance(mix.zero_strobes)) {
+        std::fill(t->wstrb.begin(), t->wstrb.end(), uint16_t(0));
+        zero_strobe_writes++;
+      }
     } else {
       t = h_.make_read(int(p), id, user, b, lock);
     }

@@ -19,6 +19,9 @@ struct TrafficMix {
   double long_incr = 0.03;  // INCR up to 256 beats
   int short_len = 8;
   double sparse_strobes = 0.3;
+  // share of writes sent with every strobe clear; at 0 no random number is drawn for it, so the
+  // traffic of a seed stays as it was
+  double zero_strobes = 0.0;
   int ids = 13;  // IDs 0..ids-1; the top IDs stay free for exclusive pairs
   double exclusive_pair = 0.0;
   std::vector<uint64_t> exclusive_lines;  // one per (port, pair ID), touched by nothing else
@@ -43,6 +46,7 @@ class TrafficRunner {
   uint64_t exclusive_failed = 0;
   uint64_t exclusive_shared_ok = 0;
   uint64_t issued = 0;
+  uint64_t zero_strobe_writes = 0;
 
  private:
   void exclusive_pair(int port);
