@@ -34,21 +34,21 @@ The harness in ``dv/tb`` compiles ``sbk_llc`` with the simulator into a C++ mode
      - Register reads and writes with byte strobes.
    * - Memory model
      - ``mem_slave.cpp``
-     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR (on every write of a line, or on its next writes only), and EXOKAY answers. It keeps every write answered with an error, in the order of the B responses. It can fail only the next fill of a line, and it records the last R beat of every fill. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
+     - Downstream slave with programmable read and write latency, random AR, AW and W ready, interleaved R beats, injected SLVERR and DECERR (on every write of a line, or on its next writes only), and EXOKAY answers. It keeps every write answered with an error, in the order of the B responses. It can fail only the next fill of a line, and it records the last R beat of every fill and every B. It checks the burst shape of every request and fails a fill sent while a write of its line has no B. In overtake mode a read takes memory contents at its AR, so a fill that overtook a write would return old data.
    * - Reference model
      - ``dv/model/sbk_model.cpp``
-     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Its prefetch part holds PF_CTRL, PF_CFG and the levels with the rules of their fields, the stream table of every port trained in the order of the address handshakes, the triggers and the lines each trigger may send, and the throttle's step at an epoch end from its own trigger counts and the issued and useful counts of the epoch. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block, and it can tell the model that the next miss of a line finds a full eviction buffer entry, whose data is then forwarded without a fill.
+     - Predicts for each line request its outcome (hit, miss, bypass, fill error, failed exclusive write, partition error), the read data and responses, the victim way, and the fills and write-backs sent downstream. It holds the masks, quotas, exclusive monitor, error log, locks, utility monitor counters and per-partition counters, performs preloads, releases and maintenance operations, computes the allocation engine's masks at an epoch end, and checks that no line sits in two ways. Its prefetch part holds PF_CTRL, PF_CFG and the levels with the rules of their fields, the stream table of every port trained in the order of the address handshakes, the triggers and the lines each trigger may send, and the throttle's step at an epoch end from its own trigger counts and the issued and useful counts of the epoch. Poisoned words enter the model only where a test marks them in its poison table or in a cached line, and it then predicts their responses, their error log events and the strobes of their write-backs (the POISON_FULL case is not modelled). A test can hold the model's installs until the fills it has timed, so that requests looked up during a fill merge into the miss as they do in the block, and a mask commit or a preload made meanwhile can leave the fill pass without a way, which then bypasses and sends the merged writes as one write with their strobes, and it can tell the model that the next miss of a line finds a full eviction buffer entry, whose data is then forwarded without a fill.
    * - Scoreboard
      - ``scoreboard.cpp``
      - Checks read data under concurrent traffic. A read byte must equal a value that was the latest write of that byte at some point between the AR handshake and the R beat, and the bytes of one read line request must together be one state of the line.
    * - Traffic
      - ``traffic.cpp``
-     - Random bursts over a pool of lines per port, with partition IDs, write share, burst shapes and exclusive pairs per port.
+     - Random bursts over a pool of lines per port, with partition IDs, write share, burst shapes and exclusive pairs per port. A share of the writes can be sent with every strobe clear, which is 0 unless a test sets it and then draws no random number, so the traffic of every other test is unchanged.
    * - Array access
      - ``harness.cpp``
      - Flips, sticks and reads single bits of the data and tag macro models, to inject errors and to check rows against the model.
    * - Tests
-     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``, ``tests_wberr.cpp``, ``tests_reset.cpp``, ``tests_collide.cpp``, ``tests_patrol.cpp``, ``tests_prefetch.cpp``
+     - ``tests_directed.cpp``, ``tests_review.cpp``, ``tests_perf.cpp``, ``tests_umon.cpp``, ``tests_alloc.cpp``, ``tests_engine.cpp``, ``tests_errors.cpp``, ``tests_counters.cpp``, ``tests_models.cpp``, ``tests_cover.cpp``, ``tests_fairness.cpp``, ``tests_progress.cpp``, ``tests_fixes.cpp``, ``tests_gaps.cpp``, ``tests_verify.cpp``, ``tests_release.cpp``, ``tests_wberr.cpp``, ``tests_reset.cpp``, ``tests_collide.cpp``, ``tests_patrol.cpp``, ``tests_prefetch.cpp``, ``tests_zero_strobe.cpp``
      - Registered by name and chosen with ``+test=NAME``.
 
 A test checks in one of two modes.
@@ -1219,6 +1219,112 @@ Unit tests are named only where no top-level test creates the meeting.
    * - a preload and maintenance of one line at once
      - follows from the serialization point, with the lock, maintenance and scrub engines sharing the engine input of a bank
      - ``top_engine_random`` mixes them under the scoreboard, which does not see lock state; no test checks the outcome
+
+Writes with every strobe clear at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write line request whose strobes are all clear changes no byte and is a write in every other respect: lookup, allocation, dirty bit and exclusive monitor (interface specification, sections Bursts and line requests, Lookup and allocation, and Replacement).
+These tests send such writes on each path on which the block handles a write: a hit, a miss alone, a miss with a read merged behind it, a write merged into a preload's miss, a miss forwarded from the eviction buffer, a bypass write, and a fill pass that bypasses allocation.
+Expected traffic, data, responses and counters come from the reference model in model order.
+Where a request or a command must meet a fill, the memory answers fills in 300 cycles, and the test checks afterwards that the fill returned after the meeting.
+In the bypass tests the memory answers writes in 60 cycles, so that a port B sent before the downstream B is seen.
+Every wait has a cycle limit well inside the harness's watchdog, and where a request meets a fill, a transaction still open 3,000 cycles after the fill returned fails the test with the downstream writes of the line.
+
+In the three tests whose fill passes bypass allocation, each case requires exactly one downstream write of the line, with every strobe clear, sent after the fill returned, BRESP OKAY with the port's B after that write's B, and a whole-line write of the same port and ID to another line, issued behind it, answered OKAY after it.
+In the four miss tests and the hit test, each case ends with CLEAN by range of the line, which must write the line back once with all 64 strobes and the model's data, have that write's B before MAINT_STATUS.DONE is read, and leave WB of the line's owner one higher.
+Every directed case also compares the downstream traffic and OCC, HIT, MISS and WB of every partition with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 6 52
+
+   * - Test
+     - Build
+     - Seed
+     - Checks
+   * - ``top_zero_strobe_bypass_commit``
+     - default
+     - 701
+     - Partition 2's mask is committed empty 30 cycles after the fill of a zero-strobe write of port 1 left, first for a one-beat INCR write at byte 16 of the line, then for a whole-line write. The line read back afterwards misses and holds memory's data
+   * - ``top_zero_strobe_bypass_commit_b2s4``
+     - b2s4
+     - 702
+     - ``top_zero_strobe_bypass_commit``
+   * - ``top_zero_strobe_bypass_locked``
+     - default
+     - 703
+     - Every way of the line's set is locked by partition 1 with one single-line PRELOAD each, before the zero-strobe write of partition 0, and then while its fill is out (fills answered in 300 + 100 x ``NUM_WAYS`` cycles for that case). LOCK_FAIL_CNT must be 0 after each preload, and a RELEASE ends each case
+   * - ``top_zero_strobe_bypass_locked_b2s4``
+     - b2s4
+     - 704
+     - ``top_zero_strobe_bypass_locked``
+   * - ``top_zero_strobe_bypass_read``
+     - default
+     - 705
+     - A whole-line read of port 2 and partition 0 merges behind the zero-strobe write of partition 2 while the fill is out, and partition 2's mask is then committed empty. The read must be answered with the model's data, which is the line as memory holds it, with its address before the fill returned and its last beat after
+   * - ``top_zero_strobe_bypass_read_b2s4``
+     - b2s4
+     - 706
+     - ``top_zero_strobe_bypass_read``
+   * - ``top_zero_strobe_direct_bypass``
+     - default
+     - 719
+     - Partition 2's mask is empty at the lookup, so the zero-strobe write is a bypass write. No fill may be sent, and the downstream write and the B are checked as for a fill pass that bypasses
+   * - ``top_zero_strobe_direct_bypass_b2s4``
+     - b2s4
+     - 720
+     - ``top_zero_strobe_direct_bypass``
+   * - ``top_zero_strobe_miss``
+     - default
+     - 707
+     - A 4-beat INCR write of a whole line with WSTRB 0 on every beat, then a one-beat write, each to an absent line of partition 0. Each must be answered OKAY after one fill
+   * - ``top_zero_strobe_miss_b2s4``
+     - b2s4
+     - 708
+     - ``top_zero_strobe_miss``
+   * - ``top_zero_strobe_miss_read``
+     - default
+     - 709
+     - A whole-line read of port 2 merges behind a zero-strobe write miss while the fill is out. The read's data and responses must be the model's, with its address before the fill returned and its last beat after
+   * - ``top_zero_strobe_miss_read_b2s4``
+     - b2s4
+     - 710
+     - ``top_zero_strobe_miss_read``
+   * - ``top_zero_strobe_miss_preload``
+     - default
+     - 711
+     - A zero-strobe write of partition 0 merges into the miss entry of a PRELOAD of partition 0 while the fill is out. BRESP must be OKAY, LOCK_FAIL_CNT 0 and the line locked. The model performs the write before the preload, which gives the same fill, way, ranks and counts, so a write that waited for the fill pass instead of merging would count as a hit and fail the counter check. A RELEASE ends each case
+   * - ``top_zero_strobe_miss_preload_b2s4``
+     - b2s4
+     - 712
+     - ``top_zero_strobe_miss_preload``
+   * - ``top_zero_strobe_miss_forward``
+     - default
+     - 713
+     - A dirty line is evicted through a one-way partition while the memory holds the write-back's B for 400 cycles, and a zero-strobe write of the line is sent before that B. The full buffer entry is forwarded into the miss, so no fill may be sent, and the line read back afterwards must hold the forwarded data
+   * - ``top_zero_strobe_miss_forward_b2s4``
+     - b2s4
+     - 714
+     - ``top_zero_strobe_miss_forward``
+   * - ``top_zero_strobe_hit``
+     - default
+     - 715
+     - A zero-strobe write that hits a clean line must mark it dirty, and it must clear the reservation that an exclusive read of port 3 set on the line, so that port 3's exclusive write then fails with OKAY
+   * - ``top_zero_strobe_hit_b2s4``
+     - b2s4
+     - 716
+     - ``top_zero_strobe_hit``
+   * - ``top_zero_strobe_random``
+     - default
+     - 717
+     - 250 random bursts on each of the five ports over two set indices of every bank, ``NUM_WAYS`` + 4 lines each, from partitions 0 to 2, with 8% of the writes sent with every strobe clear and busy masters and memory. Partition 2's mask is committed empty and full in turn every 150 cycles, so that some of its fill passes bypass. The scoreboard checks the data, the watchdog the answers, every line is read back at the end, and at least one zero-strobe write and one downstream write with no strobe must have been sent
+   * - ``top_zero_strobe_random_b2s4``
+     - b2s4
+     - 718
+     - ``top_zero_strobe_random``
+
+The reference model dropped the merged writes of a held fill pass that found no way and reported a violation of its own invariants.
+It now bypasses there as the specification requires, and ``top_model`` checks that case with the other zero-strobe cases of the model: a miss installed dirty and cleaned with all 64 strobes, a hit that marks a clean line dirty, a cleared reservation, a bypass write with no strobe, and held fill passes that bypass with a merged read or with a merged write that sets some strobes.
 
 Prefetching at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4035,4 +4141,6 @@ Known weaknesses
 * In ``top_collide_fill_error_merge`` every preload that met a failing fill fetched the line itself (3 of 3 in ``make test-top_collide_fill_error_merge`` and in its b2s4 form), so the other outcome it accepts, a failed preload, is not reached. Its merged read is sent 40 cycles behind the merged write so that it merges after it, and the test fails rather than adapts if the two merge in the other order.
 * The patrol order check of ``top_scrub_stuck_bit``, ``top_scrub_every_way_reads`` and ``top_scrub_from_reset`` finds a word that the patrol passed only when a later word of its bank was corrected first. A passed word that comes last before the patrol's start, in patrol order, is found only by the limit on the time to correct.
 * ``top_scrub_stuck_bit`` and ``top_scrub_every_way_reads`` do not measure how long the patrol waits for a correction pass, so that it waits for at most one pass is not checked, only that it goes on and skips nothing.
+* The reference model answers the writes merged into a held fill pass at their merge, so it does not predict the responses of a fill pass that bypasses with a failing downstream B or a word that the poison table marks. No zero-strobe test sends either.
+* ``top_zero_strobe_random`` checks data with the scoreboard only. A zero-strobe write that installed its line clean would change no byte that a read can see, so only the directed miss tests catch it.
 * No test writes LOCK_START, LOCK_END, MAINT_START, MAINT_END or SCRUB_INTERVAL while their engine runs, so the rules of the interface specification for such writes (sections Lock and preload, Maintenance and Scrubbing) are not tested.
