@@ -70,13 +70,9 @@ void expect_merged(Harness& h, const TxnPtr& t, uint64_t fill_back, const char* 
     h.env.fail("%s: address at cycle %" PRIu64 ", after the fill returned, so it did not merge", what, t->t_addr);
 }
 
-bool counters_settled(Harness& h) {
-  h.run(32);
-  return !h.hung();
-}
-
+// WB after the counters have settled
 uint32_t wb_count(Harness& h, int part) {
-  counters_settled(h);
+  h.run(32);
   return h.reg_read(SBK_WB_OFFSET(part));
 }
 
@@ -84,8 +80,8 @@ uint32_t wb_count(Harness& h, int part) {
 // every strobe clear, sent after the fill returned, the port's B after that write's B, and the
 // next write of the same port and ID answered behind it.
 void check_fill_bypass(Harness& h, const TxnPtr& first, const TxnPtr& next, uint64_t x, size_t mark,
-                       size_t done_mark, const char* what) {
-  const uint64_t fill_back = fill_returned(h, done_mark, x);
+                       size_t fill_mark, size_t done_mark, const char* what) {
+  const uint64_t fill_back = fill_returned(h, fill_mark, x);
   const uint64_t answered = write_answered(h, done_mark, x);
   int sent = 0;
   for (size_t i = mark; i < h.mem->log.size(); i++) {
@@ -173,7 +169,7 @@ void bypass_commit(Harness& h) {
     h.model->commit_masks();
     h.model->release_installs();
     model_write(h, next);
-    check_fill_bypass(h, first, next, x, mark, done_mark, what);
+    check_fill_bypass(h, first, next, x, mark, fill_mark, done_mark, what);
     if (first->bresp != want.bresp) h.env.fail("%s: BRESP %d, model %d", what, first->bresp, want.bresp);
     settle_and_compare(h, mark, what);
     if (h.mem->image.line(x) != memory_before) h.env.fail("%s: memory of the line changed", what);
@@ -247,7 +243,7 @@ void bypass_locked(Harness& h) {
       model_write(h, first, &want);
     }
     model_write(h, next);
-    check_fill_bypass(h, first, next, x, mark, done_mark, what);
+    check_fill_bypass(h, first, next, x, mark, fill_mark, done_mark, what);
     if (first->bresp != want.bresp) h.env.fail("%s: BRESP %d, model %d", what, first->bresp, want.bresp);
     if (want.lines.empty() || want.lines[0].outcome != Outcome::kBypass)
       h.env.fail("%s: the model does not bypass the fill", what);
@@ -305,7 +301,7 @@ void bypass_read(Harness& h) {
         h.env.fail("%s: read beat %zu (RRESP %d) differs from the model", what, n, read->rresp[n]);
         break;
       }
-    check_fill_bypass(h, first, next, x, mark, done_mark, what);
+    check_fill_bypass(h, first, next, x, mark, fill_mark, done_mark, what);
     settle_and_compare(h, mark, what);
     h.check_counters(what);
   }
@@ -328,6 +324,7 @@ void direct_bypass(Harness& h) {
     if (!h.quiesce()) return;
     h.model->take_down_ops();
     const size_t mark = h.mem->log.size(), done_mark = h.mem->writes_done.size();
+    const size_t fill_mark = h.mem->fills_done.size();
     TxnPtr first = zero_write(h, 1, 3, part, round == 0 ? burst_at(byte_addr(x) + 16, 0, 4, kIncr) : line_burst(x));
     TxnPtr next = line_write(h, 1, 3, 0, y, ~0ull);
     if (!run_concurrent(h, {first, next}, 5000)) return;
@@ -337,7 +334,7 @@ void direct_bypass(Harness& h) {
     if (want.lines.empty() || want.lines[0].outcome != Outcome::kBypass)
       h.env.fail("%s: the model does not give a bypass write", what);
     if (fills_of(h, mark, x) != 0) h.env.fail("%s: %d fills of the line", what, fills_of(h, mark, x));
-    check_fill_bypass(h, first, next, x, mark, done_mark, what);
+    check_fill_bypass(h, first, next, x, mark, fill_mark, done_mark, what);
     settle_and_compare(h, mark, what);
     h.check_counters(what);
   }
