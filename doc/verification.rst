@@ -1230,7 +1230,7 @@ Where a request or a command must meet a fill, the memory answers fills in 300 c
 In the bypass tests the memory answers writes in 60 cycles, so that a port B sent before the downstream B is seen.
 Every wait has a cycle limit well inside the harness's watchdog, and where a request meets a fill, a transaction still open 3,000 cycles after the fill returned fails the test with the downstream writes of the line.
 
-In the three tests whose fill passes bypass allocation, each case requires exactly one downstream write of the line, with every strobe clear, sent after the fill returned, BRESP OKAY with the port's B after that write's B, and a whole-line write of the same port and ID to another line, issued behind it, answered OKAY after it.
+In the tests whose fill passes bypass allocation, each case requires exactly one downstream write of the line, with every strobe clear unless a write that sets some merged behind, sent after the fill returned, BRESP OKAY with the port's B after that write's B, and a whole-line write of the same port and ID to another line, issued behind it, answered OKAY after it.
 In the four miss tests and the hit test, each case ends with CLEAN by range of the line, which must write the line back once with all 64 strobes and the model's data, have that write's B before MAINT_STATUS.DONE is read, and leave WB of the line's owner one higher.
 Every directed case also compares the downstream traffic and OCC, HIT, MISS and WB of every partition with the model.
 
@@ -1266,6 +1266,14 @@ Every directed case also compares the downstream traffic and OCC, HIT, MISS and 
      - b2s4
      - 706
      - ``top_zero_strobe_bypass_read``
+   * - ``top_zero_strobe_bypass_merged_write``
+     - default
+     - 721
+     - As ``top_zero_strobe_bypass_commit``, with a whole-line write of port 3 that sets some strobes merged behind the zero-strobe write before the commit. The one downstream write must carry that write's strobes and data, both ports' B must come after its B, and the line read back must hold the merged bytes. This checks the model's bypassing fill pass on a case that needs no zero-strobe rule
+   * - ``top_zero_strobe_bypass_merged_write_b2s4``
+     - b2s4
+     - 722
+     - ``top_zero_strobe_bypass_merged_write``
    * - ``top_zero_strobe_direct_bypass``
      - default
      - 719

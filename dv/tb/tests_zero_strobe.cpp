@@ -77,10 +77,10 @@ uint32_t wb_count(Harness& h, int part) {
 }
 
 // A bypass at the fill pass of a zero-strobe write: exactly one downstream write of the line with
-// every strobe clear, sent after the fill returned, the port's B after that write's B, and the
-// next write of the same port and ID answered behind it.
+// the strobes of the merged writes, sent after the fill returned, the port's B after that write's
+// B, and the next write of the same port and ID answered behind it.
 void check_fill_bypass(Harness& h, const TxnPtr& first, const TxnPtr& next, uint64_t x, size_t mark,
-                       size_t fill_mark, size_t done_mark, const char* what) {
+                       size_t fill_mark, size_t done_mark, const char* what, uint64_t strobe = 0) {
   const uint64_t fill_back = fill_returned(h, fill_mark, x);
   const uint64_t answered = write_answered(h, done_mark, x);
   int sent = 0;
@@ -88,8 +88,9 @@ void check_fill_bypass(Harness& h, const TxnPtr& first, const TxnPtr& next, uint
     const DownEvent& e = h.mem->log[i];
     if (e.kind != DownEvent::kWrite || e.line != x) continue;
     sent++;
-    if (e.strobe != 0)
-      h.env.fail("%s: downstream write of the line with strobes %016llx", what, (unsigned long long)e.strobe);
+    if (e.strobe != strobe)
+      h.env.fail("%s: downstream write of the line with strobes %016llx, expected %016llx", what,
+                 (unsigned long long)e.strobe, (unsigned long long)strobe);
     if (e.cycle < fill_back) h.env.fail("%s: downstream write of the line before its fill returned", what);
   }
   if (sent != 1) h.env.fail("%s: %d downstream writes of the line, expected one", what, sent);
@@ -176,6 +177,60 @@ void bypass_commit(Harness& h) {
     Outcome o = Outcome::kHit;
     h.exact_line_read(3, 4, 0, x, &o);
     if (o != Outcome::kMiss) h.env.fail("%s: model outcome %s for the read afterwards", what, outcome_name(o));
+    h.check_counters(what);
+  }
+}
+
+// Control: a write with some strobes set, of another port, merged behind the zero-strobe write
+// before the mask is committed empty. The fill pass sends one write with that write's strobes, and
+// both ports' B come after its B.
+void bypass_merged_write(Harness& h) {
+  h.mem->knobs.overtake = true;
+  h.mem->knobs.read_latency_min = h.mem->knobs.read_latency_max = kHeld;
+  h.mem->knobs.write_latency_min = h.mem->knobs.write_latency_max = kWriteLatency;
+  const int part = 2;
+  const int banks = h.build.num_banks;
+  const uint64_t strobes[2] = {0x0000'00FF'0000'F00Full, 0xFFFF'0000'0000'0000ull};
+  for (int round = 0; round < 2 && !h.hung(); round++) {
+    const uint64_t x = h.line_in(round % banks, 34 + round, 0x580 + uint64_t(round));
+    const uint64_t y = h.line_in((round + 1) % banks, 36 + round, 0x5C0 + uint64_t(round));
+    char what[96];
+    snprintf(what, sizeof what, "round %d: write merged behind a zero-strobe write, mask emptied", round);
+    set_masks(h, {{part, all_ways(h)}});
+    if (!h.quiesce()) return;
+    h.model->take_down_ops();
+    const size_t mark = h.mem->log.size(), done_mark = h.mem->writes_done.size();
+    const size_t fill_mark = h.mem->fills_done.size();
+    TxnPtr first = zero_write(h, 1, 3, part, round == 0 ? burst_at(byte_addr(x) + 16, 0, 4, kIncr) : line_burst(x));
+    TxnPtr merged = line_write(h, 3, 4, part, x, strobes[round]);
+    TxnPtr next = line_write(h, 1, 3, 0, y, ~0ull);
+    h.issue(first);
+    if (!h.run_until([&] { return fill_sent(h, mark, x); }, 2000, "fill of the zero-strobe write")) return;
+    h.issue(merged);
+    if (!h.run_until([&] { return merged->addr_done; }, 2000, "address of the merged write")) return;
+    h.run(30);
+    h.reg_write(SBK_MASK_SHADOW_OFFSET(part), 0);
+    h.reg_write(SBK_COMMIT_OFFSET, 1);
+    const uint64_t committed = h.env.cycle;
+    h.issue(next);
+    if (!wait_case(h, {first, merged, next}, x, mark, fill_mark, what)) return;
+    if (fill_returned(h, fill_mark, x) <= committed)
+      h.env.fail("%s: the fill returned before the commit, so the case was not made", what);
+
+    h.model->hold_installs();
+    model_write(h, first);
+    WriteResult want;
+    model_write(h, merged, &want);
+    h.model->write_shadow_mask(part, 0);
+    h.model->commit_masks();
+    h.model->release_installs();
+    model_write(h, next);
+    check_fill_bypass(h, first, next, x, mark, fill_mark, done_mark, what, strobes[round]);
+    if (merged->bresp != want.bresp || merged->t_done <= write_answered(h, done_mark, x))
+      h.env.fail("%s: merged write BRESP %d (model %d) at cycle %" PRIu64 ", downstream B at %" PRIu64, what,
+                 merged->bresp, want.bresp, merged->t_done, write_answered(h, done_mark, x));
+    settle_and_compare(h, mark, what);
+    h.exact_line_read(3, 4, 0, x);
     h.check_counters(what);
   }
 }
@@ -606,6 +661,7 @@ void random_zero_strobe(Harness& h) {
 SBK_TEST("top_zero_strobe_bypass_commit", bypass_commit);
 SBK_TEST("top_zero_strobe_bypass_locked", bypass_locked);
 SBK_TEST("top_zero_strobe_bypass_read", bypass_read);
+SBK_TEST("top_zero_strobe_bypass_merged_write", bypass_merged_write);
 SBK_TEST("top_zero_strobe_miss", miss_alone);
 SBK_TEST("top_zero_strobe_miss_read", miss_read);
 SBK_TEST("top_zero_strobe_miss_preload", miss_preload);

@@ -21,5 +21,7 @@ $(call tb_register, \
   top_zero_strobe_hit_b2s4:b2s4:716:top_zero_strobe_hit \
   top_zero_strobe_direct_bypass:default:719 \
   top_zero_strobe_direct_bypass_b2s4:b2s4:720:top_zero_strobe_direct_bypass \
+  top_zero_strobe_bypass_merged_write:default:721 \
+  top_zero_strobe_bypass_merged_write_b2s4:b2s4:722:top_zero_strobe_bypass_merged_write \
   top_zero_strobe_random:default:717 \
   top_zero_strobe_random_b2s4:b2s4:718:top_zero_strobe_random)
