@@ -300,7 +300,8 @@ void bypass_locked(Harness& h) {
     model_write(h, next);
     check_fill_bypass(h, first, next, x, mark, fill_mark, done_mark, what);
     if (first->bresp != want.bresp) h.env.fail("%s: BRESP %d, model %d", what, first->bresp, want.bresp);
-    if (want.lines.empty() || want.lines[0].outcome != Outcome::kBypass)
+    // a held write is answered as a miss, and its pass bypasses at the release
+    if (!during && (want.lines.empty() || want.lines[0].outcome != Outcome::kBypass))
       h.env.fail("%s: the model does not bypass the fill", what);
     settle_and_compare(h, mark, what);
     h.check_counters(what);
