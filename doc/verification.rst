@@ -1325,11 +1325,18 @@ Every directed case also compares the downstream traffic and OCC, HIT, MISS and 
    * - ``top_zero_strobe_random``
      - default
      - 717
-     - 250 random bursts on each of the five ports over two set indices of every bank, ``NUM_WAYS`` + 4 lines each, from partitions 0 to 2, with 8% of the writes sent with every strobe clear and busy masters and memory. Partition 2's mask is committed empty and full in turn every 150 cycles, so that some of its fill passes bypass. The scoreboard checks the data, the watchdog the answers, every line is read back at the end, and at least one zero-strobe write and one downstream write with no strobe must have been sent
+     - 250 random bursts on each of the five ports over two set indices of every bank, ``NUM_WAYS`` + 4 lines each, from partitions 0 to 2, with 8% of the writes sent with every strobe clear and busy masters and memory. Partition 2 sends half of the bursts, and its mask is committed empty and full in turn every 100 cycles, so that some of its fill passes bypass. The scoreboard checks the data, the watchdog the answers, every line is read back at the end, and at least one zero-strobe write and one downstream write with no strobe must have been sent
    * - ``top_zero_strobe_random_b2s4``
      - b2s4
      - 718
      - ``top_zero_strobe_random``
+
+The tests were run with ``make test-NAME`` at two sets of design sources.
+With the bank before its zero-strobe change (design of commit 75cb00b, tests of commit 4fec70d with the random test's stimulus as it is now), every bypass, miss and random test failed at both builds, and the controls ``top_zero_strobe_hit``, ``top_zero_strobe_direct_bypass`` and ``top_zero_strobe_bypass_merged_write`` passed.
+The bypass tests saw no downstream write of the line and no B for the zero-strobe write 3,000 cycles after its fill returned, the merged read of ``top_zero_strobe_bypass_read`` being answered, and the miss tests saw no write-back at the CLEAN and WB unchanged.
+Both random forms ended at the watchdog.
+With the bank's change merged (commit 311dc9a), all 22 tests passed at their own seeds and at seeds 21 and 22.
+The random test's check that a downstream write with no strobe was sent failed at seed 21 when partition 2 sent a third of the bursts and its mask changed every 150 cycles, and it passed at 11 seeds of the default build and 5 of the b2s4 build after the change to the present stimulus.
 
 The reference model dropped the merged writes of a held fill pass that found no way and reported a violation of its own invariants.
 It now bypasses there as the specification requires, and ``top_model`` checks that case with the other zero-strobe cases of the model: a miss installed dirty and cleaned with all 64 strobes, a hit that marks a clean line dirty, a cleared reservation, a bypass write with no strobe, and held fill passes that bypass with a merged read or with a merged write that sets some strobes.

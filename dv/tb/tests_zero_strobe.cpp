@@ -622,7 +622,7 @@ void random_zero_strobe(Harness& h) {
   for (int p = 0; p < kNumPorts; p++) {
     TrafficMix& m = mixes[size_t(p)];
     m.lines = pool;
-    m.partitions = {0, 1, 2};
+    m.partitions = {0, 1, 2, 2};
     m.zero_strobes = 0.08;
     busy_port_knobs(*h.ports[size_t(p)]);
   }
@@ -633,7 +633,7 @@ void random_zero_strobe(Harness& h) {
   uint64_t commits = 0;
   TrafficRunner run(h, mixes);
   run.every_cycle = [&] {
-    if (h.env.cycle % 150 != 0 || !h.apb->idle()) return;
+    if (h.env.cycle % 100 != 0 || !h.apb->idle()) return;
     empty = !empty;
     h.reg_write_async(SBK_MASK_SHADOW_OFFSET(2), empty ? 0u : all);
     h.reg_write_async(SBK_COMMIT_OFFSET, 1);
