@@ -1332,11 +1332,11 @@ Every directed case also compares the downstream traffic and OCC, HIT, MISS and 
      - ``top_zero_strobe_random``
 
 The tests were run with ``make test-NAME`` at two sets of design sources.
-With the bank before its zero-strobe change (design of commit 75cb00b, tests of commit 4fec70d with the random test's stimulus as it is now), every bypass, miss and random test failed at both builds, and the controls ``top_zero_strobe_hit``, ``top_zero_strobe_direct_bypass`` and ``top_zero_strobe_bypass_merged_write`` passed.
+With the bank before its zero-strobe change (design of commit 75cb00b with the tests as this section gives them), every bypass, miss and random test failed at both builds, and the controls ``top_zero_strobe_hit``, ``top_zero_strobe_direct_bypass`` and ``top_zero_strobe_bypass_merged_write`` passed.
 The bypass tests saw no downstream write of the line and no B for the zero-strobe write 3,000 cycles after its fill returned, the merged read of ``top_zero_strobe_bypass_read`` being answered, and the miss tests saw no write-back at the CLEAN and WB unchanged.
 Both random forms ended at the watchdog.
-With the bank's change merged (commit 311dc9a), all 22 tests passed at their own seeds and at seeds 21 and 22.
-The random test's check that a downstream write with no strobe was sent failed at seed 21 when partition 2 sent a third of the bursts and its mask changed every 150 cycles, and it passed at 11 seeds of the default build and 5 of the b2s4 build after the change to the present stimulus.
+With the bank's change merged (commit 311dc9a), all 22 tests passed at their own seeds, and the directed ones also at seeds 21 and 22.
+The random test's check that a downstream write with no strobe was sent failed at seed 21 while partition 2 sent a third of the bursts and its mask changed every 150 cycles, and with the present stimulus the test passed at its own seed and seeds 21 to 30 of the default build and 21 to 24 of the b2s4 build.
 
 The reference model dropped the merged writes of a held fill pass that found no way and reported a violation of its own invariants.
 It now bypasses there as the specification requires, and ``top_model`` checks that case with the other zero-strobe cases of the model: a miss installed dirty and cleaned with all 64 strobes, a hit that marks a clean line dirty, a cleared reservation, a bypass write with no strobe, and held fill passes that bypass with a merged read or with a merged write that sets some strobes.
