@@ -102,15 +102,15 @@ and of the sets per bank (4 each, in `b2s4`).
 
 | Build | Parameters (the rest at their defaults) | Top-level tests of `make test` | Other runs |
 | --- | --- | --- | --- |
-| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions, 8 stream entries | 108 | 7 long forms, coverage in CI, lint, synthesis lint, `make synth` |
+| `default` | 4 banks, 16 ways, 256 sets per bank, 16 MSHRs per bank, 32 sampled sets, 16 partitions, 8 stream entries | 119 | 7 long forms, coverage in CI, lint, synthesis lint, `make synth` |
 | `m4` | 4 MSHRs per bank | 10 | |
 | `p8` | 8 partitions | 3 | 1 long form |
 | `min` | 1 bank, 8 ways, 4 MSHRs per bank, 16 sampled sets, 8 partitions, 4 stream entries | 21 | 2 long forms, coverage in CI, lint |
 | `max` | 64 sampled sets | 2 | 1 long form, lint with every other parameter at its maximum |
-| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions, 4 stream entries (the proof build) | 42 | 4 long forms, every proof of `make formal`, lint, synthesis lint |
+| `b2s4` | 2 banks, 4 ways, 4 sets per bank, 4 MSHRs per bank, 16 sampled sets, 8 partitions, 4 stream entries (the proof build) | 53 | 4 long forms, every proof of `make formal`, lint, synthesis lint |
 | `umon_b1`, `umon_s16` | 1 bank and 64 sampled sets, or 8 ways and 16 sampled sets | none | 1 long form each, outside CI |
 
-`make test` also holds the reference model's own test and 165 unit tests, which run their units at builds of their own:
+`make test` also holds the reference model's own test and 171 unit tests, which run their units at builds of their own:
 the bank at 8 ways and 4 MSHRs as well as at its default, the allocation engine at 4, 8 and 16 ways
 with 8 or 16 partitions, the engines at the minima, at 2 banks of 12 ways and 12 partitions and at
 the proof build, the monitor slice at every bank and sampled-set count, and the register block at
