@@ -1052,14 +1052,17 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - 0.3, ready 0.65
    * - Engine commands and slot clears (``ctl_lock_*``, ``ctl_maint_*``, ``umon_bind_write``)
      - registers, engines, counter block
-     - No target. A write to UMON_BIND clears the slot's counters in the write's access phase, so that a counter read in the next transfer, whose data is taken in its setup phase, reads them cleared. A register in the counter block would leave that read with the old count. A register in the engines would start a lock or maintenance command one cycle later, which a status read in the next transfer still sees, since the status is read in its access phase. That register has not been added, and the commands meet with margin in both units (see below).
+     - No target. A write to UMON_BIND clears the slot's counters in the write's access phase, so that a counter read in the next transfer, whose data is taken in its setup phase, reads them cleared. A register in the counter block would leave that read with the old count. A register in the engines would start a lock or maintenance command one cycle later, which a status read in the next transfer still sees, since the status is read in its access phase. That register has not been added, and the commands meet setup in both units (see below).
      - 0.55
 
-The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the register-to-register paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
-The synthesis row takes every path between the two units' registers, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-Every figure comes from sources cbc3a4e, the synthesis from the default build and the layout from each unit's run, the bank's at 16 ways and 8 sets.
+The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
+The synthesis rows run from the registers of one unit to those of the other, and for the counter read and the commands from the APB inputs.
+A synthesis row takes every path between its two units, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
+The layout figures come from the run of ``make pnr`` on sources aea0571, the bank's at 16 ways and 8 sets, and the synthesis figures from the default build on sources 93a086d, whose RTL and constraints are those of aea0571.
 The layout reports no crossing for ``req_ready``.
-It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from the release, and was not taken again.
+It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from that of aea0571, and was not taken again.
+The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``) or the prefetcher's counter read (``pfctl_read_*``), so those ports are timed by each unit's layout but their own slacks are not listed.
+The prefetcher itself lies in no layout unit (test plan, section Layout).
 
 .. list-table::
    :header-rows: 1
@@ -1070,65 +1073,65 @@ It was timed by hand at +0.141 ns on the finished layout and parasitics of the b
      - Layout, driving unit (ns)
      - Layout, receiving unit (ns)
    * - Arbitration
-     - 0.255 (port queue to tag array address)
-     - port 0.306 (``queue_valid``), engines 0.720 (``engine_q_valid``)
-     - front end 0.120 (``queue_valid`` in), 0.763 (``bank_req_valid`` out), bank 0.043 (``req_valid``)
+     - 0.035 (port queue to tag array address)
+     - port 0.110 (``queue_valid``), 0.700 (``queue_req``), engines 0.271 (``engine_q_valid``)
+     - front end 0.068 (``queue_valid`` in), 0.071 (``engine_q_valid`` in), 0.190 (``bank_req_valid`` out), 0.631 (``queue_issue`` out), bank 0.152 (``req_valid``) and 0.068 (``req_req``, its worst path, from ``6_finish.rpt``), port 1.042 (``queue_issue``), engines 1.370 (``engine_q_issue``)
    * - Bank ready
      - no row
      - bank not reported (see above)
      - front end not reported
    * - Responses
-     - -2.117 (bank response register into a port's read return buffer), -1.544 (eviction buffer's write-done register into a port's read return buffer)
-     - bank 1.078 (``rsp_valid``), eviction buffer 0.514 (``wdone_*``)
-     - front end 0.194 (``bank_rsp_valid`` in), 0.109 (``port_rsp`` out), port 0.275 (``port_rsp``)
+     - -2.456 (bank response register into a port's read return buffer), -2.058 (eviction buffer's write-done register into a port's read return buffer)
+     - bank 0.684 (``rsp_valid``), eviction buffer 0.436 (``wdone_*``)
+     - front end 0.060 (``bank_rsp_valid`` in), 0.034 (``eb_rsp_*`` in to ``port_rsp`` out), port 0.029 (``port_rsp``)
    * - Write buffer read
      - no row
-     - port 3.847 (``wbuf_*``)
-     - bank 3.918 (``wbuf_rd_*``)
+     - port 3.142 (``wbuf_*``), bank 3.558 (``wbuf_rd_port``, ``wbuf_rd_slot``)
+     - bank 3.655 (``wbuf_rd_data``, ``wbuf_rd_strb``)
    * - Counter read
-     - -0.858 (``paddr`` to ``read_q``, the whole crossing)
-     - registers 0.474 (``umon_read_slot``), 0.778 (``umon_read_data`` back in)
-     - counter block 0.165 (``umon_read_slot`` and ``umon_read_data``), 0.382 (``umon_read_index``)
+     - -0.426 (``paddr`` to ``read_q``, any read)
+     - registers 0.209 (``umon_read_slot``), 0.119 (``umon_read_index``), 0.791 (``umon_read_data`` back in)
+     - counter block 0.121 (``umon_read_slot`` to ``umon_read_data``), 0.405 (``umon_read_index``)
    * - Wake levels and grant
      - no row
-     - bank 0.232 (``stat_wake``), eviction buffer 0.520 (``eb_grant_ready``)
-     - port 0.306 (``wake``), engines 5.141 (``stat_wake``), bank 0.232 (``eb_grant_ready``)
-   * - Masks and quotas
+     - bank 0.115 (``stat_wake``), eviction buffer 0.292 (``eb_grant_ready``)
+     - port 0.110 (``wake``), engines 5.217 (``stat_wake``), bank 0.115 (``eb_grant_ready`` to ``stat_wake``)
+   * - Masks, quotas and prefetch limits
      - no row
-     - registers 1.448 (``cfg_mask``), 1.263 (``cfg_quota``)
-     - bank 0.067 (``cfg_mask``), 0.148 (``cfg_quota``)
+     - registers 1.002 (``cfg_mask``), 0.293 (``cfg_quota``), ``cfg_pf_*`` not reported
+     - bank 0.150 (``cfg_mask``), 0.257 (``cfg_quota``), ``cfg_pf_*`` not reported
    * - Monitor update
      - no row
-     - bank 0.079 (``xmon_commit``), 1.039 (``xmon_hold``)
-     - front end 0.192 (``xmon_commit``, ``xmon_c_*``), 3.410 (``xmon_hold``)
+     - bank 0.270 (``xmon_commit``, ``xmon_c_*``), 0.985 (``xmon_hold``)
+     - front end 0.261 (``xmon_commit``, ``xmon_c_*``), 3.454 (``xmon_hold``)
    * - Decision result
-     - -0.906 (bank reservation record to a port's queue)
-     - bank 0.088 (``stat_dres``)
-     - port 1.799 (``dres``), engines 2.318 (``stat_dres``)
+     - -0.036 (bank reservation record to a port's queue)
+     - bank 0.205 (``stat_dres``)
+     - port 1.662 (``dres``), engines 2.020 (``stat_dres``)
    * - Victim allocation
-     - -1.860 (bank D stage to the eviction buffer, any crossing)
-     - bank 0.067 (``eb_alloc``)
-     - eviction buffer 0.338 (``eb_alloc``)
+     - -0.934 (bank reservation record to the eviction buffer's entry state, any crossing)
+     - bank 0.150 (``eb_alloc``)
+     - eviction buffer 0.271 (``eb_alloc``)
    * - Lookup and claim
-     - -1.860 and 1.524 (each direction between bank and eviction buffer, any crossing)
-     - bank 0.742 (``eb_lookup`` out), 0.313 (``eb_claim``)
-     - eviction buffer 0.473 (``eb_lookup``), 0.470 (``eb_claim``), bank 0.313 (``eb_lookup`` in)
+     - -0.934 and 0.729 (each direction between bank and eviction buffer, any crossing)
+     - bank 0.638 (``eb_lookup`` out), 0.525 (``eb_claim``)
+     - eviction buffer 0.420 (``eb_lookup``), 0.435 (``eb_claim``), bank 0.295 (``eb_lookup`` in)
    * - Fill read grant
-     - -2.036 (bank miss entry to the master), 2.634 (master to bank)
-     - bank 0.126 (``fill_ar`` out)
-     - eviction buffer 0.853 (``fill_ar`` in), 1.512 (``fill_ar_ready`` out), bank 0.859 (``fill_ar`` in)
+     - -1.577 (bank miss entry to the master), 0.180 (master to bank, any crossing)
+     - bank 0.182 (``fill_ar`` out)
+     - evict unit 0.959 (``fill_ar`` in), 1.455 (``fill_ar_ready`` out), bank 0.689 (``fill_ar_ready`` in)
    * - Forwarded line
-     - 1.524 (eviction buffer to bank, any crossing)
-     - eviction buffer 2.237 (``eb_fwd``, from its register, at the split of 0.4)
-     - bank 1.097 (``eb_fwd``)
+     - 0.729 (eviction buffer to bank, any crossing)
+     - eviction buffer 0.822 (``eb_fwd``, from its register, at the split of 0.4)
+     - bank 0.473 (``eb_fwd``)
    * - Victim data
-     - -1.860 (bank to eviction buffer, any crossing)
-     - bank 1.276 (``eb_data`` out)
-     - eviction buffer 0.667 (``eb_data`` in, ``eb_data_ready`` out), bank 2.716 (``eb_data_ready``)
+     - -0.934 (bank to eviction buffer, any crossing)
+     - bank 1.094 (``eb_data`` out)
+     - eviction buffer 0.330 (``eb_data`` in, ``eb_data_ready`` out), bank 2.729 (``eb_data_ready``)
    * - Engine commands and slot clears
-     - 0.788 (APB inputs to the engines and the counter block)
-     - registers 0.676 (``ctl_lock_*``), 0.686 (``ctl_maint_*``), 0.571 (``umon_bind_write``)
-     - engines 2.053 (``ctl_lock_*``), 1.375 (``ctl_maint_*``), counter block 1.299 (``umon_bind_write``)
+     - 0.055 (APB inputs to the engines and the counter block)
+     - registers 0.285 (``ctl_lock_*``), 0.237 (``ctl_maint_*``), 0.288 (``umon_bind_write``)
+     - engines 2.242 (``ctl_lock_*``), 1.566 (``ctl_maint_*``), counter block 1.144 (``umon_bind_write``)
 
 Budgets
 -------

@@ -3576,7 +3576,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources cbc3a4e (the bank at its layout build of 16 ways and 8 sets).
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources aea0571 (the bank at its layout build of 16 ways and 8 sets).
 
 .. list-table::
    :header-rows: 1
@@ -3629,7 +3629,7 @@ Register bits that synthesis still removes or merges stay in the RTL for the rea
    * - bank
      - 4 merged
      - ``u_ctl.perf`` (``occ_inc_part``)
-     - The partition of an occupancy increase is loaded from the request's partition, as the hit and miss partition (``req_part``) is. It was found after the layout had started and has not yet been taken out.
+     - The partition of an occupancy increase is loaded from the request's partition, as the hit and miss partition (``req_part``) is. The copy has not been taken out.
    * - bank
      - 3 unread
      - ``u_pipe.d_req_q`` (``wslot``)
@@ -3639,15 +3639,16 @@ Register bits that synthesis still removes or merges stay in the RTL for the rea
      - ``u_evt.lost``
      - The flag of an error event lost to a full event queue is read by the bound checker only, which asserts that it is never set.
 
-The synthesis of the whole default build (``make synth``, sources cbc3a4e) removes 1,547 register bits and merges 693, more than the units do, because the units' ports are tied or unread there.
+The synthesis of the whole default build (``make synth``, sources 93a086d, whose RTL is that of aea0571) removes 1,575 register bits and merges 699, more than the units do, because the units' ports are tied or unread there.
 Of those bits, the partition error flags in the read records of the five ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
 The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build.
+Bank 0's prefetch queue in the prefetcher holds the bank's index, 0, in the two low bits of every line in its four slots and eight filter entries, and synthesis removes those 24 bits as constant.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
-The table gives the figures of one run of ``make pnr PNR_JOBS=3 PNR_CORES=3`` on a clean clone of sources cbc3a4e, the release, in which every unit met every criterion and ``syn/layout/summary.py`` passed.
+The table gives the figures of one run of ``make pnr PNR_JOBS=3 PNR_CORES=2`` on a clean worktree at sources aea0571, in which every unit met every criterion and every line of ``syn/layout/summary.py`` ended in pass.
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
@@ -3669,112 +3670,112 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - Sources
    * - alloc
      - default
-     - 87,948
-     - 1.114
-     - 1.555
-     - 0.449
-     - 1.997
-     - 0.184
+     - 88,034
+     - 1.118
+     - 1.070
+     - 0.463
+     - 1.789
+     - 0.180
      - 0
      - 0
      - proved (exit 0)
-     - cbc3a4e
+     - aea0571
    * - umon_atd
      - default
-     - 9,594
-     - 0.744
-     - 1.573
-     - 0.280
-     - 2.009
-     - 0.139
+     - 9,461
+     - 0.742
+     - 0.165
+     - 0.198
+     - 0.804
+     - 0.118
      - 0
      - 0
      - proved, strict (exit 0)
-     - cbc3a4e
+     - aea0571
    * - regs
      - default
-     - 34,762
-     - 0.469
-     - 0.474
-     - 0.276
-     - 0.846
-     - 0.190
+     - 37,369
+     - 0.505
+     - 0.119
+     - 0.297
+     - 0.682
+     - 0.174
      - 0
      - 0
      - proved, strict (exit 0)
-     - cbc3a4e
+     - aea0571
    * - umon_ctr
      - default
-     - 50,297
-     - 0.612
-     - 0.165
-     - 0.392
-     - 1.585
-     - 0.184
+     - 52,159
+     - 0.651
+     - 0.121
+     - 0.394
+     - 1.567
+     - 0.180
      - 0
      - 0
      - proved, strict (exit 0)
-     - cbc3a4e
+     - aea0571
    * - engines
      - default
-     - 20,901
-     - 0.316
-     - 0.582
-     - 0.343
-     - 1.588
-     - 0.187
+     - 21,221
+     - 0.322
+     - 0.044
+     - 0.357
+     - 1.356
+     - 0.182
      - 0
      - 0
      - proved (exit 0)
-     - cbc3a4e
+     - aea0571
    * - frontend
      - default
-     - 51,670
-     - 0.503
-     - 0.105
-     - 0.454
-     - 1.093
+     - 53,314
+     - 0.525
+     - 0.034
+     - 0.511
+     - 0.938
      - 0.195
      - 0
      - 0
      - proved (exit 0)
-     - cbc3a4e
+     - aea0571
    * - port
      - default
-     - 80,557
-     - 1.974
-     - 0.275
-     - 0.397
-     - 1.123
-     - 0.176
+     - 81,599
+     - 2.033
+     - 0.029
+     - 0.412
+     - 1.091
+     - 0.140
      - 0
      - 0
      - proved (exit 0)
-     - cbc3a4e
+     - aea0571
    * - evict
      - default
-     - 81,132
-     - 1.986
-     - 0.338
-     - 0.349
-     - 1.266
-     - 0.154
+     - 82,800
+     - 2.005
+     - 0.271
+     - 0.531
+     - 1.169
+     - 0.129
      - 0
      - 0
      - proved, strict (exit 0)
-     - cbc3a4e
+     - aea0571
    * - bank
      - 16 ways, 8 sets
-     - 233,255
-     - 4.511
-     - 0.043
-     - 0.230
-     - 0.528
-     - 0.107
+     - 241,674
+     - 4.586
+     - 0.068
+     - 0.183
+     - 0.480
+     - 0.102
      - 0
      - 0
      - proved (exit 0)
-     - cbc3a4e
+     - aea0571
 
 The units hold these modules:
 
@@ -3785,7 +3786,7 @@ The units hold these modules:
    * - Unit
      - Modules
    * - regs
-     - ``sbk_regs`` with ``sbk_perf``, and the mask table ``sbk_mask``
+     - ``sbk_regs`` with ``sbk_perf`` and ``sbk_regs_pf``, and the mask table ``sbk_mask``
    * - alloc
      - ``sbk_alloc``
    * - umon_ctr
@@ -3807,14 +3808,21 @@ The bank is laid out with the default 16 ways, 16 miss entries and 16 partitions
 Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits) is past the RAM wrappers' flop limit of 4,096 bits and maps to SRAM macros, as the data array (128 rows of 576 bits) does, so that the layout holds the macros and their timing.
 At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
-The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
+The prefetcher ``sbk_pf``, the write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
+The prefetcher's ports are therefore timed only at the units that it meets, and its own paths only by synthesis (``make synth``).
 
-Every unit ran on the sources of the release, and its synthesis and proof read the copy of them that ``make pnr`` took when the unit started (``sources.txt`` of each unit's build folder gives cbc3a4e and the same digest of the listed files).
-Each unit's figures equal those of its last run before the release.
-The bank's worst setup slack at the slow corner, +0.043 ns, is on its input ``req_valid``, and the forwarded line (``eb_fwd``) has +1.097 ns there.
+Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files.
+Each unit's wrapper is linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, because synthesis takes such an input as a constant and removes the logic behind it.
+``make lint-layout`` lints every wrapper, and ``make elab`` runs it.
+The bank's wrapper carries the prefetch limits (``cfg_pf_reserve``, ``cfg_pf_mshr_max``) as ports for this reason.
 
-The units ran three at a time with 3 cores each, on a machine of 8 cores shared with simulations and a synthesis, at load averages between about 10 and 36.
-The times below are wall clock, taken from that run's files in each unit's build folder: synthesis from its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
+The bank's worst setup slack at the slow corner, +0.068 ns, runs from its request input (``req_req``) into the LRU array, which is built of flops at 8 sets.
+Hold repair also pads unit outputs whose paths are short, and on several outputs those cells take setup margin.
+The engines' worst path, +0.044 ns at the slow corner, runs from the scrub enable (``ctl_scrub_enable``) through the scrub engine and its queue, which shows a request in the cycle it is pushed, to ``engine_q_req``, and 0.78 ns of it are two cells inserted by hold repair.
+The front end's worst path (+0.034 ns) runs from the eviction buffer's write response to ``port_rsp``, and the port's (+0.029 ns) from ``port_rsp`` into its R skid buffer.
+
+The units ran three at a time with 2 cores each on the 8-core machine, and the whole of ``make pnr`` took 15 min 40 s of wall clock and 42 min 34 s of user CPU.
+The times below are wall clock, taken from that run's files in each unit's build folder: synthesis from the run time in its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
 
 .. list-table::
    :header-rows: 1
@@ -3825,52 +3833,52 @@ The times below are wall clock, taken from that run's files in each unit's build
      - Equivalence proof (s)
      - Whole unit (s)
    * - alloc
-     - 46
-     - 563
-     - 80
-     - 691
-   * - umon_atd
      - 8
-     - 314
-     - 6
-     - 329
+     - 124
+     - 21
+     - 154
+   * - umon_atd
+     - under 1
+     - 62
+     - 1
+     - 64
    * - regs
-     - 25
-     - 137
-     - 33
-     - 196
+     - 5
+     - 70
+     - 14
+     - 90
    * - umon_ctr
-     - 40
-     - 460
-     - 15
-     - 516
+     - 7
+     - 105
+     - 5
+     - 118
    * - engines
-     - 29
-     - 636
-     - 34
-     - 703
-   * - frontend
-     - 18
-     - 1,077
-     - 207
-     - 1,307
-   * - port
-     - 20
-     - 3,235
-     - 379
-     - 3,640
-   * - evict
-     - 191
-     - 2,886
-     - 47
-     - 3,127
-   * - bank
+     - 3
+     - 59
+     - 3
      - 65
-     - 4,601
-     - 509
-     - 5,180
+   * - frontend
+     - 7
+     - 117
+     - 11
+     - 136
+   * - port
+     - 9
+     - 140
+     - 14
+     - 163
+   * - evict
+     - 5
+     - 160
+     - 5
+     - 170
+   * - bank
+     - 25
+     - 472
+     - 62
+     - 560
 
-The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock up to about 2.5 ns after the port (2.46 ns in the clock skew report of the bank's finished layout on the release sources).
+The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock up to about 2.5 ns after the port (2.42 ns in the clock skew report of the bank's finished layout on sources aea0571).
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
 The port delays of every unit, ``rst_n`` included, are therefore counted from the clock at one of the unit's own registers (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``), so that both ends of a boundary refer to the edge that reaches the registers.
 The register is the first by name that matches the unit's pattern ``UNIT_CLOCK_REFERENCE_<unit>`` in the configuration, and a pattern that matches no register stops the run.
@@ -3878,75 +3886,31 @@ Before the clock tree is built the reference is the ideal edge.
 
 Each unit's reports also hold the worst setup slack of every same-cycle crossing at its ports (``6_crossings.txt``), which the microarchitecture manual lists in its section Same-cycle crossings.
 
-In the release run the synthesis timing report, with wires estimated by fan-out and before repair, gave negative slack in seven units (all but umon_atd and umon_ctr), and layout closed every one.
+In this run the synthesis timing report, with wires estimated by fan-out and before repair, gave negative slack in seven units (all but umon_atd and umon_ctr, down to -1.507 ns in the bank), and layout closed every one.
 
 The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets and 8 partitions) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
 It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
 Expected data come from the testbench's memory model and the written pattern, and the register values from the specification and the build's parameters.
-In the run of ``make pnr`` on sources cbc3a4e the netlist of that build has 489,109 cells, of which 80,847 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
+In the run of ``make pnr`` on sources aea0571 the netlist of that build has 531,143 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
+The synthesis timing report of that netlist, before repair, misses the clock by 2.611 ns, which ``make pnr`` prints and does not count as a failure.
 At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
-The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on the release sources.
+That synthesis and the one of the default build also warn that the stream table's reads of ``limit_at`` and ``furthest_within`` at the partition's prefetch level can pass the end of those arrays, which hold levels 1 to 4.
+The level is a three-bit register that the throttle resets to 0 and loads only with values clamped to 4 (``PF_TOP_LEVEL``), and level 0 does not use the read, so the reads stay in range. The prefetcher's checker asserts the bound (``level_at_most_top``).
+The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources aea0571.
 
-The patrol fix was laid out for the bank and the engines by ``make pnr UNIT="bank engines"`` on sources 9b72626, which also hold the prefetcher's bank changes.
+Floorplans and budgets
+~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+The configuration and the constraints give the reasons for each unit's floorplan and split, and the ones below were set after a layout missed without them.
 
-   * - Unit
-     - Slow setup, hold (ns)
-     - Fast setup, hold (ns)
-     - Cells
-     - Equivalence
-   * - engines
-     - +0.618, +0.357
-     - +1.600, +0.190
-     - 20,874
-     - exit 0, replace mode
-   * - bank (16 ways, 8 sets)
-     - +0.152, +0.197
-     - +0.559, +0.105
-     - 238,150
-     - exit 2, inconclusive
-
-Both have every net routed and no DRC violation.
-The bank's equivalence run ended without an answer after about 24 minutes, with registers of the RTL that have no partner in the netlist (merged, constant or unread) and no relation found between the registers, so the bank did not pass.
-
-The cause was the bank's layout wrapper, which had no ports for the prefetch limits (PF_CTRL.RESERVE and PF_CFG[p].MSHR_MAX) that the prefetcher added to the configuration interface.
-Synthesis warned that both inputs were read without a driver and took them as constants, under which the prefetch room found at C is never set.
-It then removed as constant the room register of ``u_pf``, the prefetch flag of all 16 miss entries and the PF_ISSUED bit of the events, and as unread the allocation term of ``u_pf``, 19 bits beyond those of the table above.
-The reference left the same inputs open, so its prefetch logic could still act, and the equivalence checker found no relation for an open bit of the reference.
-The proof of the synthesized netlist of sources 75cb00b (``make pnr-synth-bank`` and the proof job of ``make pnr-equiv-bank`` on that netlist) ended in the same way, with exit 2 after 545 s.
-The layout of sources 9b72626 therefore holds no prefetch admission, and its slacks above do not time it.
-
-The wrapper now carries both limits as ports (``cfg_pf_reserve`` and ``cfg_pf_mshr_max``).
-On sources c6f688d synthesis removes and merges the register bits of the table and no others, and ``make pnr-equiv-synth-bank``, which runs the same proof on the synthesized netlist, ended with exit 0 in 60 s.
-The routed netlist has not been proved yet.
-Each unit's wrapper is now linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, and ``make lint-layout`` lints every wrapper. All nine passed on sources c6f688d.
-
-With the prefetch admission built, the synthesis timing estimate of the bank (``make pnr-synth-bank``, wires estimated by fan-out, before repair) has a worst slack of -1.652 ns and 924 failing endpoints on sources c6f688d, against -0.597 ns and 43 endpoints on 75cb00b.
-The worst are 65 bits of the partition counts of the miss entries (``u_mshr.held_q``).
-Their paths start at the fill read channel (``fill_r_last``, ``fill_r_err`` and ``fill_r_mshr``), pass the drop of a failed prefetch fill (``fill_dropped`` in ``sbk_mshr_entry``) into the entry's leaving flag, and end in the count of leaving entries that is subtracted from each partition's count.
-Most of the others (852, worst -0.551 ns) are the data and partial registers of the miss entries, from ``eb_lookup_hit``.
-The bank has not been laid out with the prefetch admission.
-
-Earlier runs
-~~~~~~~~~~~~
-
-The units below needed more than two runs before the release sources.
-Slacks and counts of those runs are given only where the run's sources were recorded, and the other runs are described without their figures.
-
-* frontend first stopped at pin placement, because its ports did not fit the die perimeter at 40% utilization. It is now laid out at 25% with pins on two layers in each direction.
-* port, frontend and engines needed unit budgets for the paths that cross the front end without a register (responses, exclusive checks and arbitration), and engines an RTL register on the wake level of its queue, after a first run that missed setup from ``stat_wake`` to ``engine_q_valid``.
-* umon_ctr missed setup from ``umon_read_slot`` to ``umon_read_data``, first with port buffers and then under the reference at its own register with the split of 0.55 and 0.8. Its ports are now left without port buffers, the register block sends the slot and counter straight from its word table without the compare of the block address, and the split is 0.53 and 0.81.
-* bank, on the RTL of the wait order and the registered monitor answer (sources 138d1c4), was estimated by its synthesis (``make pnr-synth-bank``) at -0.280 ns from the row at C through the tag syndromes to ``req_ready``, and at -0.094 ns from ``cfg_mask`` to ``xmon_hold``. Its tag error flag now comes from a register loaded at T, and the mask change of a fill pass or preload reaches the hold of D through one compare and a one-hot select. On sources e4e75a3 the synthesis estimate no longer named either port, and the layout (``make pnr UNIT=bank``) gave +0.995 ns on ``xmon_hold`` at the slow corner and +0.141 ns on ``req_ready``, which its reports do not list and which was timed by hand on the finished layout, with +0.029 ns as its worst setup slack (``req_valid``).
-* bank on sources 1357c60, with the bank RTL of the release but the forwarded line still at the split of 0.76 and 0.24, missed setup at the slow corner by 0.093 ns from ``eb_fwd_data`` into a miss entry's data register, and met every other criterion. The eviction buffer now drives that line from a register, and the constraints give the bank 0.6 of the cycle for it.
-* evict met timing, routing and DRC under the unit clock reference on sources d6435c9 (+0.289 ns slow setup), with its write-done pick a cycle ahead, but the equivalence checker ended without an answer (exit 2) after 217 s of its 3,600 s limit. The wait order was merged into the working tree while that run was in layout, so the netlist came from the RTL of d6435c9 and the reference from the RTL of the wait order. The four registers of the reference without a partner were the buffer's ownership state (``owner_valid_q``, ``owner_q``, ``owner_done_q``), and its inputs ``want`` and ``done`` had no driver in the wrapper. ``make pnr`` now copies each unit's sources when the unit starts, and synthesis and the proof read that copy.
-* evict met every criterion on sources 5f19143 (+0.234 ns slow setup), the first run whose wrapper carries ``eb_want`` and ``eb_done``.
-* regs missed setup on ``prdata`` until its error counters and its counter read table were restructured.
-* regs missed setup at the slow corner by 0.286 ns under the unit clock reference, on sources b76bb5c, from the allocation engine's busy level (``umon_alloc_busy``) into ``prdata`` in the access phase. That level left the allocation engine's register with half of the cycle as its budget, and counted from the register block's own clock it arrived 0.66 ns later than before, while ``prdata`` is a port of the block and counts from the clock port. The constraints now give the allocation engine's busy, error and epoch interrupt levels the split of registered signals, and under them regs met every criterion (+0.547 ns slow setup, sources d6435c9).
-* evict failed global routing with its macros in a block at the middle of the die, then routed with DRC violations at pins placed one track apart on a die edge too short for its ports, and then met every criterion on the 3.3 mm wide die with the usual pin spacing and its budgets counted from its own clock.
-* bank failed global routing with its macros in a block at the middle of the die. With one macro column it routed cleanly but missed setup at the slow corner, first from the eviction buffer's promise of a free entry, then from the exclusive monitor's hit into the decision result, two paths that cross the bank without a register, and again on the promise into its free flag once its ports counted from its own clock. It met every criterion after the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were given splits from the slacks of the routed units.
-* port and engines were first laid out with the decision result at half of the cycle, where both met every criterion. Under splits of 0.68 and 0.32 and of 0.67 and 0.33 the port missed setup at the slow corner from ``dres`` into the write collector's free mask (``u_wcol.free_mask``), and at 0.67 hold as well. The exclusive monitor's answer now comes from a register, and the constraints give the bank 0.55 of the cycle for the decision result and the ports and engines 0.45.
+* The front end is laid out at 25% utilization with its pins on two layers in each direction, because its ports do not fit the die perimeter at 40%.
+* The eviction buffer and the bank have their dies set by hand and their macros in one column along the left edge, because both failed global routing with the macros in a block at the middle of the die. The eviction buffer's die is 3,300 um wide so that its ports keep the usual pin spacing, since pins on neighbouring tracks broke the Metal3 and Via3 spacing rules.
+* A counter read crosses three units in one cycle (split 0.53 and 0.81). The counter block's ports have no port buffers, because in the block they join the neighbouring units directly, and the register block sends the slot and counter straight from its word table without the compare of the block address.
+* The engine queues register the selected wake level, so that ``stat_wake`` reaches no output of the engines in the same cycle. Without it the engines missed setup from ``stat_wake`` to ``engine_q_valid``.
+* The allocation engine's busy, error and epoch interrupt levels take the split of registered signals (0.25), because they reach ``prdata`` in the access phase. At half of the cycle, counted from the register block's own clock, that path missed setup by 0.286 ns.
+* The decision result gives the bank 0.55 of the cycle and the ports and engines 0.45, because the port's write collector frees its slot from it (``u_wcol.free_mask``). With the ports at 0.32 or 0.33 that path missed setup. The bank's decision waits for the exclusive monitor's answer, which comes from a register and arrives by a quarter of the cycle.
+* The forwarded line leaves the eviction buffer from a register and gives the bank 0.6 of the cycle. At the split of 0.76 and 0.24 the bank missed setup from ``eb_fwd_data`` into a miss entry's data register by 0.093 ns.
+* The splits of the decision result (``stat_dres``, ``dres``), the victim allocation (``eb_alloc``) and the forwarded line (``eb_fwd``) were set from the slacks of the routed units.
 
 Seed sweep
 ----------
@@ -4117,8 +4081,8 @@ Not run yet
      - Only ``top_smoke``, ``top_random``, ``top_regs``, ``top_dr11_random_initial_state``, ``top_engine_random``, ``top_umon_counters``, ``top_alloc_epochs`` (in ``make test-long`` only), ``top_line_atomic``, ``top_lock_suspend_walk``, ``top_banks_interleave``, ``top_banks_random``, ``top_fill_same_set``, the release stress tests, the reset state tests, the write-back error tests and the six ``top_collide_*`` tests run at two banks, in the b2s4 build. ``top_bursts`` and the error tests also run there. The other directed, monitor and allocation tests run at one and four banks only.
    * - layout of the whole block in one run
      - The block is laid out unit by unit (see Layout). The paths between units are covered only by the budgets of the constraints.
-   * - CI, synthesis and layout of the patrol correction
-     - No ``.ci/run``, coverage run, ``make synth`` or ``make pnr`` was made on the sources of section Patrol correction, so the new refusal's timing at the bank's request input and the coverage of its cover point are not measured.
+   * - CI and coverage of the patrol correction
+     - No ``.ci/run`` or coverage run was made on the sources of section Patrol correction, so the coverage of its cover point is not measured. ``make synth`` and ``make pnr`` ran on later sources that hold the fix (see Layout).
 
 Known weaknesses
 ----------------
