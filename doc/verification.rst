@@ -3519,7 +3519,7 @@ The steps are bound by CPU, so a machine of two cores takes about half the CPU s
      - Result
    * - CPU seconds of one ``.ci/run`` on the 8-core machine
      - at most 7,000 s
-     - 11,491 s (11,260 s user and 232 s system) at sources b1cd6c7, at a load average of 25 to 55, missed (see `Known failures`_)
+     - 6,792 s (6,610 s user and 181 s system) in 1,122 s at sources fe3de96, on the otherwise idle machine, met (11,491 s at sources b1cd6c7, at a load average of 25 to 55)
    * - ``taskset -c 0,1 bash .ci/run`` (two cores)
      - passes within 75 minutes
      - stopped after 77 minutes at sources b1cd6c7, when every step but the coverage runs had passed (after 61 minutes) and 35 of the 138 coverage runs, so the run takes more than 75 minutes on this machine at its present speed, missed (see `Known failures`_)
@@ -4179,7 +4179,7 @@ The CPU seconds of one 8-core run were 11,491 s at best, against at most 7,000 s
 The run pinned to two cores had not finished after 77 minutes, against 75 minutes, with 35 of its 138 coverage runs passed and the rest still to run.
 The changes of that section took about 260 s off the harness builds and 40 s off ``bank_verilator`` at the machine's present speed, and a fifth off the compile of the coverage models, which is far short of the cut both targets need.
 
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources 7420047, release 1.0), the 233 tests of ``make test`` that CI runs in the simulator and the 136 runs of the coverage step passed with the two tests of section Patrol correction reported as known, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (41 rows, 40 killed and 1 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources fe3de96, whose RTL and constraints are those of release 1.0.1), the 307 tests of ``make test`` that CI runs in the simulator and the 178 runs of the coverage step passed with no known failure, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (61 rows, 59 killed and 2 waived).
 
 Not run yet
 -----------

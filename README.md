@@ -179,7 +179,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that of release 1.0, every check passed: lint, the 233 tests of `make test` that CI runs in the simulator, the 136 runs of the coverage step (which give the only CI result of most default and min top-level tests, and which reported the two known failures of section Known issues apart), the synthesis lint, every proof of `make formal` and the planted faults of every unit (41 rows, 40 killed and 1 waived). It took 2,098 s on the idle 8-core machine. Up to release 1.0 the commits after 7420047 changed only documents, and no `.ci/run` has been made on release 1.0.1.
+In `.ci/run` on a clean clone of the main branch at fe3de96, whose RTL and constraints are those of release 1.0.1, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,122 s and 6,792 s of CPU (6,610 s user, 181 s system) on the idle 8-core machine. The commits after fe3de96 change only documents.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -196,8 +196,8 @@ In `.ci/run` on a clean clone of the main branch at 7420047, whose RTL is that o
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources aea0571 |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571 |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (531,143 cells, 119 macros, the prefetcher included) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources aea0571 |
-| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.4% of lines, 99.0% of branches | `make coverage` (`.ci/run` at 7420047) |
-| Cover points of the test plan | every point reached or listed with its reason | 185 of 194 reached, 9 listed in the test plan as not reached | `make coverage` (`.ci/run` at 7420047) |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at fe3de96) |
+| Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at fe3de96) |
 | Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
