@@ -3522,7 +3522,7 @@ The steps are bound by CPU, so a machine of two cores takes about half the CPU s
      - 6,792 s (6,610 s user and 181 s system) in 1,122 s at sources fe3de96, on the otherwise idle machine, met (11,491 s at sources b1cd6c7, at a load average of 25 to 55)
    * - ``taskset -c 0,1 bash .ci/run`` (two cores)
      - passes within 75 minutes
-     - stopped after 77 minutes at sources b1cd6c7, when every step but the coverage runs had passed (after 61 minutes) and 35 of the 138 coverage runs, so the run takes more than 75 minutes on this machine at its present speed, missed (see `Known failures`_)
+     - passed in 4,387 s (73 minutes, 8,734 s of CPU) at sources 7eea9f0 on the otherwise idle machine, met by 2 minutes (at sources b1cd6c7 under load it was stopped after 77 minutes with 35 of its 138 coverage runs done)
    * - a CI run
      - within 120 minutes
      - as the two-core run
@@ -4174,10 +4174,7 @@ The specification (section Scrubbing) now gives the patrol time over valid lines
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
 Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
 
-Two targets of `CI time`_ are missed, after two runs of ``.ci/run`` on 8 cores and one on two cores at sources b1cd6c7.
-The CPU seconds of one 8-core run were 11,491 s at best, against at most 7,000 s, on a machine that ran the same work up to twice as slowly as in the run at 1c89b52 (9,223 s).
-The run pinned to two cores had not finished after 77 minutes, against 75 minutes, with 35 of its 138 coverage runs passed and the rest still to run.
-The changes of that section took about 260 s off the harness builds and 40 s off ``bank_verilator`` at the machine's present speed, and a fifth off the compile of the coverage models, which is far short of the cut both targets need.
+Both targets of `CI time`_ are met on the sources of release 1.0.1, each by one run on the otherwise idle machine: 6,792 s of CPU on 8 cores and 73 minutes pinned to two cores, where the margin is 2 minutes.
 
 In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources fe3de96, whose RTL and constraints are those of release 1.0.1), the 307 tests of ``make test`` that CI runs in the simulator and the 178 runs of the coverage step passed with no known failure, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (61 rows, 59 killed and 2 waived).
 

@@ -245,7 +245,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
-| CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. Both are missed (known issue): the best 8-core run, on a clean clone at b1cd6c7, used 11,491 s of CPU (`.ci/run`, load average 25 to 55), and the run pinned to two cores at b1cd6c7 (`taskset -c 0,1 bash .ci/run`) had passed every step but the coverage runs after 61 minutes and had passed 35 of its 138 coverage runs after 77 minutes, when it was stopped, so it takes about 90 to 95 minutes on this machine at its present speed, within the CI limit. The machine ran the same tests up to twice as slowly as in the run at 1c89b52 (9,223 s of CPU, 2,122 s on 8 cores). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step, what was changed, and the CPU that the prefetcher may add. With the prefetcher's tests, a `.ci/run` on a clean clone at 210cfb0 used 13,091 s of CPU and 2,317 s on 8 cores shared with a layout run (load average 8 to 26); its `make test` passed 290 tests and failed none, but its coverage step failed, on waivers whose lines had moved, on the prefetcher's folder missing from the list, and on a checker of the prefetcher that fired at its first PF_CFG write under Verilator's sampling; all three were mended after it (see Not run). No run pinned to two cores was made with the prefetcher's tests, which add more than the 1,800 s of CPU that the test plan allows them |
+| CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each by one run on the otherwise idle machine: 6,792 s of CPU and 1,122 s of wall clock on 8 cores (sources fe3de96), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which differ from fe3de96 in documents only), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles, because the fill pass offer and the wake levels are registered for timing. The target is the default build's, which stays at 100% |
@@ -272,7 +272,6 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
 - `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0 or 1.0.1. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
-- The run of `.ci/run` pinned to two cores at b1cd6c7 was stopped after 77 minutes, with 35 of its 138 coverage runs passed; its lint, synthesis lint, proofs, planted faults, `make test` (232 passed, 0 failed) and coverage builds had passed (test plan, section CI time).
 - `make model` was not rerun for release 1.0.1, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
 - No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
 
