@@ -773,7 +773,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_scrub_stuck_bit``
      - default
      - 1201
-     - DR-21 two lines of bank 0, one dirty and one clean, each with a data bit stuck against its stored value (one of them a check bit), are read in a loop by ports 0 and 1 with 8 reads open on each. A patrol at SCRUB_INTERVAL 2 meets a single error planted in a line of partition 1 in every set of bank 0 that nothing else reads, and a clean by range and then a clean by partition run through the same engine queue. Every read must return the model's data, each command must set DONE within 4 patrols and 20,000 cycles, and every planted error must be corrected within as long again and in patrol order. The write-backs of both cleans must match the model's, ERR_CORR_CNT must reach at least the reads of the stuck lines and the planted errors, and SCRUB_BUSY must fall within 2,000 cycles of clearing SCRUB_EN. It fails on the current design (see Known failures)
+     - DR-21 two lines of bank 0, one dirty and one clean, each with a data bit stuck against its stored value (one of them a check bit), are read in a loop by ports 0 and 1 with 8 reads open on each. A patrol at SCRUB_INTERVAL 2 meets a single error planted in a line of partition 1 in every set of bank 0 that nothing else reads, and a clean by range and then a clean by partition run through the same engine queue. Every read must return the model's data, each command must set DONE within 4 patrols and 20,000 cycles, and every planted error must be corrected within as long again and in patrol order. The write-backs of both cleans must match the model's, ERR_CORR_CNT must reach at least the reads of the stuck lines and the planted errors, and SCRUB_BUSY must fall within 2,000 cycles of clearing SCRUB_EN. It failed on release 1.0 and passes on release 1.0.1
    * - ``top_scrub_stuck_bit_b2s4``
      - b2s4
      - 1202
@@ -781,7 +781,7 @@ The access reaches the SRAM macro models and, in builds whose arrays are small e
    * - ``top_scrub_every_way_reads``
      - default
      - 1203
-     - ``top_scrub_every_way`` under reads. Every way of set 5 of bank 0 holds a single error in another word, one of them in the check bits, in dirty and clean lines in turn, and every other set of bank 0 holds one in a line that only the patrol reaches. Ports 0 to 3 read the first quarter of the ways in a loop. The engine input has weight 15 and each port 1, because at equal weights the reads slow the patrol until it no longer meets errors faster than they drain. At SCRUB_INTERVAL 1 every error must be corrected within 4 patrols and 5,000 cycles, those that the ports do not read in patrol order, and ERR_CORR_CNT must reach the number planted. A further patrol after ERR_CLEAR must log nothing, and a clean by partition must write back the model's data. It fails on the current design (see Known failures)
+     - ``top_scrub_every_way`` under reads. Every way of set 5 of bank 0 holds a single error in another word, one of them in the check bits, in dirty and clean lines in turn, and every other set of bank 0 holds one in a line that only the patrol reaches. Ports 0 to 3 read the first quarter of the ways in a loop. The engine input has weight 15 and each port 1, because at equal weights the reads slow the patrol until it no longer meets errors faster than they drain. At SCRUB_INTERVAL 1 every error must be corrected within 4 patrols and 5,000 cycles, those that the ports do not read in patrol order, and ERR_CORR_CNT must reach the number planted. A further patrol after ERR_CLEAR must log nothing, and a clean by partition must write back the model's data. It failed on release 1.0 and passes on release 1.0.1
    * - ``top_scrub_every_way_reads_b2s4``
      - b2s4
      - 1204
