@@ -686,18 +686,11 @@ LineResult CacheModel::access_line(const LineRequest& req) {
   // write miss with an empty mask goes straight downstream
   if (req.write && mask == 0) {
     bool partial = false;
-    const uint64_t strobe = downstream_strobe(req.line, req.strobe, 0, &partial);
-    down_ops_.push_back(DownOp{DownOp::kBypassWrite, req.line, req.data, strobe});
+    const bool written = bypass_downstream(req.line, req.data, req.strobe, &partial);
     stats_.bypasses++;
     res.outcome = Outcome::kBypass;
     res.performed = true;
-    if (downstream(req.line, true) == kOkay) {
-      memory_.write_line(req.line, req.data, strobe);
-      res.resp = partial ? kSlvErr : ok;
-    } else {
-      log_error(kErrDnWriteBack, req.line, true);
-      res.resp = kSlvErr;
-    }
+    res.resp = written && !partial ? ok : kSlvErr;
     return res;
   }
 
@@ -738,15 +731,7 @@ LineResult CacheModel::access_line(const LineRequest& req) {
     res.outcome = Outcome::kBypass;
     if (req.write) {
       bool partial = false;
-      const uint64_t strobe = downstream_strobe(req.line, req.strobe, 0, &partial);
-      down_ops_.push_back(DownOp{DownOp::kBypassWrite, req.line, req.data, strobe});
-      if (downstream(req.line, true) == kOkay) {
-        memory_.write_line(req.line, req.data, strobe);
-        if (partial) res.resp = kSlvErr;
-      } else {
-        log_error(kErrDnWriteBack, req.line, true);
-        res.resp = kSlvErr;
-      }
+      if (!bypass_downstream(req.line, req.data, req.strobe, &partial) || partial) res.resp = kSlvErr;
     }
     return res;
   }
@@ -787,13 +772,20 @@ void CacheModel::finish_installs() {
 // given at the merge, so a downstream error or a marked word on this write does not reach them.
 void CacheModel::bypass_fill(const PendingInstall& p) {
   stats_.bypasses++;
-  if (!p.dirty) return;
-  const uint64_t strobe = downstream_strobe(p.line, p.strobe, 0, nullptr);
-  down_ops_.push_back(DownOp{DownOp::kBypassWrite, p.line, p.data, strobe});
-  if (downstream(p.line, true) == kOkay)
-    memory_.write_line(p.line, p.data, strobe);
-  else
-    log_error(kErrDnWriteBack, p.line, true);
+  if (p.dirty) bypass_downstream(p.line, p.data, p.strobe, nullptr);
+}
+
+// One bypass write downstream with the strobes that the poison table leaves it. It is false when
+// the downstream B is an error, which is logged.
+bool CacheModel::bypass_downstream(uint64_t line, const LineData& data, uint64_t strobe, bool* partial) {
+  const uint64_t sent = downstream_strobe(line, strobe, 0, partial);
+  down_ops_.push_back(DownOp{DownOp::kBypassWrite, line, data, sent});
+  if (downstream(line, true) != kOkay) {
+    log_error(kErrDnWriteBack, line, true);
+    return false;
+  }
+  memory_.write_line(line, data, sent);
+  return true;
 }
 
 void CacheModel::end_burst(std::vector<LineResult>& lines) {

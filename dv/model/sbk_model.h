@@ -453,6 +453,7 @@ class CacheModel {
   static uint8_t merge_poison(uint8_t& poison, uint64_t strobe);
   // the strobes that a downstream write of the line carries, with the table updated
   uint64_t downstream_strobe(uint64_t line, uint64_t strobe, uint8_t poison, bool* partial);
+  bool bypass_downstream(uint64_t line, const LineData& data, uint64_t strobe, bool* partial);
   void finish_installs();
   void end_burst(std::vector<LineResult>& lines);
   void log_error(int type, uint64_t line, bool count);
