@@ -430,6 +430,11 @@ void clean_written_line(Harness& h, uint64_t x, const char* what) {
   h.check_counters(clean_what);
 }
 
+// the write of a miss-path round: the whole line in round 0, one beat at byte 16 after it
+AxiBurst round_burst(uint64_t line, int round) {
+  return round == 0 ? line_burst(line) : burst_at(byte_addr(line) + 16, 0, 4, kIncr);
+}
+
 WriteData zero_data(Harness& h, const AxiBurst& b) {
   WriteData w = random_data(h, b, false);
   std::fill(w.strobes.begin(), w.strobes.end(), uint16_t(0));
@@ -443,7 +448,7 @@ void miss_alone(Harness& h) {
   const int banks = h.build.num_banks;
   for (int round = 0; round < 2 && !h.hung(); round++) {
     const uint64_t x = h.line_in(round % banks, 60 + round, 0x800 + uint64_t(round));
-    const AxiBurst b = round == 0 ? line_burst(x) : burst_at(byte_addr(x) + 16, 0, 4, kIncr);
+    const AxiBurst b = round_burst(x, round);
     char what[96];
     snprintf(what, sizeof what, "round %d: zero-strobe %s write miss", round, round == 0 ? "whole-line" : "one-beat");
     const WriteData w = zero_data(h, b);
@@ -468,7 +473,7 @@ void miss_read(Harness& h) {
     if (!h.quiesce()) return;
     h.model->take_down_ops();
     const size_t mark = h.mem->log.size(), fill_mark = h.mem->fills_done.size();
-    TxnPtr first = zero_write(h, 1, 2, 0, round == 0 ? line_burst(x) : burst_at(byte_addr(x) + 16, 0, 4, kIncr));
+    TxnPtr first = zero_write(h, 1, 2, 0, round_burst(x, round));
     TxnPtr read = h.make_read(2, 4, round, line_burst(x));
     h.issue(first);
     if (!h.run_until([&] { return fill_sent(h, mark, x); }, 2000, "fill of the zero-strobe write")) return;
@@ -509,7 +514,7 @@ void miss_preload(Harness& h) {
     const size_t mark = h.mem->log.size(), fill_mark = h.mem->fills_done.size();
     h.start_lock(kPreload, 0, byte_addr(x), line_end(x));
     if (!h.run_until([&] { return fill_sent(h, mark, x); }, 2000, "fill of the preload")) return;
-    TxnPtr t = zero_write(h, 1, 2, 0, round == 0 ? line_burst(x) : burst_at(byte_addr(x) + 16, 0, 4, kIncr));
+    TxnPtr t = zero_write(h, 1, 2, 0, round_burst(x, round));
     h.issue(t);
     if (!wait_case(h, {t}, x, mark, fill_mark, what)) return;
     if (!h.wait_done(SBK_LOCK_STATUS_OFFSET, 5000, what)) return;
@@ -559,7 +564,7 @@ void miss_forward(Harness& h) {
     TxnPtr evict = h.make_read(2, 1, one_way, line_burst(evictor));
     h.issue(evict);
     if (!h.run_until([&] { return evict->done; }, 5000, what)) return;
-    TxnPtr t = zero_write(h, 1, 3, target, round == 0 ? line_burst(x) : burst_at(byte_addr(x) + 16, 0, 4, kIncr));
+    TxnPtr t = zero_write(h, 1, 3, target, round_burst(x, round));
     h.issue(t);
     if (!h.run_until([&] { return t->done; }, 5000, what)) return;
     const uint64_t b_of_victim = write_answered(h, done_mark, x);
@@ -598,7 +603,7 @@ void hit_clean(Harness& h) {
     ReadResult r;
     if (!h.exact_read(3, 7, 0, ex, true, &r)) return;
     if (r.beat_resp.empty() || r.beat_resp[0] != kExOkay) h.env.fail("%s: model gives no EXOKAY", what);
-    const AxiBurst b = round == 0 ? line_burst(x) : burst_at(byte_addr(x) + 16, 0, 4, kIncr);
+    const AxiBurst b = round_burst(x, round);
     const WriteData w = zero_data(h, b);
     WriteResult want;
     if (!h.exact_write(1, 2, 0, b, w.data, w.strobes, false, &want)) return;
