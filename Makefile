@@ -314,12 +314,15 @@ pnr-clean-%:
 
 # A wrapper input left without a driver reaches synthesis as a constant, which removes the logic
 # behind it from the layout and leaves the proof without an answer, so the unit stops here.
+# $(call wrapper_lint,UNIT,FILE_LIST,LOG): the synthesis lint of a unit's wrapper at its build,
+# which leaves its exit in status and shows the log when it fails
+wrapper_lint = $(call synth_lint,$(LAYOUT_TOP_$(1)),$(LAYOUT_PARAMS_$(1)),$(2),$(MACRO_FILES),$(MACRO_NAMES)) \
+  > $(3) 2>&1; status=$$?; if [ $$status -ne 0 ]; then cat $(3); fi
+
 pnr-lint-%:
 	@test -s $(LAYOUT_BUILD)/$*/sources.txt || { echo "layout $*: no source copy, run make pnr UNIT=$*"; exit 1; }
-	@$(call synth_lint,$(LAYOUT_TOP_$*),$(LAYOUT_PARAMS_$*),$(LAYOUT_BUILD)/$*/files.f,$(MACRO_FILES),$(MACRO_NAMES)) \
-	  > $(LAYOUT_BUILD)/$*/lint.log 2>&1; status=$$?; \
-	  if [ $$status -ne 0 ]; then cat $(LAYOUT_BUILD)/$*/lint.log; echo "layout $*: wrapper lint failed"; fi; \
-	  exit $$status
+	@$(call wrapper_lint,$*,$(LAYOUT_BUILD)/$*/files.f,$(LAYOUT_BUILD)/$*/lint.log); \
+	  if [ $$status -ne 0 ]; then echo "layout $*: wrapper lint failed"; fi; exit $$status
 
 # every unit's wrapper, on the working tree
 lint-layout: $(addprefix lint-layout-,$(LAYOUT_UNITS))
@@ -328,9 +331,7 @@ lint-layout: $(addprefix lint-layout-,$(LAYOUT_UNITS))
 lint-layout-%:
 	@mkdir -p $(LAYOUT_BUILD)/lint
 	@printf '%s\n' $(abspath $(LAYOUT_SOURCES)) > $(LAYOUT_BUILD)/lint/files.f
-	@$(call synth_lint,$(LAYOUT_TOP_$*),$(LAYOUT_PARAMS_$*),$(LAYOUT_BUILD)/lint/files.f,$(MACRO_FILES),$(MACRO_NAMES)) \
-	  > $(LAYOUT_BUILD)/lint/$*.log 2>&1; status=$$?; \
-	  if [ $$status -ne 0 ]; then cat $(LAYOUT_BUILD)/lint/$*.log; fi; \
+	@$(call wrapper_lint,$*,$(LAYOUT_BUILD)/lint/files.f,$(LAYOUT_BUILD)/lint/$*.log); \
 	  echo "lint-layout $*: exit $$status"; exit $$status
 
 pnr-synth-%: SYNTH_SOURCES_ID = $(shell cut -d, -f1 $(LAYOUT_BUILD)/$*/sources.txt 2>/dev/null)
