@@ -3519,7 +3519,7 @@ The steps are bound by CPU, so a machine of two cores takes about half the CPU s
      - Result
    * - CPU seconds of one ``.ci/run`` on the 8-core machine
      - at most 7,000 s
-     - 6,792 s (6,610 s user and 181 s system) in 1,122 s at sources fe3de96, on the otherwise idle machine, met (11,491 s at sources b1cd6c7, at a load average of 25 to 55)
+     - 6,636 s (6,465 s user and 171 s system) in 1,093 s at sources f5e90d8, on the otherwise idle machine, met (11,491 s at sources b1cd6c7, at a load average of 25 to 55)
    * - ``taskset -c 0,1 bash .ci/run`` (two cores)
      - passes within 75 minutes
      - passed in 4,387 s (73 minutes, 8,734 s of CPU) at sources 7eea9f0 on the otherwise idle machine, met by 2 minutes (at sources b1cd6c7 under load it was stopped after 77 minutes with 35 of its 138 coverage runs done)
@@ -4174,9 +4174,9 @@ The specification (section Scrubbing) now gives the patrol time over valid lines
 First the engine checker's ``busy_falls_on_completion`` and four allocation engine assertions on a falling busy or error flag fired in the cycle after a reset of one cycle, because the reset had cleared the flag and the check looked back into the reset cycle. They now also require ``rst_n`` in the previous cycle.
 Then the test read MAINT_STATUS after its walk by partition had ended, because it waited up to 300 cycles and the walk takes 16 requests per bank at the b2s4 build. The wait is now at most half of the walk.
 
-Both targets of `CI time`_ are met on the sources of release 1.0.1, each by one run on the otherwise idle machine: 6,792 s of CPU on 8 cores and 73 minutes pinned to two cores, where the margin is 2 minutes.
+Both targets of `CI time`_ are met on the sources of release 1.0.1, each by one run on the otherwise idle machine: 6,636 s of CPU on 8 cores and 73 minutes pinned to two cores, where the margin is 2 minutes.
 
-In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources fe3de96, whose RTL and constraints are those of release 1.0.1), the 307 tests of ``make test`` that CI runs in the simulator and the 178 runs of the coverage step passed with no known failure, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (61 rows, 59 killed and 2 waived).
+In the last complete run of ``.ci/run`` on a clean clone of the main branch (sources f5e90d8, whose RTL and constraints are those of release 1.0.1), the 307 tests of ``make test`` that CI runs in the simulator and the 178 runs of the coverage step passed with no known failure, every proof of ``make formal`` passed, and every unit's share of the planted faults was killed or waived (61 rows, 59 killed and 2 waived).
 
 Not run yet
 -----------

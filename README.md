@@ -179,7 +179,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In `.ci/run` on a clean clone of the main branch at fe3de96, whose RTL and constraints are those of release 1.0.1, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,122 s and 6,792 s of CPU (6,610 s user, 181 s system) on the idle 8-core machine. The commits after fe3de96 change only documents.
+In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and constraints are those of release 1.0.1, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,093 s and 6,636 s of CPU (6,465 s user, 171 s system) on the idle 8-core machine (1,122 s and 6,792 s at fe3de96, before the last changes to the reference model, the zero-strobe tests and the Makefile). The commits after f5e90d8 change only documents.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -196,8 +196,8 @@ In `.ci/run` on a clean clone of the main branch at fe3de96, whose RTL and const
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources aea0571 |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571 |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (531,143 cells, 119 macros, the prefetcher included) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources aea0571 |
-| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at fe3de96) |
-| Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at fe3de96) |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
+| Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
 | Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
@@ -245,7 +245,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
-| CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each by one run on the otherwise idle machine: 6,792 s of CPU and 1,122 s of wall clock on 8 cores (sources fe3de96), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which differ from fe3de96 in documents only), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
+| CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each on the otherwise idle machine: 6,636 s of CPU and 1,093 s of wall clock on 8 cores (sources f5e90d8), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which hold the same RTL and tests before a rewrite of three repeated pieces of the reference model, a test file and the Makefile; the two-core run was not repeated after it), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles, because the fill pass offer and the wake levels are registered for timing. The target is the default build's, which stays at 100% |
