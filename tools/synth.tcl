@@ -1,5 +1,5 @@
 # gatesyn tools/synth.tcl key=value ...
-# keys: top file_list sdc out_dir stages threads libs lefs macros dont_use parameters
+# keys: top file_list sdc out_dir stages threads libs lefs macros dont_use parameters figures
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -15,6 +15,9 @@ foreach key {dont_use macros parameters} {
   if {![info exists option($key)]} {
     set option($key) ""
   }
+}
+if {![info exists option(figures)]} {
+  set option(figures) {pin_trees 16}
 }
 file mkdir $option(out_dir)
 set started [clock seconds]
@@ -59,8 +62,9 @@ set_thread_count $option(threads)
 set_design_rules -same_polarity
 
 # Signals that reach many register or macro data pins get buffer trees here, as layout will give
-# them, so that the reports time those trees instead of one gate driving every pin.
-set_layout_estimate -figures {pin_trees 16}
+# them, so that the reports time those trees instead of one gate driving every pin. The caller
+# adds the figures of the whole block's die (tools.mk, SYNTH_FIGURES_block).
+set_layout_estimate -figures $option(figures)
 set parameter_options {}
 foreach parameter $option(parameters) {
   lappend parameter_options -parameter $parameter

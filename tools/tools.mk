@@ -8,6 +8,15 @@ PNR := laypnr
 
 SYNTH_THREADS ?= 2
 
+# Layout estimate of synthesis, by the die it builds for: a unit laid out alone, or the whole block.
+# The timing report of synthesis loads every net with a wire by its fan-out across the whole
+# netlist's area, about 5 fF for each reader at the block's 72 mm2, where the estimate of a unit's
+# small die counts 2 fF. For the block, synthesis counts the same 5 fF for each reader and aims at
+# 0.8 of the period, so that the netlist it writes meets its own report.
+SYNTH_FIGURES_unit := pin_trees 16
+SYNTH_FIGURES_block := pin_trees 16 wire_per_sink 5 aim 0.8
+SYNTH_SCOPE ?= unit
+
 # a run ends at this many errors ($error or a failed assertion), so a failing run cannot fill the disk
 SIM_ERROR_LIMIT ?= 10
 # set to 1 to compile each testbench without running it (the build check of the mutant runner)
@@ -48,6 +57,7 @@ define synth_run
 	    && grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*#' $(notdir $(2)) | xargs cat | sha256sum | cut -c1-12)"; \
 	  $(SYNTH) tools/synth.tcl top=$(1) file_list=$(2) sdc=$(3) out_dir=$(4) stages=$(5) \
 	  threads=$(SYNTH_THREADS) libs="$(6)" lefs="$(7)" dont_use="$(8)" macros="$(9)" parameters="$(10)" \
+	  figures="$(SYNTH_FIGURES_$(SYNTH_SCOPE))" \
 	  2>&1 | tee $(4)/synth.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  echo "run time $$(( $$(date +%s) - started )) s, $(SYNTH_THREADS) threads" >> $(4)/summary.txt; \
