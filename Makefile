@@ -231,6 +231,9 @@ SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 SYNTH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef \
   $(foreach m,$(MACRO_NAMES),$(SRAM_DIR)/lef/$(m).lef)
 
+# the whole block's netlist, with the layout estimate of its own die
+synth pnr-top-synth-run: SYNTH_SCOPE = block
+
 synth:
 	$(call synth_run,$(SYNTH_TOP),$(DESIGN_F),$(SYNTH_SDC),$(BUILD)/synth,$(SYNTH_STAGES),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_DONT_USE),$(MACRO_NAMES))
 
