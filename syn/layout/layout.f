@@ -5,5 +5,6 @@ sbk_umon_ctr_layout.sv
 sbk_engines_layout.sv
 sbk_frontend_shared_layout.sv
 sbk_port_layout.sv
+sbk_wbuf_layout.sv
 sbk_evict_layout.sv
 sbk_bank_layout.sv

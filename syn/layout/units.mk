@@ -1,6 +1,6 @@
 # units laid out apart, each from its flat wrapper but the directory slice, which has flat ports of
 # its own, with the parameters of its build
-LAYOUT_UNITS := regs alloc umon_ctr engines umon_atd frontend port evict bank
+LAYOUT_UNITS := regs alloc umon_ctr engines umon_atd frontend port wbuf evict bank
 
 LAYOUT_TOP_regs := sbk_regs_layout
 LAYOUT_TOP_alloc := sbk_alloc_layout
@@ -9,6 +9,7 @@ LAYOUT_TOP_engines := sbk_engines_layout
 LAYOUT_TOP_umon_atd := sbk_umon_atd
 LAYOUT_TOP_frontend := sbk_frontend_shared_layout
 LAYOUT_TOP_port := sbk_port_layout
+LAYOUT_TOP_wbuf := sbk_wbuf_layout
 LAYOUT_TOP_evict := sbk_evict_layout
 LAYOUT_TOP_bank := sbk_bank_layout
 
