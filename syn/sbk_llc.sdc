@@ -227,6 +227,12 @@ set unit_budgets {
   {pfctl_cnt_clear 0.55 0.45}
   {pfctl_read_index* 0.53 0.47}
   {pfctl_read_data* 0.81 0.19}
+  {wbuf_data* 0.2 0.8}
+  {wbuf_strb* 0.2 0.8}
+  {wbuf_rd_port* 0.2 0.8}
+  {wbuf_rd_slot* 0.2 0.8}
+  {wbuf_rd_data* 0.8 0.2}
+  {wbuf_rd_strb* 0.8 0.2}
 }
 # evt_perf, evt_err, perf, evt, umon_epoch_len, umon_alloc_busy, umon_alloc_err and
 # umon_epoch_irq: the banks, the slices, the master, the allocation engine and the register block
@@ -295,6 +301,10 @@ set unit_budgets {
 # pfctl_cnt_clear is formed from the APB access like the engine commands. A PF_ISSUED or
 # PF_USEFUL read crosses to the prefetcher and back in one cycle with the split of the monitor
 # counter read. pf_q_issue takes the split of the other issue strobes.
+# wbuf_*: a bank reads a port's write buffer slot in the cycle that it asks for it. The bank's
+# C stage register drives the port and slot, and the ports' slot registers drive their lines, by
+# 0.2 of the cycle. The multiplexer and its wires take the next 0.6, and the bank's D stage
+# registers capture the selected line and strobes in the last 0.2.
 # A later entry overrides an earlier one for the same port.
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share
