@@ -3,6 +3,9 @@ module sbk_wbuf_layout
 #(
     parameter int unsigned NUM_BANKS = 4
 ) (
+    // The multiplexer holds no register. The clock only gives the constraints their clock.
+    input logic clk,
+
     // write buffer slots of every port
     input logic [NUM_PORTS-1:0][WBUF_SLOTS-1:0][    LINE_W-1:0] wbuf_data,
     input logic [NUM_PORTS-1:0][WBUF_SLOTS-1:0][LINE_BYTES-1:0] wbuf_strb,
