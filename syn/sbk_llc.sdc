@@ -306,15 +306,28 @@ set unit_budgets {
 # 0.2 of the cycle. The multiplexer and its wires take the next 0.6, and the bank's D stage
 # registers capture the selected line and strobes in the last 0.2.
 # A later entry overrides an earlier one for the same port.
+# The unit ports are looked up by name in an array. A search of the lists for every port of a
+# pattern ran out of the steps that synthesis allows an SDC file on the 23,040 slot inputs of
+# the write buffer multiplexer.
+array set unit_direction {}
+foreach port $unit_outputs {
+  set unit_direction($port) output
+}
+foreach port $unit_inputs {
+  set unit_direction($port) input
+}
 foreach budget $unit_budgets {
   lassign $budget pattern input_share output_share
   set ports [get_ports -quiet $pattern]
   set inputs {}
   set outputs {}
   foreach port $ports {
-    if {[lsearch -exact $unit_inputs $port] >= 0} {
+    if {![info exists unit_direction($port)]} {
+      continue
+    }
+    if {$unit_direction($port) eq "input"} {
       lappend inputs $port
-    } elseif {[lsearch -exact $unit_outputs $port] >= 0} {
+    } else {
       lappend outputs $port
     }
   }
