@@ -65,6 +65,17 @@ export CORE_AREA = 20 20 2980 2980
 export PLACE_DENSITY = 0.45
 export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-860 -exclude bottom:0-860
 endif
+# The write buffer multiplexer's 25,369 ports set its die. With the pins on two layers in each
+# direction at the usual spacing, as in the eviction buffer, a die of 3,400 um has 30,356 pin
+# places, while its 76,000 cells would fit in a die of about 1,500 um.
+ifeq ($(DESIGN_NICKNAME),wbuf)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 3400 3400
+export CORE_AREA = 20 20 3380 3380
+export PLACE_DENSITY = 0.35
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+endif
 
 # The port delays of every unit count from the clock at one of its own registers, the first by
 # name that matches the unit's pattern, because the block's tree reaches all of them together.
@@ -77,6 +88,8 @@ UNIT_CLOCK_REFERENCE_frontend = u_router.*
 UNIT_CLOCK_REFERENCE_port = u_port.write_turn_q*
 UNIT_CLOCK_REFERENCE_evict = u_dnm.capture_q*
 UNIT_CLOCK_REFERENCE_bank = u_bank.mshr_free_q*
+# The write buffer multiplexer holds no register, so its port delays count from the ideal edge,
+# which stands for the edge at its neighbours' registers.
 export UNIT_CLOCK_REFERENCE = $(UNIT_CLOCK_REFERENCE_$(DESIGN_NICKNAME))
 
 # Hold is repaired to 0.2 ns above zero, so that the fast corner keeps its margin after
