@@ -1017,7 +1017,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
    * - Write buffer read (``wbuf_rd_*``)
      - bank, write buffer multiplexer, port
      - Stage C reads the collected write line of the request it holds. Moving the read to T was not examined.
-     - 0.5
+     - 0.2, multiplexer 0.8
    * - Counter reads (``umon_read_*``, ``pfctl_read_*``)
      - registers, counter block or prefetcher, registers
      - APB accesses complete without wait states, and ``paddr`` arrives at 0.4 of the setup phase, in which the read data is registered.
@@ -1062,7 +1062,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis rows run from the registers of one unit to those of the other, and for the counter read and the commands from the APB inputs.
 A synthesis row takes every path between its two units, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The layout figures come from the run of ``make pnr`` on sources aea0571, the bank's at 16 ways and 8 sets, and the synthesis figures from the default build on sources 93a086d, whose RTL and constraints are those of aea0571.
+The layout figures come from the run of ``make pnr`` on sources aea0571, the bank's at 16 ways and 8 sets, but for the write buffer read, whose figures come from the layouts of the port, the bank and the write buffer multiplexer on sources 9af8689 (test plan, section Layout), and the synthesis figures from the default build on sources 93a086d, whose RTL and constraints are those of aea0571.
 The layout reports no crossing for ``req_ready``.
 It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from that of aea0571, and was not taken again.
 The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``) or the prefetcher's counter read (``pfctl_read_*``), so those ports are timed by each unit's layout but their own slacks are not listed.
@@ -1090,8 +1090,8 @@ The prefetcher itself lies in no layout unit (test plan, section Layout).
      - front end 0.060 (``bank_rsp_valid`` in), 0.034 (``eb_rsp_*`` in to ``port_rsp`` out), port 0.029 (``port_rsp``)
    * - Write buffer read
      - no row
-     - port 3.142 (``wbuf_*``), bank 3.558 (``wbuf_rd_port``, ``wbuf_rd_slot``)
-     - bank 3.655 (``wbuf_rd_data``, ``wbuf_rd_strb``)
+     - port 0.283 (``wbuf_*``), bank 0.295 (``wbuf_rd_port``, ``wbuf_rd_slot``)
+     - multiplexer 0.920 (``wbuf_rd_port`` to ``wbuf_rd_strb``), bank 0.703 (``wbuf_rd_data``, ``wbuf_rd_strb``)
    * - Counter read
      - -0.426 (``paddr`` to ``read_q``, any read)
      - registers 0.209 (``umon_read_slot``), 0.119 (``umon_read_index``), 0.791 (``umon_read_data`` back in)

@@ -3694,7 +3694,7 @@ Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one 
 The summary fails when a report, a figure or a line of it is missing or cannot be read.
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
 Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
-The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
+The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr, evict, and wbuf, which holds no register) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
 Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources aea0571 (the bank at its layout build of 16 ways and 8 sets).
@@ -3771,6 +3771,9 @@ The layout's constraint files from that stage on hold no exception for ``rst_n``
 
 The table gives the figures of one run of ``make pnr PNR_JOBS=3 PNR_CORES=2`` on a clean worktree at sources aea0571, in which every unit met every criterion and every line of ``syn/layout/summary.py`` ended in pass.
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
+The rows of the port, the bank and the write buffer multiplexer (wbuf) come instead from layouts of those units alone on sources 9af8689, whose constraints split the write buffer read (0.2 of the cycle for the bank and the ports, 0.6 for the multiplexer), and each met every criterion.
+The multiplexer ran as ``make pnr UNIT=wbuf PNR_CORES=2``, and the port and the bank ran the same steps one by one (``pnr-unit-prepare`` to ``pnr-clean``, with PNR_CORES=2 and 3), with a timing report of their write buffer ports between the flow and the proof.
+``make pnr UNIT=bank`` on sources c5fde08 and ``make pnr UNIT=port`` on sources 0938fab, whose constraints apply the same delays, gave the same figures.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
 .. list-table::
@@ -3863,16 +3866,28 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - aea0571
    * - port
      - default
-     - 81,599
-     - 2.033
-     - 0.029
-     - 0.412
-     - 1.091
-     - 0.140
+     - 80,681
+     - 2.011
+     - 0.085
+     - 0.417
+     - 1.086
+     - 0.153
      - 0
      - 0
      - proved (exit 0)
-     - aea0571
+     - 9af8689
+   * - wbuf
+     - default
+     - 124,047
+     - 1.214
+     - 0.920
+     - 0.550
+     - 3.876
+     - 0.199
+     - 0
+     - 0
+     - proved, strict (exit 0)
+     - 9af8689
    * - evict
      - default
      - 82,800
@@ -3887,16 +3902,16 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - aea0571
    * - bank
      - 16 ways, 8 sets
-     - 241,674
-     - 4.586
-     - 0.068
-     - 0.183
-     - 0.480
-     - 0.102
+     - 244,407
+     - 4.646
+     - 0.058
+     - 0.219
+     - 0.457
+     - 0.111
      - 0
      - 0
      - proved (exit 0)
-     - aea0571
+     - 9af8689
 
 The units hold these modules:
 
@@ -3920,6 +3935,8 @@ The units hold these modules:
      - the four ``sbk_bank_arb``, ``sbk_rsp_router`` and ``sbk_xmon``
    * - port
      - ``sbk_port`` of port 0, with its 16 macros
+   * - wbuf
+     - ``sbk_wbuf_mux`` at four banks
    * - evict
      - ``sbk_evict`` and ``sbk_dnm``, with their 19 macros
    * - bank
@@ -3929,18 +3946,20 @@ The bank is laid out with the default 16 ways, 16 miss entries and 16 partitions
 Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits) is past the RAM wrappers' flop limit of 4,096 bits and maps to SRAM macros, as the data array (128 rows of 576 bits) does, so that the layout holds the macros and their timing.
 At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
-The prefetcher ``sbk_pf``, the write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
+The prefetcher ``sbk_pf`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 The prefetcher's ports are therefore timed only at the units that it meets, and its own paths only by synthesis (``make synth``).
 
-Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files.
+Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files, or for the later runs of the port, the bank and the multiplexer 9af8689 and digest ba9a488c05fd.
 Each unit's wrapper is linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, because synthesis takes such an input as a constant and removes the logic behind it.
 ``make lint-layout`` lints every wrapper, and ``make elab`` runs it.
 The bank's wrapper carries the prefetch limits (``cfg_pf_reserve``, ``cfg_pf_mshr_max``) as ports for this reason.
 
-The bank's worst setup slack at the slow corner, +0.068 ns, runs from its request input (``req_req``) into the LRU array, which is built of flops at 8 sets.
+The bank's worst setup slack at the slow corner, +0.058 ns, runs from the eviction buffer's grant (``eb_grant_ready``) to ``stat_wake``. On sources aea0571 it was +0.068 ns, from its request input (``req_req``) into the LRU array, which is built of flops at 8 sets.
 Hold repair also pads unit outputs whose paths are short, and on several outputs those cells take setup margin.
 The engines' worst path, +0.044 ns at the slow corner, runs from the scrub enable (``ctl_scrub_enable``) through the scrub engine and its queue, which shows a request in the cycle it is pushed, to ``engine_q_req``, and 0.78 ns of it are two cells inserted by hold repair.
-The front end's worst path (+0.034 ns) runs from the eviction buffer's write response to ``port_rsp``, and the port's (+0.029 ns) from ``port_rsp`` into its R skid buffer.
+The front end's worst path (+0.034 ns) runs from the eviction buffer's write response to ``port_rsp``, and the port's (+0.085 ns) from ``wake`` to ``queue_valid``.
+The write buffer multiplexer's worst path (+0.920 ns) runs from a bank's port select (``wbuf_rd_port``) through a chain of twelve buffers and inverters that spreads the select over the die to ``wbuf_rd_strb``.
+In the port and the bank the write buffer read's outputs meet by +0.283 ns (``wbuf_data``, ``wbuf_strb``) and +0.295 ns (``wbuf_rd_port``, ``wbuf_rd_slot``), and each of those paths is a register, an output buffer and about 1 ns of cells that hold repair inserted for the output's 0.2 ns hold.
 
 The units ran three at a time with 2 cores each on the 8-core machine, and the whole of ``make pnr`` took 15 min 40 s of wall clock and 42 min 34 s of user CPU.
 The times below are wall clock, taken from that run's files in each unit's build folder: synthesis from the run time in its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
@@ -3999,6 +4018,9 @@ The times below are wall clock, taken from that run's files in each unit's build
      - 62
      - 560
 
+The later runs of the port, the bank and the write buffer multiplexer on sources 9af8689 ran beside other work on the same machine, so their times are longer than those of an idle machine.
+The multiplexer took 98 s of synthesis, 641 s of layout, 17 s of proof and 770 s in all, the port 13, 306, 31 and 359 s, and the bank 64, 571, 239 and 903 s. The port's and the bank's whole times include their timing report.
+
 The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock up to about 2.5 ns after the port (2.42 ns in the clock skew report of the bank's finished layout on sources aea0571).
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
 The port delays of every unit, ``rst_n`` included, are therefore counted from the clock at one of the unit's own registers (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``), so that both ends of a boundary refer to the edge that reaches the registers.
@@ -4025,6 +4047,7 @@ Floorplans and budgets
 The configuration and the constraints give the reasons for each unit's floorplan and split, and the ones below were set after a layout missed without them.
 
 * The front end is laid out at 25% utilization with its pins on two layers in each direction, because its ports do not fit the die perimeter at 40%.
+* The write buffer multiplexer has 25,369 ports, of which 23,040 are the slot lines and strobes of the five ports. Its die of 3,400 um is set by hand for their pins, on two layers in each direction at the usual spacing, while its cells would fit in a die of about 1,500 um. Its wrapper has a clock input that reaches no cell, so that the constraints have their clock, and its port delays count from the ideal edge, since it holds no register.
 * The eviction buffer and the bank have their dies set by hand and their macros in one column along the left edge, because both failed global routing with the macros in a block at the middle of the die. The eviction buffer's die is 3,300 um wide so that its ports keep the usual pin spacing, since pins on neighbouring tracks broke the Metal3 and Via3 spacing rules.
 * A counter read crosses three units in one cycle (split 0.53 and 0.81). The counter block's ports have no port buffers, because in the block they join the neighbouring units directly, and the register block sends the slot and counter straight from its word table without the compare of the block address.
 * The engine queues register the selected wake level, so that ``stat_wake`` reaches no output of the engines in the same cycle. Without it the engines missed setup from ``stat_wake`` to ``engine_q_valid``.
