@@ -283,7 +283,7 @@ pnr:
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=target \
 	  $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	if [ -z "$(UNIT)" ]; then \
-	  $(MAKE) --no-print-directory pnr-top-synth || echo "pnr: top-level synthesis missed timing or failed"; \
+	  $(MAKE) --no-print-directory pnr-top-synth || { echo "pnr: top-level synthesis missed timing or failed"; status=1; }; \
 	  $(MAKE) --no-print-directory pnr-top-sim || status=1; \
 	fi; \
 	python3 syn/layout/summary.py --build $(LAYOUT_BUILD) $(PNR_UNITS) || status=1; \
