@@ -48,6 +48,7 @@ port/sbk_bank_arb.sv
 port/sbk_rsp_router.sv
 port/sbk_wbuf_mux.sv
 port/sbk_xmon.sv
+port/sbk_frontend_shared.sv
 port/sbk_frontend.sv
 pf/sbk_pf_pkg.sv
 pf/sbk_pf_fifo.sv

@@ -31,10 +31,12 @@ def copy_of(name):
 
 def unit_of(family):
     parts = family.split(".")
-    # the banks' and ports' units sit one level down
+    # the banks' and ports' units sit one level down, the front end's shared units two
     if len(parts) > 2 and parts[0] in ("g_bank[*]", "u_frontend"):
         if parts[1] == "g_port[*]" and len(parts) > 3:
             return ".".join(parts[:4])
+        if parts[1] == "u_shared" and len(parts) > 3:
+            return ".".join(parts[:3])
         return ".".join(parts[:2])
     return parts[0] if len(parts) > 1 else "(top)"
 

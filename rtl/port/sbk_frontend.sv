@@ -27,11 +27,6 @@ module sbk_frontend
     output sbk_pf_train_t [NUM_PORTS-1:0] train
 );
 
-  localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
-
-  localparam int unsigned SET_BITS = $clog2(SETS_PER_BANK);
-  localparam int unsigned PORT_SEL_W = $clog2(NUM_PORTS);
-
   sbk_dres_t [NUM_BANKS-1:0]                                  dres;
   sbk_wake_t [NUM_BANKS-1:0]                                  wake;
   logic      [NUM_PORTS-1:0][  NUM_BANKS-1:0]                 queue_valid;
@@ -86,32 +81,32 @@ module sbk_frontend
     end
   end
 
-  // bank arbiters
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_arb
-    sbk_bank_arb u_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .port_valid(arb_valid[bank]),
-        .port_req  (arb_req[bank]),
-        .port_issue(arb_issue[bank]),
-        .engine_q  (engine_q[bank]),
-        .fill_q    (fill_q[bank]),
-        .correct_q (correct_q[bank]),
-        .pf_q      (pf_q[bank]),
-        .weight    (cfg.weight),
-        .bank_req  (bank_req[bank])
-    );
-  end
-
-  sbk_rsp_router #(
-      .NUM_BANKS(NUM_BANKS)
-  ) u_router (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bank_rsp  (bank_rsp),
-      .eb_rsp    (eb_rsp),
-      .port_valid(rsp_valid),
-      .port_rsp  (rsp)
+  // arbiters, router, exclusive monitor, and partition error pick
+  sbk_frontend_shared #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_shared (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .engine_q      (engine_q),
+      .fill_q        (fill_q),
+      .correct_q     (correct_q),
+      .pf_q          (pf_q),
+      .bank_req      (bank_req),
+      .bank_rsp      (bank_rsp),
+      .eb_rsp        (eb_rsp),
+      .xmon          (xmon),
+      .evt           (evt),
+      .queue_valid   (arb_valid),
+      .queue_req     (arb_req),
+      .queue_issue   (arb_issue),
+      .weight        (cfg.weight),
+      .port_rsp_valid(rsp_valid),
+      .port_rsp      (rsp),
+      .err_valid     (err_valid),
+      .err_line      (err_line),
+      .err_ready     (err_ready)
   );
 
   sbk_wbuf_mux #(
@@ -121,59 +116,5 @@ module sbk_frontend
       .slot_strb(wbuf_strb),
       .wbuf     (wbuf)
   );
-
-  sbk_xmon #(
-      .NUM_BANKS(NUM_BANKS)
-  ) u_xmon (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .xmon (xmon)
-  );
-
-  // partition error events, round robin over the ports
-  localparam int unsigned PORT_SPAN = 2 ** PORT_SEL_W;
-
-  logic                                    err_found;
-  logic [ PORT_SEL_W-1:0]                  err_port;
-  logic [ PORT_SEL_W-1:0]                  err_start;
-  logic [  PORT_SPAN-1:0][LINE_ADDR_W-1:0] err_line_span;
-  logic [LINE_ADDR_W-1:0]                  err_port_line;
-
-  sbk_port_pick #(
-      .WIDTH(NUM_PORTS)
-  ) u_err_pick (
-      .request(err_valid),
-      .start  (err_start),
-      .found  (err_found),
-      .index  (err_port)
-  );
-
-  // the ports raise no partition error when every AxUSER value names a built partition
-  if (NUM_PARTITIONS < 2 ** USER_W) begin : g_err_start
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        err_start <= '0;
-      end else if (err_found) begin
-        err_start <= (err_port == PORT_SEL_W'(NUM_PORTS - 1)) ? '0 : err_port + 1'b1;
-      end
-    end
-  end else begin : g_no_err_start
-    assign err_start = '0;
-  end
-
-  // padded to every value of a port index, so a read past the last port gives zero
-  assign err_line_span = $bits(err_line_span)'(err_line);
-  assign err_port_line = err_line_span[err_port];
-
-  assign err_ready = err_found ? (NUM_PORTS'(1) << err_port) : '0;
-  assign evt.perf = '0;
-  always_comb begin
-    evt.err       = '0;
-    evt.err.valid = err_found;
-    evt.err.etype = ERR_PARTITION;
-    evt.err.line  = err_port_line;
-    evt.err.bank  = line_bank(err_port_line, BANK_BITS);
-    evt.err.set   = line_set(err_port_line, BANK_BITS, SET_BITS);
-  end
 
 endmodule
