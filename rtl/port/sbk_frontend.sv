@@ -7,7 +7,6 @@ module sbk_frontend
 ) (
     input logic clk,
     input logic rst_n,
-    input logic init_done,
 
     sbk_axi_if.slave          axi      [NUM_PORTS],
     sbk_cfg_if.unit           cfg,
@@ -24,7 +23,11 @@ module sbk_frontend
     sbk_evt_if.source         evt,
 
     // line requests that train the prefetcher, one per port
-    output sbk_pf_train_t [NUM_PORTS-1:0] train
+    output sbk_pf_train_t [NUM_PORTS-1:0] train,
+
+    // directory slices' flags in, and the AND of every slice's and bank's flag out
+    input  logic [NUM_BANKS-1:0] directory_init_done,
+    output logic                 init_done
 );
 
   sbk_dres_t [NUM_BANKS-1:0]                                  dres;
@@ -42,10 +45,12 @@ module sbk_frontend
   logic      [NUM_PORTS-1:0]                                  err_valid;
   logic      [NUM_PORTS-1:0][LINE_ADDR_W-1:0]                 err_line;
   logic      [NUM_PORTS-1:0]                                  err_ready;
+  logic      [NUM_BANKS-1:0]                                  bank_init_done;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_stat
     assign dres[bank] = stat[bank].dres;
     assign wake[bank] = stat[bank].wake;
+    assign bank_init_done[bank] = stat[bank].init_done;
   end
 
   // ports
@@ -81,32 +86,35 @@ module sbk_frontend
     end
   end
 
-  // arbiters, router, exclusive monitor, and partition error pick
+  // arbiters, router, exclusive monitor, partition error pick and the init AND
   sbk_frontend_shared #(
       .NUM_BANKS     (NUM_BANKS),
       .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_shared (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .engine_q      (engine_q),
-      .fill_q        (fill_q),
-      .correct_q     (correct_q),
-      .pf_q          (pf_q),
-      .bank_req      (bank_req),
-      .bank_rsp      (bank_rsp),
-      .eb_rsp        (eb_rsp),
-      .xmon          (xmon),
-      .evt           (evt),
-      .queue_valid   (arb_valid),
-      .queue_req     (arb_req),
-      .queue_issue   (arb_issue),
-      .weight        (cfg.weight),
-      .port_rsp_valid(rsp_valid),
-      .port_rsp      (rsp),
-      .err_valid     (err_valid),
-      .err_line      (err_line),
-      .err_ready     (err_ready)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .engine_q           (engine_q),
+      .fill_q             (fill_q),
+      .correct_q          (correct_q),
+      .pf_q               (pf_q),
+      .bank_req           (bank_req),
+      .bank_rsp           (bank_rsp),
+      .eb_rsp             (eb_rsp),
+      .xmon               (xmon),
+      .evt                (evt),
+      .queue_valid        (arb_valid),
+      .queue_req          (arb_req),
+      .queue_issue        (arb_issue),
+      .weight             (cfg.weight),
+      .port_rsp_valid     (rsp_valid),
+      .port_rsp           (rsp),
+      .err_valid          (err_valid),
+      .err_line           (err_line),
+      .err_ready          (err_ready),
+      .bank_init_done     (bank_init_done),
+      .directory_init_done(directory_init_done),
+      .init_done          (init_done)
   );
 
   sbk_wbuf_mux #(

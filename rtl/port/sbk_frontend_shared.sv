@@ -32,7 +32,12 @@ module sbk_frontend_shared
     // partition errors of the ports
     input  logic [NUM_PORTS-1:0]                  err_valid,
     input  logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] err_line,
-    output logic [NUM_PORTS-1:0]                  err_ready
+    output logic [NUM_PORTS-1:0]                  err_ready,
+
+    // initialization flags of the banks and the directory slices
+    input  logic [NUM_BANKS-1:0] bank_init_done,
+    input  logic [NUM_BANKS-1:0] directory_init_done,
+    output logic                 init_done
 );
 
   localparam int unsigned BANK_BITS = $clog2(NUM_BANKS);
@@ -120,5 +125,9 @@ module sbk_frontend_shared
     evt.err.bank  = line_bank(err_port_line, BANK_BITS);
     evt.err.set   = line_set(err_port_line, BANK_BITS, SET_BITS);
   end
+
+  // Every unit that reads init_done takes it in the same cycle, so the AND stays without a
+  // register.
+  assign init_done = &{bank_init_done, directory_init_done};
 
 endmodule

@@ -289,40 +289,35 @@ module sbk_llc
   sbk_eb_if eb_bus[NUM_BANKS] ();
   sbk_wb_if wb_bus ();
 
-  logic          [NUM_BANKS-1:0] bank_init_done;
   logic          [NUM_BANKS-1:0] directory_init_done;
   logic                          init_done;
   sbk_umon_evt_t [NUM_BANKS-1:0] umon_evt;
   logic                          clean_busy;
   sbk_pf_train_t [NUM_PORTS-1:0] pf_train;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
-    assign bank_init_done[b] = bank_stat[b].init_done;
-  end
-  assign init_done = &{bank_init_done, directory_init_done};
-
   sbk_frontend #(
       .NUM_BANKS     (NUM_BANKS),
       .SETS_PER_BANK (SETS_PER_BANK),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_frontend (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(init_done),
-      .axi      (s_axi),
-      .cfg      (cfg),
-      .bank_req (bank_req),
-      .stat     (bank_stat),
-      .engine_q (engine_q),
-      .fill_q   (fill_q),
-      .correct_q(correct_q),
-      .pf_q     (pf_q),
-      .wbuf     (wbuf),
-      .xmon     (xmon),
-      .bank_rsp (bank_rsp),
-      .eb_rsp   (eb_rsp),
-      .evt      (evt_bus[EVT_FRONTEND]),
-      .train    (pf_train)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .axi                (s_axi),
+      .cfg                (cfg),
+      .bank_req           (bank_req),
+      .stat               (bank_stat),
+      .engine_q           (engine_q),
+      .fill_q             (fill_q),
+      .correct_q          (correct_q),
+      .pf_q               (pf_q),
+      .wbuf               (wbuf),
+      .xmon               (xmon),
+      .bank_rsp           (bank_rsp),
+      .eb_rsp             (eb_rsp),
+      .evt                (evt_bus[EVT_FRONTEND]),
+      .train              (pf_train),
+      .directory_init_done(directory_init_done),
+      .init_done          (init_done)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
