@@ -166,6 +166,8 @@ set unit_budgets {
   {ctl_maint_way* 0.55 0.45}
   {init_done 0.25 0.85}
   {stat_init_done 0.25 0.85}
+  {init_flag* 0.15 0.85}
+  {init_all 0.25 0.75}
   {evt 0.25 0.75}
   {umon_epoch_len* 0.25 0.75}
   {umon_alloc* 0.25 0.75}
@@ -236,6 +238,8 @@ set unit_budgets {
 # cycle, the AND of the eight flags in the top level and its wires take the next 0.1, and the
 # ports, the eviction buffer, the register block, the engines and the counter block receive the
 # result by 0.25, as for the other registered status levels. It gates every slave and master ready.
+# init_flag: the front end's inputs of the AND, which the slices and banks drive by 0.15.
+# init_all: the front end's AND, which the receivers take by 0.25 as init_done.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block looks the slot and counter up from paddr by 0.53 of the cycle, the
 # counter block selects the counter by 0.81, and the register block captures it in the rest.

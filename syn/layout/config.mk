@@ -18,9 +18,9 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # floorplan
-# The front end's shared logic has 8,109 ports. Its pins go on two layers in each direction,
-# which halves the perimeter they need, and at 25% of utilization a fifth of the pin places
-# (10,444) stay free.
+# The front end's shared logic has 8,811 ports. Its pins go on two layers in each direction,
+# which halves the perimeter they need, and at 25% of utilization a quarter of the pin places
+# (11,772) stay free.
 ifeq ($(DESIGN_NICKNAME),frontend)
 export CORE_UTILIZATION = 25
 export IO_PLACER_H = Metal3 Metal5
@@ -73,7 +73,7 @@ UNIT_CLOCK_REFERENCE_alloc = u_alloc.busy_q*
 UNIT_CLOCK_REFERENCE_umon_ctr = u_umon_ctr.low_full_q*
 UNIT_CLOCK_REFERENCE_umon_atd = sweep_q*
 UNIT_CLOCK_REFERENCE_engines = u_maint.running*
-UNIT_CLOCK_REFERENCE_frontend = u_router.*
+UNIT_CLOCK_REFERENCE_frontend = u_shared.u_router.*
 UNIT_CLOCK_REFERENCE_port = u_port.write_turn_q*
 UNIT_CLOCK_REFERENCE_evict = u_dnm.capture_q*
 UNIT_CLOCK_REFERENCE_bank = u_bank.mshr_free_q*

@@ -1,7 +1,9 @@
 module sbk_frontend_shared_layout
   import sbk_pkg::*;
 #(
-    parameter int unsigned NUM_BANKS = 4
+    parameter int unsigned NUM_BANKS      = 4,
+    parameter int unsigned SETS_PER_BANK  = 256,
+    parameter int unsigned NUM_PARTITIONS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,7 +56,18 @@ module sbk_frontend_shared_layout
     input  logic [NUM_BANKS-1:0][     PORT_W-1:0] xmon_c_port,
     input  logic [NUM_BANKS-1:0][     S_ID_W-1:0] xmon_c_axi_id,
     input  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] xmon_c_line,
-    output logic [NUM_BANKS-1:0]                  xmon_hit
+    output logic [NUM_BANKS-1:0]                  xmon_hit,
+
+    // partition errors of the ports and their event toward the register block
+    input  logic         [NUM_PORTS-1:0]                  err_valid,
+    input  logic         [NUM_PORTS-1:0][LINE_ADDR_W-1:0] err_line,
+    output logic         [NUM_PORTS-1:0]                  err_ready,
+    output sbk_err_evt_t                                  evt_err,
+
+    // init flags of the banks and the directory slices, and their AND
+    input  logic [NUM_BANKS-1:0] init_flag_bank,
+    input  logic [NUM_BANKS-1:0] init_flag_directory,
+    output logic                 init_all
 );
 
   sbk_queue_if engine_q[NUM_BANKS] ();
@@ -65,8 +78,8 @@ module sbk_frontend_shared_layout
   sbk_rsp_if bank_rsp[NUM_BANKS] ();
   sbk_rsp_if eb_rsp ();
   sbk_xmon_if xmon[NUM_BANKS] ();
+  sbk_evt_if evt ();
 
-  // bank arbiters
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign engine_q[b].valid  = engine_q_valid[b];
     assign engine_q[b].req    = engine_q_req[b];
@@ -102,44 +115,41 @@ module sbk_frontend_shared_layout
     assign xmon[b].c_axi_id   = xmon_c_axi_id[b];
     assign xmon[b].c_line     = xmon_c_line[b];
     assign xmon_hit[b]        = xmon[b].hit;
-
-    sbk_bank_arb u_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .port_valid(queue_valid[b]),
-        .port_req  (queue_req[b]),
-        .port_issue(queue_issue[b]),
-        .engine_q  (engine_q[b]),
-        .fill_q    (fill_q[b]),
-        .correct_q (correct_q[b]),
-        .pf_q      (pf_q[b]),
-        .weight    (cfg_weight),
-        .bank_req  (bank_req[b])
-    );
   end
 
-  // response router
   assign eb_rsp.valid = eb_rsp_valid;
   assign eb_rsp.rsp   = eb_rsp_rsp;
   assign eb_rsp_ready = eb_rsp.ready;
+  assign evt_err      = evt.err;
 
-  sbk_rsp_router #(
-      .NUM_BANKS(NUM_BANKS)
-  ) u_router (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bank_rsp  (bank_rsp),
-      .eb_rsp    (eb_rsp),
-      .port_valid(port_rsp_valid),
-      .port_rsp  (port_rsp)
-  );
-
-  sbk_xmon #(
-      .NUM_BANKS(NUM_BANKS)
-  ) u_xmon (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .xmon (xmon)
+  sbk_frontend_shared #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SETS_PER_BANK (SETS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_shared (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .engine_q           (engine_q),
+      .fill_q             (fill_q),
+      .correct_q          (correct_q),
+      .pf_q               (pf_q),
+      .bank_req           (bank_req),
+      .bank_rsp           (bank_rsp),
+      .eb_rsp             (eb_rsp),
+      .xmon               (xmon),
+      .evt                (evt),
+      .queue_valid        (queue_valid),
+      .queue_req          (queue_req),
+      .queue_issue        (queue_issue),
+      .weight             (cfg_weight),
+      .port_rsp_valid     (port_rsp_valid),
+      .port_rsp           (port_rsp),
+      .err_valid          (err_valid),
+      .err_line           (err_line),
+      .err_ready          (err_ready),
+      .bank_init_done     (init_flag_bank),
+      .directory_init_done(init_flag_directory),
+      .init_done          (init_all)
   );
 
 endmodule
