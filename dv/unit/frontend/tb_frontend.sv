@@ -38,11 +38,46 @@ module tb_frontend
   sbk_evt_if evt ();
   sbk_pf_train_t [NUM_PORTS-1:0] train;
 
+  // directory slices' sweeps
+  // Resets alternate between one slice behind the banks' sweep of 20 cycles and every slice
+  // ahead of it, so that both halves of the front end's AND decide when init_done rises.
+  logic [NUM_BANKS-1:0] directory_init;
+  logic [NUM_BANKS-1:0] directory_init_drv = '0;
+  int                   directory_sweep [NUM_BANKS];
+  int                   directory_count;
+  int                   resets;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      directory_count = 0;
+      directory_init  = '0;
+    end else begin
+      directory_count++;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (directory_count >= directory_sweep[b]) directory_init[b] = 1'b1;
+      end
+    end
+    directory_init_drv <= directory_init;
+  end
+
+  task automatic pick_directory_sweeps();
+    int late;
+    late = rnd(0, NUM_BANKS - 1);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (resets % 2 == 1) directory_sweep[b] = rnd(1, 19);
+      else if (b == late) directory_sweep[b] = rnd(25, 40);
+      else directory_sweep[b] = rnd(1, 40);
+    end
+    resets++;
+  endtask
+
+  // init_done of the bench, the AND of every bank's and slice's flag
   logic [NUM_BANKS-1:0] bank_init;
+  logic                 dut_init_done;
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_init
     assign bank_init[b] = stat[b].init_done;
   end
-  assign init_done = &bank_init;
+  assign init_done = &{bank_init, directory_init_drv};
 
   logic [NUM_PORTS:0][WEIGHT_W-1:0] weight_q;
   assign cfg.weight = weight_q;
@@ -53,23 +88,24 @@ module tb_frontend
       .NUM_BANKS     (NUM_BANKS),
       .NUM_PARTITIONS(NUM_PARTITIONS)
   ) dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(init_done),
-      .axi      (axi),
-      .cfg      (cfg),
-      .bank_req (bank_req),
-      .stat     (stat),
-      .engine_q (engine_q),
-      .fill_q   (fill_q),
-      .correct_q(correct_q),
-      .pf_q     (pf_q),
-      .wbuf     (wbuf),
-      .xmon     (xmon),
-      .bank_rsp (bank_rsp),
-      .eb_rsp   (eb_rsp),
-      .evt      (evt),
-      .train    (train)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .axi                (axi),
+      .cfg                (cfg),
+      .bank_req           (bank_req),
+      .stat               (stat),
+      .engine_q           (engine_q),
+      .fill_q             (fill_q),
+      .correct_q          (correct_q),
+      .pf_q               (pf_q),
+      .wbuf               (wbuf),
+      .xmon               (xmon),
+      .bank_rsp           (bank_rsp),
+      .eb_rsp             (eb_rsp),
+      .evt                (evt),
+      .train              (train),
+      .directory_init_done(directory_init_drv),
+      .init_done          (dut_init_done)
   );
 
   // no prefetch is offered here
@@ -138,6 +174,17 @@ module tb_frontend
   always @(posedge clk) begin
     if ((!rst_n || !init_done) && any_ready != '0)
       fail("a ready output is high in reset or before init_done");
+  end
+
+  // the front end's init_done against the bench's, in every cycle
+  int init_wait_directory;
+  int init_wait_bank;
+  always @(posedge clk) begin
+    if (dut_init_done !== init_done)
+      fail($sformatf("init_done %b, expected %b (banks %b, slices %b)", dut_init_done, init_done,
+                     bank_init, directory_init_drv));
+    if (rst_n && &bank_init && !(&directory_init_drv)) init_wait_directory++;
+    if (rst_n && !(&bank_init) && &directory_init_drv) init_wait_bank++;
   end
 
   // partition error events
@@ -234,6 +281,7 @@ module tb_frontend
 
   task automatic reset_dut(input int cycles);
     rst_n <= 1'b0;
+    pick_directory_sweeps();
     repeat (cycles) @(posedge clk);
     clear_traffic();
     partition_lines.delete();
@@ -848,6 +896,9 @@ module tb_frontend
     $display("test %s seed %0d banks %0d partitions %0d", test_name, seed, NUM_BANKS,
              NUM_PARTITIONS);
 
+    // two resets, so that a slice decides init_done in the first and the banks in the second
+    reset_dut(5);
+    wait_init();
     reset_dut(5);
     wait_init();
 
@@ -871,6 +922,8 @@ module tb_frontend
 
     if (partition_lines.size() != 0)
       fail($sformatf("%0d partition errors without an event", partition_lines.size()));
+    if (init_wait_directory == 0) fail("init_done never waited for a directory slice");
+    if (init_wait_bank == 0) fail("init_done never waited for a bank");
     if (reads_done + writes_done == 0) fail("no traffic completed");
     if (errors == 0) begin
       $display("PASS %s: %0d read and %0d write bursts checked, %0d partition events, %0d cycles",
