@@ -149,6 +149,9 @@ if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
 set unit_budgets {
   {evt_perf* 0.25 0.75}
   {evt_err* 0.25 0.75}
+  {evt_part_err* 0.45 0.55}
+  {err_valid 0.2 0.8}
+  {err_line* 0.2 0.8}
   {perf* 0.25 0.75}
   {umon_read_slot* 0.53 0.47}
   {umon_read_index* 0.53 0.47}
@@ -235,11 +238,17 @@ set unit_budgets {
 # drive them from registers, so the receiving unit sees them a clock-to-output, a wire and one gate
 # after the edge. The status levels among them reach prdata in the access phase.
 # init_done and stat_init_done: each slice and bank drives its flag from a register by 0.15 of the
-# cycle, the AND of the eight flags in the top level and its wires take the next 0.1, and the
-# ports, the eviction buffer, the register block, the engines and the counter block receive the
-# result by 0.25, as for the other registered status levels. It gates every slave and master ready.
+# cycle, the AND of the eight flags in the front end's shared logic and its wires take the next
+# 0.1, and the ports, the eviction buffer, the register block, the engines and the counter block
+# receive the result by 0.25, as for the other registered status levels. It gates every slave and
+# master ready.
 # init_flag: the front end's inputs of the AND, which the slices and banks drive by 0.15.
 # init_all: the front end's AND, which the receivers take by 0.25 as init_done.
+# err_valid and err_line: a port drives its partition error request from registers through one
+# gate (an OR and a 2:1 select), so it leaves by 0.2. The front end picks one port's request
+# without a register and sends it as evt_part_err, its event toward the register block, by 0.45.
+# The register block has the rest of the cycle for it, its lowest-priority error source, through
+# the first-found choice into the log registers and the event counts.
 # umon_read_slot, umon_read_index and umon_read_data: an APB counter read crosses three units in
 # one cycle. The register block looks the slot and counter up from paddr by 0.53 of the cycle, the
 # counter block selects the counter by 0.81, and the register block captures it in the rest.

@@ -62,7 +62,7 @@ module sbk_frontend_shared_layout
     input  logic         [NUM_PORTS-1:0]                  err_valid,
     input  logic         [NUM_PORTS-1:0][LINE_ADDR_W-1:0] err_line,
     output logic         [NUM_PORTS-1:0]                  err_ready,
-    output sbk_err_evt_t                                  evt_err,
+    output sbk_err_evt_t                                  evt_part_err,
 
     // init flags of the banks and the directory slices, and their AND
     input  logic [NUM_BANKS-1:0] init_flag_bank,
@@ -120,7 +120,7 @@ module sbk_frontend_shared_layout
   assign eb_rsp.valid = eb_rsp_valid;
   assign eb_rsp.rsp   = eb_rsp_rsp;
   assign eb_rsp_ready = eb_rsp.ready;
-  assign evt_err      = evt.err;
+  assign evt_part_err = evt.err;
 
   sbk_frontend_shared #(
       .NUM_BANKS     (NUM_BANKS),

@@ -94,7 +94,8 @@ module sbk_regs_layout
 
     // events of the banks, the master and the front end
     input sbk_perf_evt_t [NUM_EVT_SOURCES-1:0] evt_perf,
-    input sbk_err_evt_t  [NUM_EVT_SOURCES-1:0] evt_err,
+    input sbk_err_evt_t  [NUM_EVT_SOURCES-2:0] evt_err,
+    input sbk_err_evt_t                        evt_part_err,
 
     // interrupts
     output logic irq_err,
@@ -185,8 +186,14 @@ module sbk_regs_layout
 
   for (genvar source = 0; source < NUM_EVT_SOURCES; source++) begin : g_evt
     assign evt[source].perf = evt_perf[source];
-    assign evt[source].err  = evt_err[source];
   end
+
+  // The front end's partition error arrives later in the cycle than the registered events, so it
+  // has a port of its own with its own budget. It stays the last source.
+  for (genvar source = 0; source < NUM_EVT_SOURCES - 1; source++) begin : g_err
+    assign evt[source].err = evt_err[source];
+  end
+  assign evt[NUM_EVT_SOURCES-1].err = evt_part_err;
 
   sbk_regs #(
       .NUM_BANKS        (NUM_BANKS),
