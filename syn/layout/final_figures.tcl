@@ -27,6 +27,7 @@ set crossings {
   dres stat_dres eb_alloc eb_lookup eb_claim fill_ar eb_fwd eb_data eb_grant_ready umon_read_slot umon_read_index umon_read_data umon_bind_write
   ctl_lock ctl_maint wake stat_wake xmon_hit xmon_commit wdone eb_rsp queue_issue engine_q_issue req_valid
   bank_req_valid queue_valid queue_req engine_q_valid xmon_valid xmon_line xmon_c xmon_hold rsp_valid bank_rsp_valid port_rsp wbuf cfg_mask cfg_quota
+  err evt_part_err
 }
 set crossing_file [open $::env(REPORTS_DIR)/6_crossings.txt w]
 foreach crossing $crossings {
