@@ -83,6 +83,11 @@ export UNIT_CLOCK_REFERENCE = $(UNIT_CLOCK_REFERENCE_$(DESIGN_NICKNAME))
 # extraction from the routed wires.
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
+# The front end's arbiter paths, from the port queues to the bank requests, lost 0.07 ns between
+# global and detailed routing, more than the usual margin, so its setup is repaired to 0.15 ns.
+ifeq ($(DESIGN_NICKNAME),frontend)
+export SETUP_SLACK_MARGIN = 0.15
+endif
 export TNS_END_PERCENT = 100
 
 # The reset net is timed from the resizer on, once it has a buffer tree.
