@@ -77,6 +77,7 @@ UNIT_CLOCK_REFERENCE_frontend = u_router.*
 UNIT_CLOCK_REFERENCE_port = u_port.write_turn_q*
 UNIT_CLOCK_REFERENCE_evict = u_dnm.capture_q*
 UNIT_CLOCK_REFERENCE_bank = u_bank.mshr_free_q*
+UNIT_CLOCK_REFERENCE_pf = u_pf.epoch_end_q*
 export UNIT_CLOCK_REFERENCE = $(UNIT_CLOCK_REFERENCE_$(DESIGN_NICKNAME))
 
 # Hold is repaired to 0.2 ns above zero, so that the fast corner keeps its margin after

@@ -7,3 +7,4 @@ sbk_frontend_shared_layout.sv
 sbk_port_layout.sv
 sbk_evict_layout.sv
 sbk_bank_layout.sv
+sbk_pf_layout.sv

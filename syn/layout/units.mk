@@ -1,6 +1,6 @@
 # units laid out apart, each from its flat wrapper but the directory slice, which has flat ports of
 # its own, with the parameters of its build
-LAYOUT_UNITS := regs alloc umon_ctr engines umon_atd frontend port evict bank
+LAYOUT_UNITS := regs alloc umon_ctr engines umon_atd frontend port evict bank pf
 
 LAYOUT_TOP_regs := sbk_regs_layout
 LAYOUT_TOP_alloc := sbk_alloc_layout
@@ -11,6 +11,7 @@ LAYOUT_TOP_frontend := sbk_frontend_shared_layout
 LAYOUT_TOP_port := sbk_port_layout
 LAYOUT_TOP_evict := sbk_evict_layout
 LAYOUT_TOP_bank := sbk_bank_layout
+LAYOUT_TOP_pf := sbk_pf_layout
 
 # The bank is laid out at its default 16 ways and miss entries with 8 sets, the fewest sets for
 # which its tag array (8 rows of 688 bits) passes the wrappers' flop limit of 4,096 bits and maps
