@@ -27,6 +27,7 @@ module sbk_pf_stream
   localparam logic [RANK_W-1:0] OLDEST = RANK_W'(PF_STREAMS - 1);
   localparam logic [PF_CONF_W-1:0] FULL_CONF = '1;
   localparam logic [PF_CONF_W-1:0] TRIGGER_CONF = PF_CONF_W'(2);
+  localparam int unsigned LEVEL_SLOTS = 2 ** PF_LEVEL_W;
 
   // lines still owed by the last trigger, from pos + stride on
   typedef struct packed {
@@ -118,8 +119,8 @@ module sbk_pf_stream
     logic                                          ran_down;
     logic signed [   PF_POS_W-1:0]                 first_from_index;
     logic signed [   PF_POS_W-1:0]                 first_from_furthest;
-    logic        [  PF_LEVELS-1:1][PF_INDEX_W-1:0] limit_at;
-    logic        [  PF_LEVELS-1:1]                 furthest_within;
+    logic        [LEVEL_SLOTS-1:0][PF_INDEX_W-1:0] limit_at;
+    logic        [LEVEL_SLOTS-1:0]                 furthest_within;
     logic        [PF_STRIDE_W-1:0]                 ahead;
     logic                                          from_furthest;
     logic                                          in_limit;
@@ -171,8 +172,17 @@ module sbk_pf_stream
       )) <= past_first;
     end
 
-    assign limit[e] = (trigger_level == '0) ? '0 : limit_at[trigger_level];
-    assign in_limit = !from_furthest || (trigger_level != '0 && furthest_within[trigger_level]);
+    // Level 0 and the levels above 4, which the throttle never loads, fill the arrays up to a
+    // power of two with 0, so that the read at any level stays inside them.
+    assign limit_at[0]        = '0;
+    assign furthest_within[0] = 1'b0;
+    for (genvar level_index = PF_LEVELS; level_index < LEVEL_SLOTS; level_index++) begin : g_unused
+      assign limit_at[level_index]        = '0;
+      assign furthest_within[level_index] = 1'b0;
+    end
+
+    assign limit[e] = limit_at[trigger_level];
+    assign in_limit = !from_furthest || furthest_within[trigger_level];
     assign first_ok[e] = first[e][PF_POS_W-1:PF_INDEX_W] == '0 && in_limit;
   end
 
