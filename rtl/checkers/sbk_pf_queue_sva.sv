@@ -3,19 +3,20 @@ module sbk_pf_queue_sva
 #(
     parameter  int unsigned BANK_INDEX = 0,
     parameter  int unsigned BANK_BITS  = 2,
-    localparam int unsigned COUNT_W    = $clog2(PF_QUEUE_DEPTH + 1)
+    localparam int unsigned COUNT_W    = $clog2(PF_QUEUE_DEPTH + 1),
+    localparam int unsigned UPPER_W    = LINE_ADDR_W - BANK_BITS
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic     [      NUM_PORTS-1:0]                  picked,
-    input logic                                            push,
-    input logic     [    LINE_ADDR_W-1:0]                  push_line,
-    input logic     [        COUNT_W-1:0]                  count,
-    input logic     [PF_FILTER_LINES-1:0][LINE_ADDR_W-1:0] filter,
-    input logic     [PF_FILTER_LINES-1:0]                  filter_valid,
-    input logic                                            valid,
-    input sbk_req_t                                        req,
-    input logic                                            issue
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic     [      NUM_PORTS-1:0]              picked,
+    input logic                                        push,
+    input logic     [    LINE_ADDR_W-1:0]              push_line,
+    input logic     [        COUNT_W-1:0]              count,
+    input logic     [PF_FILTER_LINES-1:0][UPPER_W-1:0] filter,
+    input logic     [PF_FILTER_LINES-1:0]              filter_valid,
+    input logic                                        valid,
+    input sbk_req_t                                    req,
+    input logic                                        issue
 );
 
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(PF_QUEUE_DEPTH);
@@ -23,10 +24,12 @@ module sbk_pf_queue_sva
   logic     filtered;
   sbk_req_t bare;
 
+  // The filter keeps the bits above the bank index, which own_bank checks on every offer.
   always_comb begin
     filtered = 1'b0;
     for (int index = 0; index < PF_FILTER_LINES; index++) begin
-      if (filter_valid[index] && filter[index] == push_line) filtered = 1'b1;
+      if (filter_valid[index] && filter[index] == push_line[LINE_ADDR_W-1:BANK_BITS])
+        filtered = 1'b1;
     end
     bare      = req;
     bare.op   = op_e'('0);

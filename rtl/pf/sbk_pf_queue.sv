@@ -20,6 +20,7 @@ module sbk_pf_queue
 
   localparam int unsigned COUNT_W = $clog2(PF_QUEUE_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(PF_QUEUE_DEPTH);
+  localparam int unsigned UPPER_W = LINE_ADDR_W - BANK_BITS;
 
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
@@ -27,9 +28,21 @@ module sbk_pf_queue
     logic [PORT_W-1:0]      port;
   } slot_t;
 
+  // Every line of this queue holds the bank's index in its low bits, so the slots and the
+  // filter keep only the bits above it, and the index is put back where they are read.
+  typedef struct packed {
+    logic [UPPER_W-1:0] upper;
+    logic [PART_W-1:0]  part;
+    logic [PORT_W-1:0]  port;
+  } stored_t;
+
+  function automatic logic [LINE_ADDR_W-1:0] own_line(input logic [UPPER_W-1:0] upper);
+    return (LINE_ADDR_W'(upper) << BANK_BITS) | LINE_ADDR_W'(BANK_INDEX);
+  endfunction
+
   logic [COUNT_W-1:0] count_q;
   logic unused_ready;
-  logic [PF_FILTER_LINES-1:0][LINE_ADDR_W-1:0] filter_q;
+  logic [PF_FILTER_LINES-1:0][UPPER_W-1:0] filter_q;
   logic [PF_FILTER_LINES-1:0] filter_valid_q;
   logic [PORT_W-1:0] pointer_q;
 
@@ -39,6 +52,7 @@ module sbk_pf_queue
   logic [NUM_PORTS-1:0] picked;
   logic [PORT_W-1:0] picked_port;
   slot_t candidate;
+  logic [UPPER_W-1:0] candidate_upper;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -64,6 +78,7 @@ module sbk_pf_queue
   end
 
   assign take = picked;
+  assign candidate_upper = candidate.line[LINE_ADDR_W-1:BANK_BITS];
 
   // filter of the last lines taken
   logic in_filter;
@@ -73,7 +88,7 @@ module sbk_pf_queue
   always_comb begin
     in_filter = 1'b0;
     for (int index = 0; index < PF_FILTER_LINES; index++) begin
-      in_filter = in_filter || (filter_valid_q[index] && filter_q[index] == candidate.line);
+      in_filter = in_filter || (filter_valid_q[index] && filter_q[index] == candidate_upper);
     end
   end
 
@@ -98,22 +113,25 @@ module sbk_pf_queue
 
   always_ff @(posedge clk) begin
     if (push) begin
-      filter_q <= {filter_q[PF_FILTER_LINES-2:0], candidate.line};
+      filter_q <= {filter_q[PF_FILTER_LINES-2:0], candidate_upper};
     end
   end
 
   // queue
-  slot_t head_slot;
+  stored_t pushed;
+  stored_t head_slot;
+
+  assign pushed = '{upper: candidate_upper, part: candidate.part, port: candidate.port};
 
   sbk_pf_fifo #(
       .DEPTH(PF_QUEUE_DEPTH),
-      .WIDTH($bits(slot_t))
+      .WIDTH($bits(stored_t))
   ) u_slots (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (push),
       .in_ready (unused_ready),
-      .in_data  (candidate),
+      .in_data  (pushed),
       .out_valid(pf_q.valid),
       .out_ready(pop),
       .out_data (head_slot),
@@ -124,7 +142,7 @@ module sbk_pf_queue
   always_comb begin
     pf_q.req      = '0;
     pf_q.req.op   = OP_PREFETCH;
-    pf_q.req.line = head_slot.line;
+    pf_q.req.line = own_line(head_slot.upper);
     pf_q.req.part = head_slot.part;
     pf_q.req.port = head_slot.port;
   end
