@@ -901,6 +901,7 @@ The candidate buffers and the bank queues are ``sbk_pf_fifo``, which keeps its o
 Its first free slot takes the input in every cycle, pushed or not, and only the count follows the push, so the slot writes do not wait for the send decision or the filter.
 Both outcomes of a pop are formed ahead of it, because the arbiter's issue arrives late in the cycle.
 The filter of a bank queue is a shift register of the last 8 lines taken into the queue, with a valid bit each.
+Every line of a bank queue holds the bank's index in its low bits, so the slots and the filter keep only the bits above it, and the offer puts the index back.
 The round-robin pick over the 5 candidate heads comes first, and only the picked head is compared with the 8 lines of the filter.
 
 The owed list of a port holds the entry that owes lines, the index of the last line sent (or the trigger's base before its first line is sent), the number of lines left and the limit, clipped to the page.
@@ -936,17 +937,17 @@ They are not a synthesis figure.
      - 390
    * - ``sbk_pf_queue``
      - 4
-     - 4 requests of 41 bits (line, partition, port), count, 8 filter lines of 34 bits with valid bits, round-robin pointer
-     - 450
-     - 1,800
+     - 4 requests of 39 bits (line above the bank index, partition, port), count, 8 filter lines of 32 bits with valid bits, round-robin pointer
+     - 426
+     - 1,704
    * - ``sbk_pf_throttle``
      - 1
      - per partition a level of 3 bits, a trigger count of 5 bits, issued and useful counts of 24 bits, 2 software counters of 32 bits and 48 bits of incremented upper halves
      - 2,688
      - 2,688
 
-The unit holds 7,474 register bits in all.
-The filters take 1,088 of them and the incremented upper halves of the counters 768.
+The unit holds 7,378 register bits in all.
+The filters take 1,024 of them and the incremented upper halves of the counters 768.
 The trigger count is kept only up to 16, because the rules compare it with 16 alone, so it behaves as the 24-bit count of the specification.
 
 Critical path
@@ -1022,6 +1023,10 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - registers, counter block or prefetcher, registers
      - APB accesses complete without wait states, and ``paddr`` arrives at 0.4 of the setup phase, in which the read data is registered.
      - 0.53, 0.81
+   * - Level read-back (``pfctl_min_level``, ``pfctl_max_level`` to ``pfctl_level``)
+     - registers, prefetcher, registers
+     - A PF_CFG write moves a level into the new range at once, and a PF_LEVEL read in the next transfer takes its data in the setup phase, so the prefetcher clamps its level registers into the range of the same cycle. The constraints give this path no split of its own. The range reaches the prefetcher by 0.25 of the cycle and the level must leave it by 0.25 as well, the split of registered settings and levels, which leaves the clamp no time.
+     - 0.25, 0.25
    * - Wake levels and grant (``wake``, ``stat_wake``, ``eb_grant_ready``)
      - eviction buffer, bank, port, engines
      - The levels are registers. The free flag of the eviction buffer is one gate past its registered grant, and the bank passes it on through one gate.
@@ -1066,7 +1071,7 @@ The layout figures come from the run of ``make pnr`` on sources aea0571, the ban
 The layout reports no crossing for ``req_ready``.
 It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from that of aea0571, and was not taken again.
 The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``) or the prefetcher's counter read (``pfctl_read_*``), so those ports are timed by each unit's layout but their own slacks are not listed.
-The prefetcher itself lies in no layout unit (test plan, section Layout).
+The prefetcher is laid out as a unit of its own, whose layout misses setup on the level read-back of the table above (test plan, section Layout).
 
 .. list-table::
    :header-rows: 1

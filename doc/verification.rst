@@ -3694,7 +3694,7 @@ Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one 
 The summary fails when a report, a figure or a line of it is missing or cannot be read.
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
 Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
-The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr and evict) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
+The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr, evict and pf) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
 Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources aea0571 (the bank at its layout build of 16 ways and 8 sets).
@@ -3764,7 +3764,8 @@ The synthesis of the whole default build (``make synth``, sources 93a086d, whose
 Of those bits, the partition error flags in the read records of the five ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
 The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build.
-Bank 0's prefetch queue in the prefetcher holds the bank's index, 0, in the two low bits of every line in its four slots and eight filter entries, and synthesis removes those 24 bits as constant.
+Bank 0's prefetch queue in the prefetcher held the bank's index, 0, in the two low bits of every line in its four slots and eight filter entries, and synthesis removed those 24 bits as constant.
+The bank queues now keep only the line bits above the bank index.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
@@ -3924,13 +3925,20 @@ The units hold these modules:
      - ``sbk_evict`` and ``sbk_dnm``, with their 19 macros
    * - bank
      - ``sbk_bank`` of bank 0 at 16 ways, 8 sets, 16 miss entries and 16 partitions, with 9 data macros (256x64) and 11 tag macros (64x64)
+   * - pf
+     - ``sbk_pf`` with its five stream tables and candidate buffers, four bank queues and the throttle
 
 The bank is laid out with the default 16 ways, 16 miss entries and 16 partitions, and with 8 sets.
 Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits) is past the RAM wrappers' flop limit of 4,096 bits and maps to SRAM macros, as the data array (128 rows of 576 bits) does, so that the layout holds the macros and their timing.
 At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
-The prefetcher ``sbk_pf``, the write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
-The prefetcher's ports are therefore timed only at the units that it meets, and its own paths only by synthesis (``make synth``).
+The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
+
+The prefetcher's unit was added after that run and laid out alone on sources e7c9709 (``make pnr UNIT=pf PNR_CORES=2``), and it misses setup.
+Its worst setup and hold slacks are -1.413 ns and +0.294 ns at the slow corner and -0.771 ns and +0.019 ns at the fast corner, with 99,341 cells in 1.201 mm2, every net routed, no router DRC violation and the equivalence proved in strict mode (exit 0).
+The 48 endpoints that fail are the level outputs (``pfctl_level``), reached from the PF_CFG range inputs (``pfctl_min_level``, ``pfctl_max_level``) through the clamp of PF_LEVEL, a same-cycle crossing for which the constraints leave no time (microarchitecture manual, section Same-cycle crossings).
+A separate timing run on the finished layout found every other path met at the slow corner, by 0.35 ns at least (PF_CTRL.LOW into the level registers and the counter read from ``pfctl_read_index`` to ``pfctl_read_data``), and the fast corner's worst hold path runs from a level register to ``pfctl_level``.
+Synthesis took 24 s, layout about 170 s and the proof 34 s, on a machine loaded by other runs.
 
 Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files.
 Each unit's wrapper is linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, because synthesis takes such an input as a constant and removes the logic behind it.
@@ -4015,8 +4023,8 @@ Expected data come from the testbench's memory model and the written pattern, an
 In the run of ``make pnr`` on sources aea0571 the netlist of that build has 531,143 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
 The synthesis timing report of that netlist, before repair, misses the clock by 2.611 ns, which ``make pnr`` prints and does not count as a failure.
 At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
-That synthesis and the one of the default build also warn that the stream table's reads of ``limit_at`` and ``furthest_within`` at the partition's prefetch level can pass the end of those arrays, which hold levels 1 to 4.
-The level is a three-bit register that the throttle resets to 0 and loads only with values clamped to 4 (``PF_TOP_LEVEL``), and level 0 does not use the read, so the reads stay in range. The prefetcher's checker asserts the bound (``level_at_most_top``).
+That synthesis and the one of the default build also warned that the stream table's reads of ``limit_at`` and ``furthest_within`` at the partition's prefetch level could pass the end of those arrays, which held levels 1 to 4.
+The arrays now hold every value of the three-bit level, with 0 at level 0 and above 4, so the reads stay in range whatever the level. The throttle resets the level to 0 and loads it only with values clamped to 4 (``PF_TOP_LEVEL``), which the prefetcher's checker asserts (``level_at_most_top``).
 The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources aea0571.
 
 Floorplans and budgets

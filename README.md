@@ -136,6 +136,7 @@ Each unit but the directory slice is laid out from a flat wrapper in `syn/layout
 | `port` | port 0 of the five | default |
 | `evict` | eviction buffer and downstream master | default |
 | `bank` | bank 0 of the four | reduced: 16 ways, 16 miss entries and 16 partitions, at 8 sets instead of 256 |
+| `pf` | prefetcher: stream tables, candidate buffers, bank queues and throttle | default |
 
 Identical copies (the five ports, the four banks and their directory slices) are laid out once. The
 bank is the only unit at a reduced size. Eight sets is the fewest at which its tag array, like its
@@ -193,8 +194,8 @@ In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and const
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.014 ns register to register (a bank's miss entry state, `u_mshr.g_entry[2].u_entry.state_q`, to another entry's partial line register), +0.050 ns in (`paddr` to PF_CTRL) and +0.289 ns out; met with +0.033 ns at the smallest build | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
 | Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.347 ns at the default build, -2.611 ns at the smallest build (see Known issues) | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources aea0571 |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571 |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by the nine units of sources aea0571, with port delays counted from each unit's own clock (table below); not met by the prefetcher, whose level outputs miss setup by 1.413 ns at the slow corner (see Known issues) | `make pnr`, sources aea0571; `make pnr UNIT=pf`, sources e7c9709 |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571; `make pnr UNIT=pf`, sources e7c9709 |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (531,143 cells, 119 macros, the prefetcher included) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources aea0571 |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
 | Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
@@ -232,7 +233,10 @@ Layout of each unit by one `make pnr` on sources aea0571 (slack in ns at 96 MHz)
 | `umon_ctr` | default | +0.121 | +0.394 | +1.567 | +0.180 | 52,159 | strict |
 | `regs` | default | +0.119 | +0.297 | +0.682 | +0.174 | 37,369 | strict |
 
-Every unit has every net routed and no router DRC violation.
+Every unit has every net routed and no router DRC violation. The prefetcher's unit (`pf`, default
+build), laid out alone on sources e7c9709, fails on setup: its setup and hold slacks are -1.413 and
+0.294 ns at the slow corner and -0.771 and 0.019 ns at the fast corner, with 99,341 cells, every
+net routed, no DRC violation and strict equivalence.
 
 ## Known issues
 
@@ -242,7 +246,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Item | State and reason |
 | --- | --- |
 | Clock at the top level | The layout estimate of `make synth` at the default build (sources 93a086d, 1,372,762 cells, 339 macros) meets 96 MHz by 0.014 ns register to register, inside a bank's miss entries, by 0.050 ns in and by 0.289 ns out. Runs of the same target on earlier sources moved by a few tenths of a nanosecond on paths that the RTL changes did not touch, so the estimate's margin is within its own noise. The synthesis timing report before repair misses by up to 3.347 ns at that build and by 2.611 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. The prefetcher's unit misses setup on its 48 level outputs (`pfctl_level`), by 1.413 ns at the slow corner and 0.771 ns at the fast one, and meets every other path. A PF_CFG write moves the level into the new range at once and PF_LEVEL is read in the setup phase of the next transfer, so the range crosses from the register block through the prefetcher's clamp and back in one cycle, while the constraints give the prefetcher's settings and levels 0.25 of the cycle at each end and no split of its own to this path. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
 | CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each on the otherwise idle machine: 6,636 s of CPU and 1,093 s of wall clock on 8 cores (sources f5e90d8), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which hold the same RTL and tests before a rewrite of three repeated pieces of the reference model, a test file and the Makefile; the two-core run was not repeated after it), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
