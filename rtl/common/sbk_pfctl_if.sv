@@ -12,7 +12,7 @@ interface sbk_pfctl_if;
   // CNT_CLEAR, one cycle
   logic                                  cnt_clear;
 
-  // PF_LEVEL
+  // level registers, which the register block holds in the PF_CFG range for PF_LEVEL
   logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0]  level;
 
   // PF_ISSUED and PF_USEFUL read: index {useful, partition}, data in the same cycle

@@ -310,4 +310,9 @@ package sbk_pkg;
     return set;
   endfunction
 
+  // a PF_CFG level field held to the top level
+  function automatic logic [PF_LEVEL_W-1:0] pf_limited(input logic [PF_LEVEL_W-1:0] value);
+    return (value > PF_TOP_LEVEL) ? PF_TOP_LEVEL : value;
+  endfunction
+
 endpackage

@@ -143,9 +143,10 @@ module sbk_pf
       .min_level   (ctl.min_level),
       .max_level   (ctl.max_level),
       .level       (level),
-      .level_shown (ctl.level),
       .read_index  (ctl.read_index),
       .read_data   (ctl.read_data)
   );
+
+  assign ctl.level = level;
 
 endmodule

@@ -23,7 +23,6 @@ module sbk_pf_throttle
     input  logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] min_level,
     input  logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] max_level,
     output logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] level,
-    output logic [     MAX_PARTS-1:0][PF_LEVEL_W-1:0] level_shown,
     input  logic [          PART_W:0]                 read_index,
     output logic [    APB_DATA_W-1:0]                 read_data
 );
@@ -85,12 +84,7 @@ module sbk_pf_throttle
         (whole ? wide << 4 : '0);
   endfunction
 
-  function automatic logic [PF_LEVEL_W-1:0] limited(input logic [PF_LEVEL_W-1:0] value);
-    return (value > PF_TOP_LEVEL) ? PF_TOP_LEVEL : value;
-  endfunction
-
   logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] level_q;
-  logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] shown_q;
   logic [MAX_PARTS-1:0][SOFT_W-1:0] issued_count_q;
   logic [MAX_PARTS-1:0][SOFT_W-1:0] useful_count_q;
 
@@ -198,8 +192,8 @@ module sbk_pf_throttle
       end
 
       // range of PF_CFG, every cycle
-      assign top      = limited(max_level[part]);
-      assign bottom   = (limited(min_level[part]) > top) ? top : limited(min_level[part]);
+      assign top      = pf_limited(max_level[part]);
+      assign bottom   = (pf_limited(min_level[part]) > top) ? top : pf_limited(min_level[part]);
       assign proposed = epoch_end ? stepped : level_reg;
       assign clamped  = (proposed > top) ? top : (proposed < bottom) ? bottom : proposed;
 
@@ -212,23 +206,17 @@ module sbk_pf_throttle
       end
 
       assign level_q[part] = level_reg;
-
-      // Software sees the level already held in the current range, so a PF_CFG write shows in
-      // PF_LEVEL from the cycle after its access phase, one cycle before the register holds it.
-      assign shown_q[part] = (level_reg > top) ? top : (level_reg < bottom) ? bottom : level_reg;
     end else begin : g_absent
       logic unused_range;
 
       assign unused_range         = ^{min_level[part], max_level[part]};
       assign level_q[part]        = '0;
-      assign shown_q[part]        = '0;
       assign issued_count_q[part] = '0;
       assign useful_count_q[part] = '0;
     end
   end
 
   assign level = level_q;
-  assign level_shown = shown_q;
 
   always_comb begin
     if (read_index[PART_W]) begin

@@ -116,10 +116,15 @@ module sbk_regs_pf
   assign pf_reserve = (MSHR_W + 1)'(ctrl_q.reserve);
   assign pfctl.cnt_clear = count_clear;
 
-  // PF_CFG
+  // PF_CFG, and each level held in its range for PF_LEVEL
+  logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] level_shown;
+
   for (genvar part = 0; part < MAX_PARTS; part++) begin : g_cfg
     if (part < NUM_PARTITIONS) begin : g_built
       pf_cfg_t value_q;
+      logic [PF_LEVEL_W-1:0] top;
+      logic [PF_LEVEL_W-1:0] bottom;
+      logic [PF_LEVEL_W-1:0] level;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -134,11 +139,20 @@ module sbk_regs_pf
       assign pfctl.max_level[part] = PF_LEVEL_W'(value_q.max_level);
       assign pf_mshr_max[part] = (MSHR_W + 1)'(value_q.mshr_max);
       assign cfg_q[part] = cfg_word(value_q);
+
+      // The prefetcher's level register takes a new range one cycle after PF_CFG does, so the
+      // level is clamped here as well, and a read right after the write already sees the range.
+      assign top = pf_limited(PF_LEVEL_W'(value_q.max_level));
+      assign bottom = (pf_limited(PF_LEVEL_W'(value_q.min_level)) > top) ? top :
+          pf_limited(PF_LEVEL_W'(value_q.min_level));
+      assign level = pfctl.level[part];
+      assign level_shown[part] = (level > top) ? top : (level < bottom) ? bottom : level;
     end else begin : g_absent
       assign pfctl.min_level[part] = '0;
       assign pfctl.max_level[part] = '0;
       assign pf_mshr_max[part] = '0;
       assign cfg_q[part] = '0;
+      assign level_shown[part] = '0;
     end
   end
 
@@ -151,7 +165,7 @@ module sbk_regs_pf
 
       if (PART < NUM_PARTITIONS) begin : g_built
         assign level_word[word][field*LEVEL_FIELD_W+:LEVEL_FIELD_W] =
-            LEVEL_FIELD_W'(pfctl.level[PART]);
+            LEVEL_FIELD_W'(level_shown[PART]);
       end else begin : g_absent
         assign level_word[word][field*LEVEL_FIELD_W+:LEVEL_FIELD_W] = '0;
       end
