@@ -146,12 +146,16 @@ module tb_pf
         end
       end
     end
-    // PF_LEVEL shows the level held in the range as it stands now
+    check_levels();
+  endtask
+
+  // The register block clamps PF_LEVEL, so the level outputs are the registers themselves and
+  // must not follow a range driven since the last edge.
+  task automatic check_levels();
     for (int q = 0; q < MAX_PARTS; q++) begin
-      int unsigned shown;
-      shown = clamp_level(model.level[q], ctl.min_level[q], ctl.max_level[q]);
-      if (ctl.level[q] !== PF_LEVEL_W'(shown)) begin
-        fail($sformatf("level of partition %0d is %0d, expected %0d", q, ctl.level[q], shown));
+      if (ctl.level[q] !== PF_LEVEL_W'(model.level[q])) begin
+        fail($sformatf("level of partition %0d is %0d, expected %0d", q, ctl.level[q],
+                       model.level[q]));
       end
     end
   endtask
@@ -174,7 +178,10 @@ module tb_pf
     for (int b = 0; b < NUM_BANKS; b++) q_issue[b] = q_valid[b] === 1'b1 && chance(issue_percent);
     ctl.read_index = (PART_W + 1)'($urandom);
     #1;
-    if (checking) check_read();
+    if (checking) begin
+      check_read();
+      check_levels();
+    end
     if (rst_n && reset_last_cycle && train != '0) first_cycle_trains++;
     reset_last_cycle = !rst_n;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -195,7 +202,6 @@ module tb_pf
     if (cycle > cycle_limit) $fatal(1, "FAIL tb_pf %s: watchdog at cycle %0d", test_name, cycle);
     clear_pulses();
     checking = 1;
-    // PF_LEVEL follows the settings just driven through logic, so let it settle first
     #1;
     check_outputs();
   endtask

@@ -163,7 +163,9 @@ module tb_pf_smoke;
   // Register timing of the specification (Registers): a write takes effect in the cycle after its
   // access phase, and a read returns the value held in the cycle of its setup phase. The register
   // block pulses cnt_clear in the access phase of a CNT_CLEAR write, as it pulses the clear of
-  // HIT, MISS and WB, and PF_CFG changes in the cycle after the access phase of its write.
+  // HIT, MISS and WB, and PF_CFG changes in the cycle after the access phase of its write. The
+  // level register takes the new range at the next edge, and the register block clamps PF_LEVEL
+  // itself in between.
   task automatic clear_timing();
     logic [APB_DATA_W-1:0] value;
     // events in the two cycles before the clear, in its cycle and in the one after
@@ -195,11 +197,14 @@ module tb_pf_smoke;
     ctl.min_level[3] = PF_LEVEL_W'(3);
     ctl.max_level[3] = PF_LEVEL_W'(3);
     #2
-      check(
-          ctl.level[3] == PF_LEVEL_W'(3),
-          $sformatf(
-              "PF_LEVEL of partition 3 is %0d in the cycle PF_CFG takes 3 to 3", ctl.level[3]
-          ));
+      check(ctl.level[3] == '0, $sformatf(
+            "level of partition 3 is %0d in the cycle PF_CFG takes 3 to 3, expected 0",
+            ctl.level[3]));
+    @(negedge clk);
+    #2
+      check(ctl.level[3] == PF_LEVEL_W'(3), $sformatf(
+            "level of partition 3 is %0d in the cycle after PF_CFG takes 3 to 3, expected 3",
+            ctl.level[3]));
   endtask
 
   // watchdog

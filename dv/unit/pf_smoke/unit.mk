@@ -10,7 +10,7 @@ test-pf_smoke_small:
 	$(call sim_test,pf_smoke_small,tb_pf_smoke,$(PF_SMOKE_FILES),52,\
 	  -G NUM_BANKS=1 -G NUM_PARTITIONS=8 -G PF_STREAMS=4 $(call sim_random_start,sbk_pf,52))
 
-# register timing of CNT_CLEAR and of a PF_CFG write against PF_ISSUED and PF_LEVEL
+# register timing of CNT_CLEAR and of a PF_CFG write against PF_ISSUED and the level register
 test-pf_smoke_clear_timing:
 	$(call sim_test,pf_smoke_clear_timing,tb_pf_smoke,$(PF_SMOKE_FILES),53,+clear_timing)
 

@@ -62,7 +62,8 @@ module tb_regs;
   unit_events_t pending_unit_events;
   logic [UMON_CNT_W-1:0] umon_counts[UMON_SLOTS][UMON_COUNTERS];
 
-  // what the prefetcher reports: levels, and PF_ISSUED and PF_USEFUL by {useful, partition}
+  // what the prefetcher reports: level registers, and PF_ISSUED and PF_USEFUL by
+  // {useful, partition}
   logic [MAX_PARTS-1:0][PF_LEVEL_W-1:0] pf_levels;
   logic [31:0] pf_counts[2][MAX_PARTS];
 
@@ -400,6 +401,25 @@ module tb_regs;
     return part < int'(NUM_PARTITIONS) ? values[part] : '0;
   endfunction
 
+  // PF_LEVEL holds the level in the range of PF_CFG as it stands, with both fields taken as 4
+  // above 4 and a minimum above the maximum taken as the maximum
+  function automatic int unsigned shown_level(int part);
+    logic [31:0] setting;
+    int unsigned top;
+    int unsigned bottom;
+    int unsigned level;
+    setting = model[REG_PF_CFG_OFFSET+addr_t'(4*part)];
+    top = setting[REG_PF_CFG_MAX_LEVEL_LSB+:REG_PF_CFG_MAX_LEVEL_WIDTH];
+    bottom = setting[REG_PF_CFG_MIN_LEVEL_LSB+:REG_PF_CFG_MIN_LEVEL_WIDTH];
+    level = pf_levels[part];
+    if (top > 4) top = 4;
+    if (bottom > 4) bottom = 4;
+    if (bottom > top) bottom = top;
+    if (level > top) return top;
+    if (level < bottom) return bottom;
+    return level;
+  endfunction
+
   function automatic logic [31:0] expected_read(addr_t offset);
     if (!access_of.exists(offset)) return '0;
     if (access_of[offset] == REG_ACCESS_WO) return '0;
@@ -436,7 +456,7 @@ module tb_regs;
       levels = '0;
       first  = int'(offset - REG_PF_LEVEL_OFFSET) / 4 * 8;
       for (int field = 0; field < 8; field++) begin
-        if (first + field < int'(NUM_PARTITIONS)) levels[4*field+:3] = pf_levels[first+field];
+        if (first + field < int'(NUM_PARTITIONS)) levels[4*field+:3] = 3'(shown_level(first + field));
       end
       return levels;
     end
@@ -1401,6 +1421,15 @@ module tb_regs;
         write_reg(target, data, $urandom_range(3) == 0 ? 4'($urandom) : 4'hF);
       end
       if ($urandom_range(15) == 0) randomize_prefetcher();
+    end
+
+    // PF_LEVEL read in the transfer right after a PF_CFG write, with levels outside the range
+    for (int count = 0; count < 400; count++) begin
+      int part;
+      part = $urandom_range(MAX_PARTS - 1);
+      randomize_prefetcher();
+      write_reg(REG_PF_CFG_OFFSET + addr_t'(4 * part), $urandom);
+      check_reg(REG_PF_LEVEL_OFFSET + addr_t'(4 * (part / 8)));
     end
 
     // CNT_CLEAR pulses the prefetcher's clear once per access with bit 0 set
