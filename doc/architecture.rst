@@ -857,7 +857,9 @@ PF_CTRL and PF_CFG hold their fields as written, and the limits of the specifica
      - ``sbk_pfctl_if.cnt_clear``, in the cycle of the access phase that clears HIT, MISS and WB
 
 Entries of partitions at or above ``NUM_PARTITIONS`` are not built, read 0 and drive 0.
-PF_LEVEL is put together from ``sbk_pfctl_if.level``, with 0 in the fields of partitions that are not built.
+PF_LEVEL is put together from the prefetcher's level registers (``sbk_pfctl_if.level``), each clamped into the range of its own PF_CFG register, with 0 in the fields of partitions that are not built.
+The clamp is the prefetcher's (MIN_LEVEL and MAX_LEVEL above 4 taken as 4, a MIN_LEVEL above MAX_LEVEL taken as MAX_LEVEL), and the package function ``pf_limited`` serves both units.
+A PF_CFG write changes the range in the cycle after its access phase, and the level register takes the new range one cycle later, so a PF_LEVEL read in the next transfer, whose data is taken in its setup phase, would see the old level without the register block's own clamp.
 PF_ISSUED and PF_USEFUL are read like UMON_CNT: the word index of the address, {USEFUL, partition}, goes out as ``read_index`` in the setup phase, and the prefetcher's ``read_data`` of that cycle is registered as the read data.
 
 Unit timing
@@ -881,7 +883,7 @@ The rules of the specification (section Prefetching) then apply in the following
    * - counting
      - triggers, issued and useful prefetches add to the epoch counts and the software counters. CNT_CLEAR, taken as it comes, clears the software counters and drops the events counted in its cycle, which the banks reported in the cycle before
    * - levels
-     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range, and PF_LEVEL shows the level register already clamped into the range as it stands, so a PF_CFG write shows in the cycle after its access phase
+     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range. The level registers go to the register block as they are, and the register block clamps them into the range once more for PF_LEVEL, so a PF_CFG write shows in the cycle after its access phase
    * - offering
      - each bank queue offers its oldest request from registers, and the arbiter's issue pops it at the end of the cycle
 
@@ -1023,10 +1025,6 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - registers, counter block or prefetcher, registers
      - APB accesses complete without wait states, and ``paddr`` arrives at 0.4 of the setup phase, in which the read data is registered.
      - 0.53, 0.81
-   * - Level read-back (``pfctl_min_level``, ``pfctl_max_level`` to ``pfctl_level``)
-     - registers, prefetcher, registers
-     - A PF_CFG write moves a level into the new range at once, and a PF_LEVEL read in the next transfer takes its data in the setup phase, so the prefetcher clamps its level registers into the range of the same cycle. The constraints give this path no split of its own. The range reaches the prefetcher by 0.25 of the cycle and the level must leave it by 0.25 as well, the split of registered settings and levels, which leaves the clamp no time.
-     - 0.25, 0.25
    * - Wake levels and grant (``wake``, ``stat_wake``, ``eb_grant_ready``)
      - eviction buffer, bank, port, engines
      - The levels are registers. The free flag of the eviction buffer is one gate past its registered grant, and the bank passes it on through one gate.
@@ -1071,7 +1069,7 @@ The layout figures come from the run of ``make pnr`` on sources aea0571, the ban
 The layout reports no crossing for ``req_ready``.
 It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from that of aea0571, and was not taken again.
 The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``) or the prefetcher's counter read (``pfctl_read_*``), so those ports are timed by each unit's layout but their own slacks are not listed.
-The prefetcher is laid out as a unit of its own, whose layout misses setup on the level read-back of the table above (test plan, section Layout).
+The prefetcher is laid out as a unit of its own (test plan, section Layout). Its level outputs leave from its level registers, and the register block clamps them for PF_LEVEL, so the levels do not cross in one cycle.
 
 .. list-table::
    :header-rows: 1

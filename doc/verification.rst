@@ -125,7 +125,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - Reference directories and counters written from the rules of the monitor, checked against the outcome of every event and every counter in every cycle, with worked cases from the specification. ``umon_lint`` and ``umon_elab`` run lint and synthesis lint of both blocks at every build.
    * - ``dv/unit/pf``
      - ``sbk_pf`` (stream tables, candidate buffers, bank queues, throttle and counters)
-     - A reference prefetcher written from the rules of the specification with the unit timing of the architecture, stepped once per cycle with the unit's inputs. It predicts every request that each bank queue offers (line, partition, port and order), every level in every cycle and every counter read, with pops at random backpressure so that queues fill and candidates drop. The directed tests also check the model against cases worked by hand.
+     - A reference prefetcher written from the rules of the specification with the unit timing of the architecture, stepped once per cycle with the unit's inputs. It predicts every request that each bank queue offers (line, partition, port and order), every level register in every cycle and every counter read, with pops at random backpressure so that queues fill and candidates drop. The directed tests also check the model against cases worked by hand.
    * - ``dv/unit/alloc``
      - ``sbk_alloc``
      - A C++ bench that drives epoch ends with directed and random snapshots and checks the commit, the masks, ALLOC_ERR, the busy level and the interrupt against the reference model's allocation.
@@ -134,7 +134,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - Directed cases worked by hand from the specification, and random cases against a behavioural model in the bench.
    * - ``dv/unit/pf_smoke``
      - ``sbk_pf``
-     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52). ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` check the register timing of CNT_CLEAR against PF_ISSUED and of a PF_CFG write against PF_LEVEL.
+     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52). ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` check the register timing of CNT_CLEAR against PF_ISSUED and of a PF_CFG range against the level register, which still holds the old level in the cycle the range changes and the clamped one from the next.
    * - ``dv/unit/engine``
      - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the engine queues
      - Bank models with random acceptance, rejects with wake levels, preload misses with fill passes, and cleans with slow write responses. Every accepted request is checked against the set of requests the command must make, each exactly once, with the status, completion and LOCK_FAIL_CNT outputs.
@@ -1889,7 +1889,7 @@ Registers and shared leaves
      - OCC, HIT, MISS and WB against the counter model under random bank events, every way of every bank leaving in one cycle, CNT_CLEAR under traffic and the wrap at 2\ :sup:`32`
    * - ``regs_prefetch``
      - 41
-     - PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL at reset, read in random order with the prefetcher's levels and counters changed between reads, and 2,000 random writes and reads with byte strobes and fields past their limits, with the settings at the outputs. In every test of the bench the prefetcher's clear must go out in exactly the cycles of a CNT_CLEAR access phase with bit 0 written
+     - PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL at reset, read in random order with the prefetcher's levels and counters changed between reads, and 2,000 random writes and reads with byte strobes and fields past their limits, with the settings at the outputs. The stand-in prefetcher drives any level from 0 to 7, and PF_LEVEL must show it clamped into the PF_CFG range held by the bench's own register model, also in 400 reads of PF_LEVEL in the transfer right after a PF_CFG write. In every test of the bench the prefetcher's clear must go out in exactly the cycles of a CNT_CLEAR access phase with bit 0 written
    * - ``regs_minima``
      - 36
      - every register test at the smallest build, 4 sets per bank included
@@ -2075,7 +2075,8 @@ Prefetcher
 ~~~~~~~~~~
 
 The prefetcher tests (``pf_``) run at four banks, 16 partitions and 8 stream entries unless the name gives the banks (``b``), partitions (``p``) or stream entries (``s``).
-The bench compares the bank queues, the levels and the counter read with its model in every cycle, so a test fails on the first request, level or count that differs.
+The bench compares the bank queues, the level registers and the counter read with its model in every cycle, so a test fails on the first request, level or count that differs.
+The levels are compared twice a cycle, after the edge and again once the test has driven the next cycle's PF_CFG range, so a level output that follows the range before the edge fails as well.
 The bank events are driven by the bench, either at random or by a stand-in that reports each popped prefetch as issued a few cycles later and most of them as useful.
 Epochs are ended by the bench at short intervals, since the rules of the throttle do not depend on the epoch length.
 The saturation tests run at four banks only, where the issued count of a partition reaches 2^24 - 1 in 4.2 million cycles and a test takes under a minute, against twice and four times as long at two banks and one.
@@ -3934,13 +3935,43 @@ At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
 The write buffer multiplexer ``sbk_wbuf_mux`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
 
-The prefetcher's unit was added after that run and laid out alone on sources e7c9709 (``make pnr UNIT=pf PNR_CORES=2``), and it misses setup.
-Its worst setup and hold slacks are -1.413 ns and +0.294 ns at the slow corner and -0.771 ns and +0.019 ns at the fast corner, with 99,341 cells in 1.201 mm2, every net routed, no router DRC violation and the equivalence proved in strict mode (exit 0).
-The 48 endpoints that fail are the level outputs (``pfctl_level``), reached from the PF_CFG range inputs (``pfctl_min_level``, ``pfctl_max_level``) through the clamp of PF_LEVEL, a same-cycle crossing for which the constraints leave no time (microarchitecture manual, section Same-cycle crossings).
-A separate timing run on the finished layout found every other path met at the slow corner, by 0.35 ns at least (PF_CTRL.LOW into the level registers and the counter read from ``pfctl_read_index`` to ``pfctl_read_data``), and the fast corner's worst hold path runs from a level register to ``pfctl_level``.
-Synthesis took 24 s, layout about 170 s and the proof 34 s, on a machine loaded by other runs.
+The prefetcher's unit was added after that run.
+Its first layout, on sources e7c9709, missed setup on the 48 level outputs (``pfctl_level``) by 1.413 ns at the slow corner, because the clamp of PF_LEVEL into the PF_CFG range then lay in the prefetcher, between the range inputs and the level outputs, in a same-cycle path for which the constraints leave no time.
+From sources b0c5083 on the register block clamps PF_LEVEL itself from its own PF_CFG fields, and the prefetcher's level outputs come straight from its level registers (microarchitecture manual, section Settings and counters).
+On sources 803b651 both units were laid out again, each alone (``make pnr UNIT=pf PNR_CORES=2`` and ``make pnr UNIT=regs PNR_CORES=2``), and both meet every criterion:
 
-Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slow setup (ns)
+     - Slow hold (ns)
+     - Fast setup (ns)
+     - Fast hold (ns)
+     - Cells
+     - Equivalence
+   * - pf
+     - +0.344
+     - +0.384
+     - +1.600
+     - +0.183
+     - 96,033
+     - strict, exit 0
+   * - regs
+     - +0.130
+     - +0.299
+     - +0.709
+     - +0.188
+     - 37,791
+     - strict, exit 0
+
+Both have every net routed and no router DRC violation.
+The prefetcher's worst setup path is the counter read from ``pfctl_read_index`` to ``pfctl_read_data``, and its worst hold path runs from a bank queue's count to ``pf_q_valid``.
+The register block's worst setup path runs from ``paddr`` to ``umon_read_index``.
+The crossing report holds no prefix for ``pfctl_level``, so the paths through the register block's clamp into its read data register are not listed apart, and they meet setup by at least the unit's +0.130 ns.
+The synthesis timing reports before repair, which ``make pnr`` prints and does not count, gave -1.608 ns for the prefetcher (from ``pfctl_high`` into a level register) and -0.519 ns for the register block (from ``paddr`` to ``umon_read_slot``).
+
+Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files (803b651 and one digest for the two units laid out again).
 Each unit's wrapper is linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, because synthesis takes such an input as a constant and removes the logic behind it.
 ``make lint-layout`` lints every wrapper, and ``make elab`` runs it.
 The bank's wrapper carries the prefetch limits (``cfg_pf_reserve``, ``cfg_pf_mshr_max``) as ports for this reason.
@@ -4172,7 +4203,7 @@ No test is listed in ``dv/known_issues.txt`` on the current design.
 ``top_release_mix_kept_3``, ``top_scrub_every_way``, ``top_scrub_every_way_reads`` (with its b2s4 form) and ``top_scrub_stuck_bit`` failed on release 1.0, whose bank dropped a correction request that found both correction slots taken, so a patrol at SCRUB_INTERVAL 1, or one beside port reads of lines with stuck bits, left single errors for the next patrol.
 They pass since one of the two slots is kept for the patrol and a scrub request is refused at D while that slot is held (microarchitecture manual, section ECC).
 ``top_pf_clear_timing`` and the prefetcher's own ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` failed on the first prefetcher, which registered CNT_CLEAR at its boundary and showed a level outside a PF_CFG range just written for one cycle.
-They pass since the prefetcher takes CNT_CLEAR as it comes and shows PF_LEVEL clamped into the current range (microarchitecture manual, section Prefetcher).
+They pass since the prefetcher takes CNT_CLEAR as it comes and PF_LEVEL shows the level clamped into the current range, a clamp that the register block now forms (microarchitecture manual, section Prefetcher).
 ``top_scrub_idle_b2s4`` failed after the patrol fix, because its patrol at SCRUB_INTERVAL 0 did not end within the 1.25 patrol times that the test allows, and the last uncorrectable error of the patrol was not yet logged.
 Since the fix the bank refuses a scrub request while the previous one holds the patrol's correction slot, and ``bank_scrub_slots`` shows 16 valid ways sent back to back accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way.
 The specification (section Scrubbing) now gives the patrol time over valid lines at intervals below 8, which the test allows 1.25 times.

@@ -88,7 +88,7 @@ generator.
 | Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
 | Patrol scrubber, correcting every error it finds | built, tested |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
-| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, in `make synth` and the netlist test; its own unit not laid out, its limits not proved (release 1.1) |
+| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, in `make synth` and the netlist test; its own unit laid out alone, its limits not proved (release 1.1) |
 | Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions, 4 to 8 prefetch stream entries per port | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
 
 Per-partition bandwidth regulators on the downstream port, power-down of unallocated ways, stashing
@@ -194,8 +194,8 @@ In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and const
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.014 ns register to register (a bank's miss entry state, `u_mshr.g_entry[2].u_entry.state_q`, to another entry's partial line register), +0.050 ns in (`paddr` to PF_CTRL) and +0.289 ns out; met with +0.033 ns at the smallest build | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
 | Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.347 ns at the default build, -2.611 ns at the smallest build (see Known issues) | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by the nine units of sources aea0571, with port delays counted from each unit's own clock (table below); not met by the prefetcher, whose level outputs miss setup by 1.413 ns at the slow corner (see Known issues) | `make pnr`, sources aea0571; `make pnr UNIT=pf`, sources e7c9709 |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571; `make pnr UNIT=pf`, sources e7c9709 |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by the nine units of sources aea0571, with port delays counted from each unit's own clock (table below), and by the prefetcher's unit and the register block laid out again on sources 803b651 | `make pnr`, sources aea0571; `make pnr UNIT=pf` and `make pnr UNIT=regs`, sources 803b651 |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571; `make pnr UNIT=pf` and `make pnr UNIT=regs`, sources 803b651 |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (531,143 cells, 119 macros, the prefetcher included) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources aea0571 |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
 | Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
@@ -233,10 +233,17 @@ Layout of each unit by one `make pnr` on sources aea0571 (slack in ns at 96 MHz)
 | `umon_ctr` | default | +0.121 | +0.394 | +1.567 | +0.180 | 52,159 | strict |
 | `regs` | default | +0.119 | +0.297 | +0.682 | +0.174 | 37,369 | strict |
 
-Every unit has every net routed and no router DRC violation. The prefetcher's unit (`pf`, default
-build), laid out alone on sources e7c9709, fails on setup: its setup and hold slacks are -1.413 and
-0.294 ns at the slow corner and -0.771 and 0.019 ns at the fast corner, with 99,341 cells, every
-net routed, no DRC violation and strict equivalence.
+Every unit has every net routed and no router DRC violation. On sources 803b651, where the register
+block clamps PF_LEVEL into the PF_CFG range and the prefetcher sends its level registers as they
+are, the prefetcher's unit and the register block were laid out again, each by its own
+`make pnr UNIT=...`:
+
+| Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `pf` | default | +0.344 | +0.384 | +1.600 | +0.183 | 96,033 | strict |
+| `regs` | default | +0.130 | +0.299 | +0.709 | +0.188 | 37,791 | strict |
+
+Both have every net routed and no router DRC violation.
 
 ## Known issues
 
@@ -246,7 +253,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Item | State and reason |
 | --- | --- |
 | Clock at the top level | The layout estimate of `make synth` at the default build (sources 93a086d, 1,372,762 cells, 339 macros) meets 96 MHz by 0.014 ns register to register, inside a bank's miss entries, by 0.050 ns in and by 0.289 ns out. Runs of the same target on earlier sources moved by a few tenths of a nanosecond on paths that the RTL changes did not touch, so the estimate's margin is within its own noise. The synthesis timing report before repair misses by up to 3.347 ns at that build and by 2.611 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. The prefetcher's unit misses setup on its 48 level outputs (`pfctl_level`), by 1.413 ns at the slow corner and 0.771 ns at the fast one, and meets every other path. A PF_CFG write moves the level into the new range at once and PF_LEVEL is read in the setup phase of the next transfer, so the range crosses from the register block through the prefetcher's clamp and back in one cycle, while the constraints give the prefetcher's settings and levels 0.25 of the cycle at each end and no split of its own to this path. No layout of the whole block was run |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and on sources aea0571 every unit meets every criterion. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so four units now meet setup at the slow corner by less than 0.07 ns (port +0.029, front end +0.034, engines +0.044, bank +0.068), against +0.043 to +0.582 ns on release 1.0. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. The prefetcher's unit and the register block were laid out on sources 803b651 and meet every criterion. The other eight units were not laid out again on those sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
 | CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each on the otherwise idle machine: 6,636 s of CPU and 1,093 s of wall clock on 8 cores (sources f5e90d8), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which hold the same RTL and tests before a rewrite of three repeated pieces of the reference model, a test file and the Makefile; the two-core run was not repeated after it), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
@@ -262,7 +269,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
-| Prefetcher closure | the prefetcher's own unit (`sbk_pf`) has not been laid out alone, and its timing is known only from `make synth` and the smallest build's synthesis, whose layout estimates meet (the latest path of the smallest build runs from PF_CTRL into a partition's level register, +0.033 ns). The bank, front end and register block are laid out with their prefetch changes. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,449 bits against the plan's 6,000 (`make census`) |
+| Prefetcher closure | the prefetcher's own unit (`sbk_pf`) is laid out alone and meets every criterion (`make pnr UNIT=pf`, sources 803b651), but its paths to and from the other units are timed only by the unit budgets of the constraints. The bank, front end and register block are laid out with their prefetch changes. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,449 bits against the plan's 6,000 (`make census`) |
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
