@@ -857,7 +857,9 @@ PF_CTRL and PF_CFG hold their fields as written, and the limits of the specifica
      - ``sbk_pfctl_if.cnt_clear``, in the cycle of the access phase that clears HIT, MISS and WB
 
 Entries of partitions at or above ``NUM_PARTITIONS`` are not built, read 0 and drive 0.
-PF_LEVEL is put together from ``sbk_pfctl_if.level``, with 0 in the fields of partitions that are not built.
+PF_LEVEL is put together from the prefetcher's level registers (``sbk_pfctl_if.level``), each clamped into the range of its own PF_CFG register, with 0 in the fields of partitions that are not built.
+The clamp is the prefetcher's (MIN_LEVEL and MAX_LEVEL above 4 taken as 4, a MIN_LEVEL above MAX_LEVEL taken as MAX_LEVEL), and the package function ``pf_limited`` serves both units.
+A PF_CFG write changes the range in the cycle after its access phase, and the level register takes the new range one cycle later, so a PF_LEVEL read in the next transfer, whose data is taken in its setup phase, would see the old level without the register block's own clamp.
 PF_ISSUED and PF_USEFUL are read like UMON_CNT: the word index of the address, {USEFUL, partition}, goes out as ``read_index`` in the setup phase, and the prefetcher's ``read_data`` of that cycle is registered as the read data.
 
 Unit timing
@@ -881,7 +883,7 @@ The rules of the specification (section Prefetching) then apply in the following
    * - counting
      - triggers, issued and useful prefetches add to the epoch counts and the software counters. CNT_CLEAR, taken as it comes, clears the software counters and drops the events counted in its cycle, which the banks reported in the cycle before
    * - levels
-     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range, and PF_LEVEL shows the level register already clamped into the range as it stands, so a PF_CFG write shows in the cycle after its access phase
+     - at an epoch end each level takes its rule's step from the counts at the start of the cycle, and the epoch counts restart from that cycle's events. Every cycle each level is clamped into the current PF_CFG range. The level registers go to the register block as they are, and the register block clamps them into the range once more for PF_LEVEL, so a PF_CFG write shows in the cycle after its access phase
    * - offering
      - each bank queue offers its oldest request from registers, and the arbiter's issue pops it at the end of the cycle
 
@@ -901,6 +903,7 @@ The candidate buffers and the bank queues are ``sbk_pf_fifo``, which keeps its o
 Its first free slot takes the input in every cycle, pushed or not, and only the count follows the push, so the slot writes do not wait for the send decision or the filter.
 Both outcomes of a pop are formed ahead of it, because the arbiter's issue arrives late in the cycle.
 The filter of a bank queue is a shift register of the last 8 lines taken into the queue, with a valid bit each.
+Every line of a bank queue holds the bank's index in its low bits, so the slots and the filter keep only the bits above it, and the offer puts the index back.
 The round-robin pick over the 5 candidate heads comes first, and only the picked head is compared with the 8 lines of the filter.
 
 The owed list of a port holds the entry that owes lines, the index of the last line sent (or the trigger's base before its first line is sent), the number of lines left and the limit, clipped to the page.
@@ -936,17 +939,17 @@ They are not a synthesis figure.
      - 390
    * - ``sbk_pf_queue``
      - 4
-     - 4 requests of 41 bits (line, partition, port), count, 8 filter lines of 34 bits with valid bits, round-robin pointer
-     - 450
-     - 1,800
+     - 4 requests of 39 bits (line above the bank index, partition, port), count, 8 filter lines of 32 bits with valid bits, round-robin pointer
+     - 426
+     - 1,704
    * - ``sbk_pf_throttle``
      - 1
      - per partition a level of 3 bits, a trigger count of 5 bits, issued and useful counts of 24 bits, 2 software counters of 32 bits and 48 bits of incremented upper halves
      - 2,688
      - 2,688
 
-The unit holds 7,474 register bits in all.
-The filters take 1,088 of them and the incremented upper halves of the counters 768.
+The unit holds 7,378 register bits in all.
+The filters take 1,024 of them and the incremented upper halves of the counters 768.
 The trigger count is kept only up to 16, because the rules compare it with 16 alone, so it behaves as the 24-bit count of the specification.
 
 Critical path
@@ -1066,7 +1069,7 @@ The layout figures come from the run of ``make pnr`` on sources aea0571, the ban
 The layout reports no crossing for ``req_ready``.
 It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from that of aea0571, and was not taken again.
 The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``) or the prefetcher's counter read (``pfctl_read_*``), so those ports are timed by each unit's layout but their own slacks are not listed.
-The prefetcher itself lies in no layout unit (test plan, section Layout).
+The prefetcher is laid out as a unit of its own (test plan, section Layout). Its level outputs leave from its level registers, and the register block clamps them for PF_LEVEL, so the levels do not cross in one cycle.
 
 .. list-table::
    :header-rows: 1

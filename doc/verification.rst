@@ -125,7 +125,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - Reference directories and counters written from the rules of the monitor, checked against the outcome of every event and every counter in every cycle, with worked cases from the specification. ``umon_lint`` and ``umon_elab`` run lint and synthesis lint of both blocks at every build.
    * - ``dv/unit/pf``
      - ``sbk_pf`` (stream tables, candidate buffers, bank queues, throttle and counters)
-     - A reference prefetcher written from the rules of the specification with the unit timing of the architecture, stepped once per cycle with the unit's inputs. It predicts every request that each bank queue offers (line, partition, port and order), every level in every cycle and every counter read, with pops at random backpressure so that queues fill and candidates drop. The directed tests also check the model against cases worked by hand.
+     - A reference prefetcher written from the rules of the specification with the unit timing of the architecture, stepped once per cycle with the unit's inputs. It predicts every request that each bank queue offers (line, partition, port and order), every level register in every cycle and every counter read, with pops at random backpressure so that queues fill and candidates drop. The directed tests also check the model against cases worked by hand.
    * - ``dv/unit/alloc``
      - ``sbk_alloc``
      - A C++ bench that drives epoch ends with directed and random snapshots and checks the commit, the masks, ALLOC_ERR, the busy level and the interrupt against the reference model's allocation.
@@ -134,7 +134,7 @@ Each unit testbench runs in the simulator with the unit's checkers bound, and se
      - Directed cases worked by hand from the specification, and random cases against a behavioural model in the bench.
    * - ``dv/unit/pf_smoke``
      - ``sbk_pf``
-     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52). ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` check the register timing of CNT_CLEAR against PF_ISSUED and of a PF_CFG write against PF_LEVEL.
+     - Directed cases worked by hand from the specification: level 0, a stride of 1 at level 4, the page end and takeover at level 1, a stride of -3 at level 3, the filter against a second port on the same stream, the throttle's rise and fall, and the counters with CNT_CLEAR. The tests ``pf_smoke`` and ``pf_smoke_small`` (one bank, 8 partitions, 4 stream entries) start from random register contents (seeds 51 and 52). ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` check the register timing of CNT_CLEAR against PF_ISSUED and of a PF_CFG range against the level register, which still holds the old level in the cycle the range changes and the clamped one from the next.
    * - ``dv/unit/engine``
      - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the engine queues
      - Bank models with random acceptance, rejects with wake levels, preload misses with fill passes, and cleans with slow write responses. Every accepted request is checked against the set of requests the command must make, each exactly once, with the status, completion and LOCK_FAIL_CNT outputs.
@@ -1889,7 +1889,7 @@ Registers and shared leaves
      - OCC, HIT, MISS and WB against the counter model under random bank events, every way of every bank leaving in one cycle, CNT_CLEAR under traffic and the wrap at 2\ :sup:`32`
    * - ``regs_prefetch``
      - 41
-     - PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL at reset, read in random order with the prefetcher's levels and counters changed between reads, and 2,000 random writes and reads with byte strobes and fields past their limits, with the settings at the outputs. In every test of the bench the prefetcher's clear must go out in exactly the cycles of a CNT_CLEAR access phase with bit 0 written
+     - PF_CTRL, PF_CFG, PF_LEVEL, PF_ISSUED and PF_USEFUL at reset, read in random order with the prefetcher's levels and counters changed between reads, and 2,000 random writes and reads with byte strobes and fields past their limits, with the settings at the outputs. The stand-in prefetcher drives any level from 0 to 7, and PF_LEVEL must show it clamped into the PF_CFG range held by the bench's own register model, also in 400 reads of PF_LEVEL in the transfer right after a PF_CFG write. In every test of the bench the prefetcher's clear must go out in exactly the cycles of a CNT_CLEAR access phase with bit 0 written
    * - ``regs_minima``
      - 36
      - every register test at the smallest build, 4 sets per bank included
@@ -2075,7 +2075,8 @@ Prefetcher
 ~~~~~~~~~~
 
 The prefetcher tests (``pf_``) run at four banks, 16 partitions and 8 stream entries unless the name gives the banks (``b``), partitions (``p``) or stream entries (``s``).
-The bench compares the bank queues, the levels and the counter read with its model in every cycle, so a test fails on the first request, level or count that differs.
+The bench compares the bank queues, the level registers and the counter read with its model in every cycle, so a test fails on the first request, level or count that differs.
+The levels are compared twice a cycle, after the edge and again once the test has driven the next cycle's PF_CFG range, so a level output that follows the range before the edge fails as well.
 The bank events are driven by the bench, either at random or by a stand-in that reports each popped prefetch as issued a few cycles later and most of them as useful.
 Epochs are ended by the bench at short intervals, since the rules of the throttle do not depend on the epoch length.
 The saturation tests run at four banks only, where the issued count of a partition reaches 2^24 - 1 in 4.2 million cycles and a test takes under a minute, against twice and four times as long at two banks and one.
@@ -3764,7 +3765,8 @@ The synthesis of the whole default build (``make synth``, sources 93a086d, whose
 Of those bits, the partition error flags in the read records of the five ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
 The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build.
-Bank 0's prefetch queue in the prefetcher holds the bank's index, 0, in the two low bits of every line in its four slots and eight filter entries, and synthesis removes those 24 bits as constant.
+Bank 0's prefetch queue in the prefetcher held the bank's index, 0, in the two low bits of every line in its four slots and eight filter entries, and synthesis removed those 24 bits as constant.
+The bank queues now keep only the line bits above the bank index.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
@@ -3941,6 +3943,8 @@ The units hold these modules:
      - ``sbk_evict`` and ``sbk_dnm``, with their 19 macros
    * - bank
      - ``sbk_bank`` of bank 0 at 16 ways, 8 sets, 16 miss entries and 16 partitions, with 9 data macros (256x64) and 11 tag macros (64x64)
+   * - pf
+     - ``sbk_pf`` with its five stream tables and candidate buffers, four bank queues and the throttle
 
 The bank is laid out with the default 16 ways, 16 miss entries and 16 partitions, and with 8 sets.
 Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits) is past the RAM wrappers' flop limit of 4,096 bits and maps to SRAM macros, as the data array (128 rows of 576 bits) does, so that the layout holds the macros and their timing.
@@ -4037,8 +4041,8 @@ Expected data come from the testbench's memory model and the written pattern, an
 In the run of ``make pnr`` on sources aea0571 the netlist of that build has 531,143 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
 The synthesis timing report of that netlist, before repair, misses the clock by 2.611 ns, which ``make pnr`` prints and does not count as a failure.
 At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
-That synthesis and the one of the default build also warn that the stream table's reads of ``limit_at`` and ``furthest_within`` at the partition's prefetch level can pass the end of those arrays, which hold levels 1 to 4.
-The level is a three-bit register that the throttle resets to 0 and loads only with values clamped to 4 (``PF_TOP_LEVEL``), and level 0 does not use the read, so the reads stay in range. The prefetcher's checker asserts the bound (``level_at_most_top``).
+That synthesis and the one of the default build also warned that the stream table's reads of ``limit_at`` and ``furthest_within`` at the partition's prefetch level could pass the end of those arrays, which held levels 1 to 4.
+The arrays now hold every value of the three-bit level, with 0 at level 0 and above 4, so the reads stay in range whatever the level. The throttle resets the level to 0 and loads it only with values clamped to 4 (``PF_TOP_LEVEL``), which the prefetcher's checker asserts (``level_at_most_top``).
 The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources aea0571.
 
 Floorplans and budgets
@@ -4187,7 +4191,7 @@ No test is listed in ``dv/known_issues.txt`` on the current design.
 ``top_release_mix_kept_3``, ``top_scrub_every_way``, ``top_scrub_every_way_reads`` (with its b2s4 form) and ``top_scrub_stuck_bit`` failed on release 1.0, whose bank dropped a correction request that found both correction slots taken, so a patrol at SCRUB_INTERVAL 1, or one beside port reads of lines with stuck bits, left single errors for the next patrol.
 They pass since one of the two slots is kept for the patrol and a scrub request is refused at D while that slot is held (microarchitecture manual, section ECC).
 ``top_pf_clear_timing`` and the prefetcher's own ``pf_smoke_clear_timing`` and ``pf_smoke_range_timing`` failed on the first prefetcher, which registered CNT_CLEAR at its boundary and showed a level outside a PF_CFG range just written for one cycle.
-They pass since the prefetcher takes CNT_CLEAR as it comes and shows PF_LEVEL clamped into the current range (microarchitecture manual, section Prefetcher).
+They pass since the prefetcher takes CNT_CLEAR as it comes and PF_LEVEL shows the level clamped into the current range, a clamp that the register block now forms (microarchitecture manual, section Prefetcher).
 ``top_scrub_idle_b2s4`` failed after the patrol fix, because its patrol at SCRUB_INTERVAL 0 did not end within the 1.25 patrol times that the test allows, and the last uncorrectable error of the patrol was not yet logged.
 Since the fix the bank refuses a scrub request while the previous one holds the patrol's correction slot, and ``bank_scrub_slots`` shows 16 valid ways sent back to back accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way.
 The specification (section Scrubbing) now gives the patrol time over valid lines at intervals below 8, which the test allows 1.25 times.

@@ -88,6 +88,7 @@ UNIT_CLOCK_REFERENCE_frontend = u_shared.u_router.*
 UNIT_CLOCK_REFERENCE_port = u_port.write_turn_q*
 UNIT_CLOCK_REFERENCE_evict = u_dnm.capture_q*
 UNIT_CLOCK_REFERENCE_bank = u_bank.mshr_free_q*
+UNIT_CLOCK_REFERENCE_pf = u_pf.epoch_end_q*
 # The write buffer multiplexer holds no register, so its port delays count from the ideal edge,
 # which stands for the edge at its neighbours' registers.
 export UNIT_CLOCK_REFERENCE = $(UNIT_CLOCK_REFERENCE_$(DESIGN_NICKNAME))

@@ -8,3 +8,4 @@ sbk_port_layout.sv
 sbk_wbuf_layout.sv
 sbk_evict_layout.sv
 sbk_bank_layout.sv
+sbk_pf_layout.sv

@@ -88,7 +88,7 @@ generator.
 | Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
 | Patrol scrubber, correcting every error it finds | built, tested |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
-| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, in `make synth` and the netlist test; its own unit not laid out, its limits not proved (release 1.1) |
+| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, in `make synth` and the netlist test; its own unit laid out alone, its limits not proved (release 1.1) |
 | Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions, 4 to 8 prefetch stream entries per port | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
 
 Per-partition bandwidth regulators on the downstream port, power-down of unallocated ways, stashing
@@ -137,6 +137,7 @@ Each unit but the directory slice is laid out from a flat wrapper in `syn/layout
 | `wbuf` | write buffer multiplexer, from the slots of every port to the four banks | default |
 | `evict` | eviction buffer and downstream master | default |
 | `bank` | bank 0 of the four | reduced: 16 ways, 16 miss entries and 16 partitions, at 8 sets instead of 256 |
+| `pf` | prefetcher: stream tables, candidate buffers, bank queues and throttle | default |
 
 Identical copies (the five ports, the four banks and their directory slices) are laid out once. The
 bank is the only unit at a reduced size. Eight sets is the fewest at which its tag array, like its
@@ -237,7 +238,17 @@ between them (slack in ns at 96 MHz):
 | `umon_ctr` | default | +0.121 | +0.394 | +1.567 | +0.180 | 52,159 | strict |
 | `regs` | default | +0.119 | +0.297 | +0.682 | +0.174 | 37,369 | strict |
 
-Every unit has every net routed and no router DRC violation.
+Every unit has every net routed and no router DRC violation. On sources 803b651, where the register
+block clamps PF_LEVEL into the PF_CFG range and the prefetcher sends its level registers as they
+are, the prefetcher's unit and the register block were laid out again, each by its own
+`make pnr UNIT=...`:
+
+| Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `pf` | default | +0.344 | +0.384 | +1.600 | +0.183 | 96,033 | strict |
+| `regs` | default | +0.130 | +0.299 | +0.709 | +0.188 | 37,791 | strict |
+
+Both have every net routed and no router DRC violation.
 
 ## Known issues
 
@@ -263,7 +274,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
-| Prefetcher closure | the prefetcher's own unit (`sbk_pf`) has not been laid out alone, and its timing is known only from `make synth` and the smallest build's synthesis, whose layout estimates meet (the latest path of the smallest build runs from PF_CTRL into a partition's level register, +0.033 ns). The bank, front end and register block are laid out with their prefetch changes. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,449 bits against the plan's 6,000 (`make census`) |
+| Prefetcher closure | the prefetcher's own unit (`sbk_pf`) is laid out alone and meets every criterion (`make pnr UNIT=pf`, sources 803b651), but its paths to and from the other units are timed only by the unit budgets of the constraints. The bank, front end and register block are laid out with their prefetch changes. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,449 bits against the plan's 6,000 (`make census`) |
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
