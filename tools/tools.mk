@@ -92,7 +92,7 @@ endef
 # those have no partner. The checker refuses inputs in its working folder and paths through links,
 # so they are copied one folder below WORK_DIR. Only its exit 0 passes.
 EQUIV_WALL_S ?= 3600
-EQUIV_STRICT_TOPS ?= sbk_regs_layout sbk_umon_atd sbk_umon_ctr_layout sbk_wbuf_layout sbk_evict_layout
+EQUIV_STRICT_TOPS ?= sbk_regs_layout sbk_umon_atd sbk_umon_ctr_layout sbk_wbuf_layout sbk_evict_layout sbk_pf_layout
 equiv_mode = $(if $(filter $(1),$(EQUIV_STRICT_TOPS)),strict,replace)
 define equiv_run
 	@rm -rf $(7) && mkdir -p $(7)/in
