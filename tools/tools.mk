@@ -10,11 +10,13 @@ SYNTH_THREADS ?= 2
 
 # Layout estimate of synthesis, by the die it builds for: a unit laid out alone, or the whole block.
 # The timing report of synthesis loads every net with a wire by its fan-out across the whole
-# netlist's area, about 5 fF for each reader at the block's 72 mm2, where the estimate of a unit's
-# small die counts 2 fF. For the block, synthesis counts the same 5 fF for each reader and aims at
-# 0.8 of the period, so that the netlist it writes meets its own report.
+# netlist's area, about 5.1 fF for each reader at the block's 71 mm2, where the estimate of a
+# unit's small die counts 2 fF, and it times no buffer that the estimate leaves to layout. For the
+# block, synthesis counts 6 fF for each reader, sizes every buffer tree for the netlist instead
+# of leaving the trees with time to spare to placement (hand_over 0), and aims at 0.8 of the
+# period, so that the netlist it writes meets its own report.
 SYNTH_FIGURES_unit := pin_trees 16
-SYNTH_FIGURES_block := pin_trees 16 wire_per_sink 5 aim 0.8
+SYNTH_FIGURES_block := pin_trees 16 wire_per_sink 6 hand_over 0 aim 0.8
 SYNTH_SCOPE ?= unit
 
 # a run ends at this many errors ($error or a failed assertion), so a failing run cannot fill the disk
