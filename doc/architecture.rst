@@ -21,11 +21,11 @@ Units
    * - Top level
      - ``sbk_llc``
      - 1
-     - flat ports, unit wiring, reset sweep sequencing
+     - flat ports and unit wiring
    * - Port front end
-     - ``sbk_frontend``, ``sbk_port`` and its ``sbk_port_*`` parts, ``sbk_xmon``, ``sbk_bank_arb``, ``sbk_rsp_router``, ``sbk_wbuf_mux``
-     - 1 front end holding 5 ports, 1 monitor, 1 arbiter per bank
-     - AXI slave, burst splitter, read return buffer (RRB), write collector and write buffer, B tracker, per-bank queues, prefetcher training records, exclusive monitor, weighted round-robin arbiter with the prefetch source, response routing
+     - ``sbk_frontend``, ``sbk_port`` and its ``sbk_port_*`` parts, ``sbk_wbuf_mux``, and ``sbk_frontend_shared`` with ``sbk_xmon``, ``sbk_bank_arb`` and ``sbk_rsp_router``
+     - 1 front end holding 5 ports, the write buffer multiplexer and the shared logic (1 monitor, 1 arbiter per bank, the response router)
+     - AXI slave, burst splitter, read return buffer (RRB), write collector and write buffer, B tracker, per-bank queues, prefetcher training records, exclusive monitor, weighted round-robin arbiter with the prefetch source, response routing, pick of the ports' partition errors, AND of the banks' and directory slices' sweep flags
    * - Prefetcher
      - ``sbk_pf``, ``sbk_pf_stream``, ``sbk_pf_queue``, ``sbk_pf_throttle``
      - 1, with a stream table and candidate buffer per port and a queue per bank
@@ -86,6 +86,37 @@ Units
      - ``sbk_sram_1p``, ``sbk_sram_2p``, ``sbk_fifo``
      - per array, per bank response queue
      - macro tiling and byte or bit masks, small queues in flops
+
+``sbk_llc`` and ``sbk_frontend`` hold only the wiring between their modules, so every gate and register of the block lies in a module below them.
+For layout the modules are grouped into 11 units, each laid out alone (test plan, section Layout):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout unit
+     - Modules
+   * - ``regs``
+     - ``sbk_regs`` with ``sbk_perf`` and ``sbk_regs_pf``, and ``sbk_mask``
+   * - ``alloc``
+     - ``sbk_alloc``
+   * - ``umon_ctr``
+     - ``sbk_umon_ctr``
+   * - ``umon_atd``
+     - one ``sbk_umon_atd``
+   * - ``engines``
+     - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the four ``sbk_eng_queue``
+   * - ``frontend``
+     - ``sbk_frontend_shared``
+   * - ``port``
+     - one ``sbk_port``
+   * - ``wbuf``
+     - ``sbk_wbuf_mux``
+   * - ``evict``
+     - ``sbk_evict`` and ``sbk_dnm``
+   * - ``bank``
+     - one ``sbk_bank``, at 8 sets
+   * - ``pf``
+     - ``sbk_pf``
 
 Shared types sit in ``sbk_pkg`` (records, opcodes, reject reasons, event records) and ``sbk_ecc_pkg`` (code matrices).
 Register offsets and field positions sit in ``sbk_regs_pkg``, which is generated from the register table.
@@ -733,9 +764,9 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 Area by unit
 ------------
 
-The default build synthesizes at the slow corner to 1,372,762 cells, of which 188,233 are register bits and 339 are macros, in 70.64 mm2 of cell area, 50.42 mm2 of it in macros and 20.23 mm2 in standard cells (``make synth``, sources 93a086d).
+The default build synthesizes at the slow corner to 1,427,998 cells, of which 188,161 are register bits and 339 are macros, in 72.06 mm2 of cell area, 50.42 mm2 of it in macros and 21.65 mm2 in standard cells (``make synth``, sources f4296af).
 The netlist is flat, so combinational cells carry no unit name and are counted only in total.
-Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources 93a086d), and the rows below add up to the whole of both.
+Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources f4296af), and the rows below add up to the whole of both.
 
 .. list-table::
    :header-rows: 1
@@ -758,7 +789,7 @@ Register bits and macros are counted by unit from the instance names of that net
      - 0
    * - Prefetcher (stream tables, throttle, prefetch queues)
      - 1
-     - 7,449
+     - 7,377
      - 0
    * - Monitor directory slices
      - 4
@@ -784,7 +815,7 @@ Register bits and macros are counted by unit from the instance names of that net
      - 1
      - 2,373
      - 0
-   * - Bank arbiters, response router and exclusive monitor
+   * - Front end's shared logic (``sbk_frontend_shared``: bank arbiters, response router, exclusive monitor)
      - 1
      - 1,043
      - 0
@@ -857,9 +888,10 @@ PF_CTRL and PF_CFG hold their fields as written, and the limits of the specifica
      - ``sbk_pfctl_if.cnt_clear``, in the cycle of the access phase that clears HIT, MISS and WB
 
 Entries of partitions at or above ``NUM_PARTITIONS`` are not built, read 0 and drive 0.
-PF_LEVEL is put together from the prefetcher's level registers (``sbk_pfctl_if.level``), each clamped into the range of its own PF_CFG register, with 0 in the fields of partitions that are not built.
-The clamp is the prefetcher's (MIN_LEVEL and MAX_LEVEL above 4 taken as 4, a MIN_LEVEL above MAX_LEVEL taken as MAX_LEVEL), and the package function ``pf_limited`` serves both units.
+PF_LEVEL is put together in ``sbk_regs_pf`` from the prefetcher's level registers (``sbk_pfctl_if.level``), each clamped into the range of its own PF_CFG register, with 0 in the fields of partitions that are not built.
+The register block forms the range by the throttle's rule (MIN_LEVEL and MAX_LEVEL above 4 taken as 4, a MIN_LEVEL above MAX_LEVEL taken as MAX_LEVEL), and the package function ``pf_limited`` serves both units.
 A PF_CFG write changes the range in the cycle after its access phase, and the level register takes the new range one cycle later, so a PF_LEVEL read in the next transfer, whose data is taken in its setup phase, would see the old level without the register block's own clamp.
+The clamp lies in the register block, between its PF_CFG registers and its read data register, and the levels leave the prefetcher from its level registers, so the level read-back passes the logic of one unit only and is no same-cycle crossing.
 PF_ISSUED and PF_USEFUL are read like UMON_CNT: the word index of the address, {USEFUL, partition}, goes out as ``read_index`` in the setup phase, and the prefetcher's ``read_data`` of that cycle is registered as the read data.
 
 Unit timing
@@ -983,7 +1015,9 @@ Reset sweep
 
 Reset clears control state only.
 After reset each bank walks its rows, writing each tag row invalid with correct check bits and each LRU and directory row in identity order.
-``sbk_bank_stat_if.init_done`` rises at the end, and the top level holds every port ready low until all banks report it.
+``sbk_bank_stat_if.init_done`` rises at the end, and each directory slice raises its own flag when its sweep ends.
+``sbk_frontend_shared`` ANDs the flags of the banks and slices without a register, and every unit that waits for the sweep takes the result (``init_done``) in the same cycle.
+Every port holds its ready low until it is set.
 
 Same-cycle crossings
 --------------------
@@ -1017,9 +1051,9 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - bank, eviction buffer, front end, port
      - The 8-cycle hit latency. In cycle 7 the line moves from the bank's E register through the response router into the port's R output register. The eviction buffer's write-done channel leaves from registers as well and shares the router.
      - 0.2, write-done 0.22
-   * - Write buffer read (``wbuf_rd_*``)
-     - bank, write buffer multiplexer, port
-     - Stage C reads the collected write line of the request it holds. Moving the read to T was not examined.
+   * - Write buffer read (``wbuf_rd_port``, ``wbuf_rd_slot``, ``wbuf_data``, ``wbuf_strb`` to ``wbuf_rd_data``, ``wbuf_rd_strb``)
+     - bank, port, write buffer multiplexer, bank
+     - Stage C reads the collected write line of the request it holds. The bank's C register drives the port and slot, and the ports' slot registers drive their lines. Moving the read to T was not examined.
      - 0.2, multiplexer 0.8
    * - Counter reads (``umon_read_*``, ``pfctl_read_*``)
      - registers, counter block or prefetcher, registers
@@ -1057,6 +1091,14 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
      - bank, eviction buffer
      - No target. A grant registered from the offers of the cycle before would hold every victim in the bank's victim register one cycle longer, and a pass that needs that register while it is full is rejected, so the bank would reject more dirty misses.
      - 0.3, ready 0.65
+   * - Partition error (``err_valid``, ``err_line`` to ``evt_part_err``, and ``err_ready``)
+     - port, front end, registers
+     - No target. Each port holds its oldest partition error in registers and offers it through an OR and a 2:1 select. The front end picks one port round robin, answers it with ``err_ready`` and sends the picked line to the register block as an error event in the same cycle, where it is the lowest-priority source of the error log. A register in the front end has not been added.
+     - 0.2, event 0.45, ready 0.5
+   * - Sweep flags (``init_flag_bank``, ``init_flag_directory`` to ``init_all``, ``init_done``)
+     - bank, directory slice, front end, every unit that waits for the sweep
+     - No target. The flags are registers and the AND of the eight flags is their only logic. Every unit that reads ``init_done`` takes it in the same cycle, so the AND has no register.
+     - 0.15, AND 0.25
    * - Engine commands and slot clears (``ctl_lock_*``, ``ctl_maint_*``, ``umon_bind_write``)
      - registers, engines, counter block
      - No target. A write to UMON_BIND clears the slot's counters in the write's access phase, so that a counter read in the next transfer, whose data is taken in its setup phase, reads them cleared. A register in the counter block would leave that read with the old count. A register in the engines would start a lock or maintenance command one cycle later, which a status read in the next transfer still sees, since the status is read in its access phase. That register has not been added, and the commands meet setup in both units (see below).
@@ -1065,11 +1107,10 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis rows run from the registers of one unit to those of the other, and for the counter read and the commands from the APB inputs.
 A synthesis row takes every path between its two units, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The layout figures come from the run of ``make pnr`` on sources aea0571, the bank's at 16 ways and 8 sets, but for the write buffer read, whose figures come from the layouts of the port, the bank and the write buffer multiplexer on sources 9af8689 (test plan, section Layout), and the synthesis figures from the default build on sources 93a086d, whose RTL and constraints are those of aea0571.
-The layout reports no crossing for ``req_ready``.
-It was timed by hand at +0.141 ns on the finished layout and parasitics of the bank's run on sources e4e75a3, whose bank RTL differs from that of aea0571, and was not taken again.
-The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``) or the prefetcher's counter read (``pfctl_read_*``), so those ports are timed by each unit's layout but their own slacks are not listed.
-The prefetcher is laid out as a unit of its own (test plan, section Layout). Its level outputs leave from its level registers, and the register block clamps them for PF_LEVEL, so the levels do not cross in one cycle.
+The layout figures come from one ``make pnr`` on sources f4296af, the bank's at 16 ways and 8 sets, and the synthesis figures from ``make synth`` of the default build on the same sources.
+The layout reports no crossing for ``req_ready``, and it was not timed by hand on these sources.
+The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``), the prefetcher's counter read (``pfctl_read_*``) or the sweep flags (``init_flag_*``, ``init_all``), so those ports are timed by each unit's layout but their own slacks are not listed, except where a unit's worst path in ``6_finish.rpt`` runs through them.
+The port is laid out at 16 partitions, where no partition error can arise, so its ``err_valid`` and ``err_line`` are constant and its side of the partition error crossing is not timed.
 
 .. list-table::
    :header-rows: 1
@@ -1080,64 +1121,72 @@ The prefetcher is laid out as a unit of its own (test plan, section Layout). Its
      - Layout, driving unit (ns)
      - Layout, receiving unit (ns)
    * - Arbitration
-     - 0.035 (port queue to tag array address)
-     - port 0.110 (``queue_valid``), 0.700 (``queue_req``), engines 0.271 (``engine_q_valid``)
-     - front end 0.068 (``queue_valid`` in), 0.071 (``engine_q_valid`` in), 0.190 (``bank_req_valid`` out), 0.631 (``queue_issue`` out), bank 0.152 (``req_valid``) and 0.068 (``req_req``, its worst path, from ``6_finish.rpt``), port 1.042 (``queue_issue``), engines 1.370 (``engine_q_issue``)
+     - 2.126 (port queue to an LRU array macro of the bank)
+     - port 0.085 (``queue_valid``), 0.879 (``queue_req``), engines 0.271 (``engine_q_valid``)
+     - front end 0.136 (``queue_valid`` in), 0.129 (``engine_q_valid`` in, its worst path, to ``bank_req_req``), 0.266 (``bank_req_valid`` out), 0.243 (``queue_issue`` out), bank 0.467 (``req_valid``), port 1.032 (``queue_issue``), engines 1.370 (``engine_q_issue``)
    * - Bank ready
      - no row
      - bank not reported (see above)
      - front end not reported
    * - Responses
-     - -2.456 (bank response register into a port's read return buffer), -2.058 (eviction buffer's write-done register into a port's read return buffer)
-     - bank 0.684 (``rsp_valid``), eviction buffer 0.436 (``wdone_*``)
-     - front end 0.060 (``bank_rsp_valid`` in), 0.034 (``eb_rsp_*`` in to ``port_rsp`` out), port 0.029 (``port_rsp``)
+     - -0.243 (bank response register into a port's read return buffer), -0.165 (eviction buffer's write-done register into a port's read return buffer)
+     - bank 0.643 (``rsp_valid``), eviction buffer 0.436 (``wdone_*``)
+     - front end 0.262 (``bank_rsp_valid`` in), 0.272 (``eb_rsp_*`` in), 0.247 (``port_rsp`` out), port 0.338 (``port_rsp``)
    * - Write buffer read
      - no row
-     - port 0.283 (``wbuf_*``), bank 0.295 (``wbuf_rd_port``, ``wbuf_rd_slot``)
+     - port 0.283 (``wbuf_data``, ``wbuf_strb``), bank 0.295 (``wbuf_rd_port``, ``wbuf_rd_slot``)
      - multiplexer 0.920 (``wbuf_rd_port`` to ``wbuf_rd_strb``), bank 0.703 (``wbuf_rd_data``, ``wbuf_rd_strb``)
    * - Counter read
-     - -0.426 (``paddr`` to ``read_q``, any read)
-     - registers 0.209 (``umon_read_slot``), 0.119 (``umon_read_index``), 0.791 (``umon_read_data`` back in)
-     - counter block 0.121 (``umon_read_slot`` to ``umon_read_data``), 0.405 (``umon_read_index``)
+     - 1.008 (``paddr`` to ``read_q``, any read)
+     - registers 0.020 (``umon_read_slot``), 0.023 (``umon_read_index``), 0.736 (``umon_read_data`` back in)
+     - counter block 0.121 (``umon_read_slot`` to ``umon_read_data``), 0.405 (``umon_read_index``), prefetcher 0.344 (``pfctl_read_index`` to ``pfctl_read_data``, its worst path)
+   * - Partition error
+     - no row
+     - port not timed (see above)
+     - front end 0.706 (``err_*`` in to ``evt_part_err`` out), 1.739 (``err_ready`` out), registers 1.521 (``evt_part_err`` in)
+   * - Sweep flags
+     - no row
+     - bank and directory slice not reported
+     - front end not reported for setup (its worst hold path, +0.103 ns at the fast corner, runs from ``init_flag_bank`` to ``init_all``)
    * - Wake levels and grant
      - no row
-     - bank 0.115 (``stat_wake``), eviction buffer 0.292 (``eb_grant_ready``)
-     - port 0.110 (``wake``), engines 5.217 (``stat_wake``), bank 0.115 (``eb_grant_ready`` to ``stat_wake``)
+     - bank 0.058 (``stat_wake``), eviction buffer 0.292 (``eb_grant_ready``)
+     - port 0.085 (``wake``), engines 5.217 (``stat_wake``), bank 0.058 (``eb_grant_ready`` to ``stat_wake``)
    * - Masks, quotas and prefetch limits
      - no row
-     - registers 1.002 (``cfg_mask``), 0.293 (``cfg_quota``), ``cfg_pf_*`` not reported
-     - bank 0.150 (``cfg_mask``), 0.257 (``cfg_quota``), ``cfg_pf_*`` not reported
+     - registers 0.950 (``cfg_mask``), 0.626 (``cfg_quota``), ``cfg_pf_*`` not reported
+     - bank 0.245 (``cfg_mask``), 0.389 (``cfg_quota``), ``cfg_pf_*`` not reported
    * - Monitor update
      - no row
-     - bank 0.270 (``xmon_commit``, ``xmon_c_*``), 0.985 (``xmon_hold``)
-     - front end 0.261 (``xmon_commit``, ``xmon_c_*``), 3.454 (``xmon_hold``)
+     - bank 0.400 (``xmon_commit``), 0.266 (``xmon_c_*``), 0.935 (``xmon_hold``)
+     - front end 0.355 (``xmon_commit``, ``xmon_c_*``), 3.172 (``xmon_hold``)
    * - Decision result
-     - -0.036 (bank reservation record to a port's queue)
-     - bank 0.205 (``stat_dres``)
-     - port 1.662 (``dres``), engines 2.020 (``stat_dres``)
+     - 1.790 (bank reservation record to a port's write collector)
+     - bank 0.250 (``stat_dres``)
+     - port 1.579 (``dres``), engines 2.020 (``stat_dres``)
    * - Victim allocation
-     - -0.934 (bank reservation record to the eviction buffer's entry state, any crossing)
-     - bank 0.150 (``eb_alloc``)
+     - 0.406 (bank reservation record to the eviction buffer's entry state, any crossing)
+     - bank 0.247 (``eb_alloc``)
      - eviction buffer 0.271 (``eb_alloc``)
    * - Lookup and claim
-     - -0.934 and 0.729 (each direction between bank and eviction buffer, any crossing)
-     - bank 0.638 (``eb_lookup`` out), 0.525 (``eb_claim``)
-     - eviction buffer 0.420 (``eb_lookup``), 0.435 (``eb_claim``), bank 0.295 (``eb_lookup`` in)
+     - 0.406 and 2.028 (each direction between bank and eviction buffer, any crossing)
+     - bank 0.760 (``eb_lookup`` out), 0.455 (``eb_claim``)
+     - eviction buffer 0.420 (``eb_lookup``), 0.435 (``eb_claim``), bank 0.455 (``eb_lookup`` in)
    * - Fill read grant
-     - -1.577 (bank miss entry to the master), 0.180 (master to bank, any crossing)
-     - bank 0.182 (``fill_ar`` out)
-     - evict unit 0.959 (``fill_ar`` in), 1.455 (``fill_ar_ready`` out), bank 0.689 (``fill_ar_ready`` in)
+     - 1.245 (bank miss entry to the master), 2.078 (master to bank, any crossing)
+     - bank 0.345 (``fill_ar`` out)
+     - eviction buffer unit 0.959 (``fill_ar`` in), 1.455 (``fill_ar_ready`` out), bank 1.106 (``fill_ar_ready`` in)
    * - Forwarded line
-     - 0.729 (eviction buffer to bank, any crossing)
+     - 2.028 (eviction buffer to bank, any crossing)
      - eviction buffer 0.822 (``eb_fwd``, from its register, at the split of 0.4)
-     - bank 0.473 (``eb_fwd``)
+     - bank 0.966 (``eb_fwd``)
    * - Victim data
-     - -0.934 (bank to eviction buffer, any crossing)
-     - bank 1.094 (``eb_data`` out)
-     - eviction buffer 0.330 (``eb_data`` in, ``eb_data_ready`` out), bank 2.729 (``eb_data_ready``)
+     - 0.406 (bank to eviction buffer, any crossing)
+     - bank 1.232 (``eb_data`` out)
+     - eviction buffer 0.330 (``eb_data`` in, ``eb_data_ready`` out), bank 2.664 (``eb_data_ready``)
    * - Engine commands and slot clears
-     - 0.055 (APB inputs to the engines and the counter block)
-     - registers 0.285 (``ctl_lock_*``), 0.237 (``ctl_maint_*``), 0.288 (``umon_bind_write``)
+     - 1.748 (APB inputs to the engines and the counter block)
+     - registers 0.282 (``ctl_lock_*``), 0.193 (``ctl_maint_*``), 0.274 (``umon_bind_write``)
      - engines 2.242 (``ctl_lock_*``), 1.566 (``ctl_maint_*``), counter block 1.144 (``umon_bind_write``)
 
 Budgets
