@@ -3684,21 +3684,38 @@ Layout
 
 The block is laid out unit by unit, because the whole of it is far past the size that one layout run takes in the time available.
 Each unit is synthesized alone from a thin wrapper that gives it flat ports (``syn/layout``), then placed and routed by the open flow on the IHP SG13G2 kit with its SRAM macros.
+The directory slice has flat ports of its own and needs no wrapper.
 Every unit uses one configuration (``syn/layout/config.mk``) and the block's own constraints (``syn/sbk_llc.sdc``).
-The constraints give a port between two units half of the cycle on each side, and another split where a path is known to need one, so that units laid out apart still meet together.
-For hold, every unit input is credited a minimum delay of 0.2 ns after the edge and every unit output is held to that same 0.2 ns, so the two ends of a boundary check the same figure.
-The ready flag of the reset sweep (``init_done``) is the one boundary with three shares: each bank and directory slice drives its flag by 0.15 of the cycle, the AND of the eight flags in the top level takes 0.1, and the receiving units have the last 0.75.
+Every module of the RTL lies in one unit, and ``sbk_llc`` and ``sbk_frontend`` hold only the wiring between the units (microarchitecture manual, section Units).
 The routed netlist of each unit is then checked against the unit's RTL by the equivalence checker, with the macros compared at their pins.
 
-``make pnr`` runs every unit and then the netlist test, and ``make pnr UNIT=name`` runs one unit.
+The constraints give a port between two units half of the cycle on each side, and another split where a path is known to need one, so that units laid out apart still meet together.
+The microarchitecture manual (section Same-cycle crossings) gives the split of each crossing and its reason.
+For hold, every unit input is credited a minimum delay of 0.2 ns after the edge and every unit output is held to that same 0.2 ns, so the two ends of a boundary check the same figure.
+Four crossings pass through a third unit in the same cycle, and their cycle is split in three. The counter read is listed under Floorplans and budgets, and the other three are these:
+
+* The write buffer read. The bank's C register drives the port and slot (``wbuf_rd_port``, ``wbuf_rd_slot``) and the ports' slot registers drive their lines (``wbuf_data``, ``wbuf_strb``) by 0.2 of the cycle. The multiplexer and its wires take the next 0.6, and the bank's D registers capture the line (``wbuf_rd_data``, ``wbuf_rd_strb``) in the last 0.2.
+* The sweep flags. Each bank and directory slice drives its flag (``init_flag_bank``, ``init_flag_directory`` at the front end) by 0.15 of the cycle, the AND of the eight flags in the front end's shared logic leaves it (``init_all``) by 0.25, and the receiving units take it as ``init_done`` in the last 0.75.
+* The partition error. A port drives its request (``err_valid``, ``err_line``) from registers through an OR and a 2:1 select by 0.2 of the cycle. The front end picks one port and sends its event toward the register block (``evt_part_err``) by 0.45, and the register block has the last 0.55 for the log and the event counts.
+
+The budgets are applied to the ports of each unit by name, from an array of the unit's input and output ports, because searching the port lists for every pattern ran out of the steps that synthesis allows a constraint file on the 23,040 slot inputs of the write buffer multiplexer.
+
+``make pnr`` runs every unit, then synthesizes the top level at its smallest build for the netlist test and runs that test, and ``make pnr UNIT=name`` runs one unit.
 Every unit is run even when one fails, and ``syn/layout/summary.py`` prints one line per unit and corner from the reports.
 The summary fails when a report, a figure or a line of it is missing or cannot be read.
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and hold slacks are not negative at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) corner at 96 MHz, and the equivalence checker exits 0.
-Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
-The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr, evict, and wbuf, which holds no register) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
-The other units are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
+``make pnr`` fails when a unit fails, when the summary fails, or when the synthesis of the top level misses the clock in its timing report.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources aea0571 (the bank at its layout build of 16 ways and 8 sets).
+Synthesis of a unit uses the layout estimate of the unit's own small die, and its timing report before repair, with wires estimated by fan-out, is printed and not counted, because layout repairs with real wires.
+Synthesis of the whole block, in ``make synth`` and for the netlist test, uses the estimate of the whole block's die instead (``SYNTH_SCOPE``, in the Tools document, section Make variables).
+That estimate loads every net with about 5 fF of wire for each reader, as the timing report does at the block's area, and aims at 0.8 of the period, so that the estimate and the report count the same wires.
+
+Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
+The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr, evict, pf, and wbuf, which holds no register) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
+The other units (alloc, engines, frontend, port and bank) are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
+
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources f4296af (the bank at its layout build of 16 ways and 8 sets).
+The register block, the counter block, the directory slice, the eviction buffer and the prefetcher have none.
 
 .. list-table::
    :header-rows: 1
@@ -3761,26 +3778,23 @@ Register bits that synthesis still removes or merges stay in the RTL for the rea
      - ``u_evt.lost``
      - The flag of an error event lost to a full event queue is read by the bound checker only, which asserts that it is never set.
 
-The synthesis of the whole default build (``make synth``, sources 93a086d, whose RTL is that of aea0571) removes 1,575 register bits and merges 699, more than the units do, because the units' ports are tied or unread there.
+The synthesis of the whole default build (``make synth``, sources f4296af) removes 1,551 register bits and merges 699, more than the units do, because the units' ports are tied or unread there.
 Of those bits, the partition error flags in the read records of the five ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
 The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build.
-Bank 0's prefetch queue in the prefetcher held the bank's index, 0, in the two low bits of every line in its four slots and eight filter entries, and synthesis removed those 24 bits as constant.
-The bank queues now keep only the line bits above the bank index.
+The prefetcher's bank queues keep only the line bits above the bank index, so none of their bits is constant.
 
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
-The table gives the figures of one run of ``make pnr PNR_JOBS=3 PNR_CORES=2`` on a clean worktree at sources aea0571, in which every unit met every criterion and every line of ``syn/layout/summary.py`` ended in pass.
+The table gives the figures of one run of ``make pnr`` with its default settings on a clean clone at sources f4296af, in which every unit met every criterion and every line of ``syn/layout/summary.py`` ended in pass.
+The run as a whole failed (exit 2), because the synthesis of the top level missed the clock in its timing report (see the netlist test below).
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
-The rows of the port, the bank and the write buffer multiplexer (wbuf) come instead from layouts of those units alone on sources 9af8689, whose constraints split the write buffer read (0.2 of the cycle for the bank and the ports, 0.6 for the multiplexer), and each met every criterion.
-The multiplexer ran as ``make pnr UNIT=wbuf PNR_CORES=2``, and the port and the bank ran the same steps one by one (``pnr-unit-prepare`` to ``pnr-clean``, with PNR_CORES=2 and 3), with a timing report of their write buffer ports between the flow and the proof.
-``make pnr UNIT=bank`` on sources c5fde08 and ``make pnr UNIT=port`` on sources 0938fab, whose constraints apply the same delays, gave the same figures.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 9 9 8 8 8 8 8 5 7 11 9
+   :widths: 10 9 9 8 8 8 8 8 5 7 11
 
    * - Unit
      - Build
@@ -3793,7 +3807,17 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - DRC
      - Unrouted
      - Equivalence
-     - Sources
+   * - regs
+     - default
+     - 37,110
+     - 0.506
+     - 0.020
+     - 0.387
+     - 0.675
+     - 0.181
+     - 0
+     - 0
+     - proved, strict (exit 0)
    * - alloc
      - default
      - 88,034
@@ -3805,31 +3829,6 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - aea0571
-   * - umon_atd
-     - default
-     - 9,461
-     - 0.742
-     - 0.165
-     - 0.198
-     - 0.804
-     - 0.118
-     - 0
-     - 0
-     - proved, strict (exit 0)
-     - aea0571
-   * - regs
-     - default
-     - 37,369
-     - 0.505
-     - 0.119
-     - 0.297
-     - 0.682
-     - 0.174
-     - 0
-     - 0
-     - proved, strict (exit 0)
-     - aea0571
    * - umon_ctr
      - default
      - 52,159
@@ -3841,7 +3840,6 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - aea0571
    * - engines
      - default
      - 21,221
@@ -3853,19 +3851,28 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - aea0571
+   * - umon_atd
+     - default
+     - 9,461
+     - 0.742
+     - 0.165
+     - 0.198
+     - 0.804
+     - 0.118
+     - 0
+     - 0
+     - proved, strict (exit 0)
    * - frontend
      - default
-     - 53,314
-     - 0.525
-     - 0.034
-     - 0.511
-     - 0.938
-     - 0.195
+     - 54,201
+     - 0.538
+     - 0.129
+     - 0.310
+     - 0.508
+     - 0.103
      - 0
      - 0
      - proved (exit 0)
-     - aea0571
    * - port
      - default
      - 80,681
@@ -3877,7 +3884,6 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - 9af8689
    * - wbuf
      - default
      - 124,047
@@ -3889,7 +3895,6 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - 9af8689
    * - evict
      - default
      - 82,800
@@ -3901,7 +3906,6 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved, strict (exit 0)
-     - aea0571
    * - bank
      - 16 ways, 8 sets
      - 244,407
@@ -3913,7 +3917,17 @@ Cells count every instance but fill cells, and the area is theirs, macros includ
      - 0
      - 0
      - proved (exit 0)
-     - 9af8689
+   * - pf
+     - default
+     - 96,033
+     - 1.172
+     - 0.344
+     - 0.384
+     - 1.600
+     - 0.183
+     - 0
+     - 0
+     - proved, strict (exit 0)
 
 The units hold these modules:
 
@@ -3934,7 +3948,7 @@ The units hold these modules:
    * - engines
      - ``sbk_lock``, ``sbk_maint``, ``sbk_scrub`` and the four ``sbk_eng_queue``
    * - frontend
-     - the four ``sbk_bank_arb``, ``sbk_rsp_router`` and ``sbk_xmon``
+     - ``sbk_frontend_shared``: the four ``sbk_bank_arb``, ``sbk_rsp_router``, ``sbk_xmon``, the round-robin pick of the ports' partition errors and the AND of the banks' and directory slices' sweep flags
    * - port
      - ``sbk_port`` of port 0, with its 16 macros
    * - wbuf
@@ -3946,26 +3960,36 @@ The units hold these modules:
    * - pf
      - ``sbk_pf`` with its five stream tables and candidate buffers, four bank queues and the throttle
 
+No part of the block lies outside these units.
+The five ports, the four banks and the four directory slices are each laid out once.
 The bank is laid out with the default 16 ways, 16 miss entries and 16 partitions, and with 8 sets.
 Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits) is past the RAM wrappers' flop limit of 4,096 bits and maps to SRAM macros, as the data array (128 rows of 576 bits) does, so that the layout holds the macros and their timing.
 At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
-The prefetcher ``sbk_pf`` and the partition error pick of ``sbk_frontend`` lie in no unit, and the top level's own gates (the AND of the banks' sweep flags) are not laid out either.
-The prefetcher's ports are therefore timed only at the units that it meets, and its own paths only by synthesis (``make synth``).
 
-Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives aea0571 and the same digest of the listed files, or for the later runs of the port, the bank and the multiplexer 9af8689 and digest ba9a488c05fd.
+Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives f4296af and digest 3d94d7026b63 of the listed files.
 Each unit's wrapper is linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, because synthesis takes such an input as a constant and removes the logic behind it.
 ``make lint-layout`` lints every wrapper, and ``make elab`` runs it.
 The bank's wrapper carries the prefetch limits (``cfg_pf_reserve``, ``cfg_pf_mshr_max``) as ports for this reason.
 
-The bank's worst setup slack at the slow corner, +0.058 ns, runs from the eviction buffer's grant (``eb_grant_ready``) to ``stat_wake``. On sources aea0571 it was +0.068 ns, from its request input (``req_req``) into the LRU array, which is built of flops at 8 sets.
 Hold repair also pads unit outputs whose paths are short, and on several outputs those cells take setup margin.
-The engines' worst path, +0.044 ns at the slow corner, runs from the scrub enable (``ctl_scrub_enable``) through the scrub engine and its queue, which shows a request in the cycle it is pushed, to ``engine_q_req``, and 0.78 ns of it are two cells inserted by hold repair.
-The front end's worst path (+0.034 ns) runs from the eviction buffer's write response to ``port_rsp``, and the port's (+0.085 ns) from ``wake`` to ``queue_valid``.
-The write buffer multiplexer's worst path (+0.920 ns) runs from a bank's port select (``wbuf_rd_port``) through a chain of twelve buffers and inverters that spreads the select over the die to ``wbuf_rd_strb``.
-In the port and the bank the write buffer read's outputs meet by +0.283 ns (``wbuf_data``, ``wbuf_strb``) and +0.295 ns (``wbuf_rd_port``, ``wbuf_rd_slot``), and each of those paths is a register, an output buffer and about 1 ns of cells that hold repair inserted for the output's 0.2 ns hold.
+The register block's worst setup path at the slow corner, +0.020 ns, runs from ``paddr`` to ``umon_read_slot``, and 0.55 ns of it are three cells that hold repair inserted.
+The engines' worst path, +0.044 ns, runs from the scrub enable (``ctl_scrub_enable``) through the scrub engine and its queue, which shows a request in the cycle it is pushed, to ``engine_q_req``, and 0.78 ns of it are two cells inserted by hold repair.
+The bank's worst path, +0.058 ns, runs from the eviction buffer's grant (``eb_grant_ready``) to ``stat_wake``, and the port's, +0.085 ns, from ``wake`` to ``queue_valid``.
+The front end's worst setup path (+0.129 ns) runs from an engine queue's valid through the arbiter to ``bank_req_req``, and its worst hold path (+0.103 ns at the fast corner) is the AND of the sweep flags, from ``init_flag_bank`` to ``init_all``.
+The prefetcher's worst setup path (+0.344 ns) is the counter read from ``pfctl_read_index`` to ``pfctl_read_data``.
+The write buffer multiplexer's worst path (+0.920 ns) runs from a bank's port select (``wbuf_rd_port``) to ``wbuf_rd_strb``.
+In the port and the bank the write buffer read's outputs meet by +0.283 ns (``wbuf_data``, ``wbuf_strb``) and +0.295 ns (``wbuf_rd_port``, ``wbuf_rd_slot``), and each of those paths is a register, an output buffer and cells that hold repair inserted for the output's 0.2 ns hold.
 
-The units ran three at a time with 2 cores each on the 8-core machine, and the whole of ``make pnr`` took 15 min 40 s of wall clock and 42 min 34 s of user CPU.
+The following are not checked by this layout:
+
+* The port is laid out at 16 partitions, where every AxUSER value names a built partition and no partition error can arise. Its ``err_valid`` and ``err_line`` are then constants, its crossing report gives them as unconstrained, and its side of the 0.2 share is not checked. By reasoning that path is an OR of two registers and a 2:1 select.
+* At the same 16 partitions the front end's round-robin start register of the partition error pick (``err_start``) is not built, so the front end's layout times the pick with a start of 0.
+* The write buffer multiplexer's die (11.6 mm2) is set by its pins and holds 1.21 mm2 of cells, so its wires say little about the multiplexer's wires in the block.
+* The block's own ports (AXI, APB, interrupts) carry no reference pin in a unit's run and count from the clock port, while unit ports count from the clock pin of one of the unit's registers. A path from a block port to a unit port, such as the register block's worst path from ``paddr`` to ``umon_read_slot``, therefore also has the unit's own clock tree delay (0.67 ns there), which differs from that of the block's tree.
+* No layout of the whole block was run.
+
+In this run ``make pnr`` ran the units one at a time (``PNR_JOBS`` 1) with 3 cores each (``PNR_CORES`` 3) on the 8-core machine, beside ``make synth`` for its first 11 minutes, and took 47 min 43 s of wall clock and 89 min 46 s of user CPU, of which the eleven units took 44 min 42 s and the top level's synthesis and netlist test the rest.
 The times below are wall clock, taken from that run's files in each unit's build folder: synthesis from the run time in its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
 
 .. list-table::
@@ -3976,74 +4000,82 @@ The times below are wall clock, taken from that run's files in each unit's build
      - Layout (s)
      - Equivalence proof (s)
      - Whole unit (s)
-   * - alloc
-     - 8
-     - 124
-     - 21
-     - 154
-   * - umon_atd
-     - under 1
-     - 62
-     - 1
-     - 64
    * - regs
-     - 5
-     - 70
-     - 14
-     - 90
-   * - umon_ctr
-     - 7
-     - 105
-     - 5
-     - 118
-   * - engines
-     - 3
-     - 59
-     - 3
-     - 65
-   * - frontend
-     - 7
-     - 117
+     - 6
+     - 81
+     - 23
+     - 111
+   * - alloc
      - 11
-     - 136
-   * - port
-     - 9
-     - 140
+     - 146
+     - 30
+     - 187
+   * - umon_ctr
+     - 10
+     - 131
+     - 8
+     - 150
+   * - engines
+     - 4
+     - 78
+     - 5
+     - 89
+   * - umon_atd
+     - 1
+     - 91
+     - 1
+     - 94
+   * - frontend
      - 14
-     - 163
+     - 186
+     - 22
+     - 222
+   * - port
+     - 18
+     - 232
+     - 24
+     - 275
+   * - wbuf
+     - 12
+     - 332
+     - 21
+     - 367
    * - evict
-     - 5
-     - 160
-     - 5
-     - 170
+     - 11
+     - 242
+     - 10
+     - 265
    * - bank
-     - 25
-     - 472
-     - 62
-     - 560
+     - 44
+     - 507
+     - 123
+     - 674
+   * - pf
+     - 23
+     - 166
+     - 36
+     - 226
 
-The later runs of the port, the bank and the write buffer multiplexer on sources 9af8689 ran beside other work on the same machine, so their times are longer than those of an idle machine.
-The multiplexer took 98 s of synthesis, 641 s of layout, 17 s of proof and 770 s in all, the port 13, 306, 31 and 359 s, and the bank 64, 571, 239 and 903 s. The port's and the bank's whole times include their timing report.
-
-The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock up to about 2.5 ns after the port (2.42 ns in the clock skew report of the bank's finished layout on sources aea0571).
+The macros' clock pins need no buffering, so the clock tree of a unit with macros is balanced to their internal clock delay, and its registers receive the clock up to about 2.3 ns after the port (2.34 ns in the clock skew report of the bank's finished layout).
 The block's tree will do the same for every unit, while a unit laid out alone builds a tree of its own, whose insertion delay differs from unit to unit.
 The port delays of every unit, ``rst_n`` included, are therefore counted from the clock at one of the unit's own registers (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``), so that both ends of a boundary refer to the edge that reaches the registers.
 The register is the first by name that matches the unit's pattern ``UNIT_CLOCK_REFERENCE_<unit>`` in the configuration, and a pattern that matches no register stops the run.
+The write buffer multiplexer holds no register, so its port delays count from the ideal edge.
 Before the clock tree is built the reference is the ideal edge.
 
 Each unit's reports also hold the worst setup slack of every same-cycle crossing at its ports (``6_crossings.txt``), which the microarchitecture manual lists in its section Same-cycle crossings.
 
-In this run the synthesis timing report, with wires estimated by fan-out and before repair, gave negative slack in seven units (all but umon_atd and umon_ctr, down to -1.507 ns in the bank), and layout closed every one.
+In this run the synthesis timing report of the units, with wires estimated by fan-out and before repair, missed the clock in 8 of the 11 units (regs -0.741 ns, alloc -0.467, engines -0.673, frontend -0.147, port -0.638, evict -0.473, bank -1.431, pf -1.608) and met it in umon_ctr, umon_atd and wbuf, and layout closed every one.
 
-The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets and 8 partitions) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
+The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets, 8 partitions and 4 stream entries) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
 It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
 Expected data come from the testbench's memory model and the written pattern, and the register values from the specification and the build's parameters.
-In the run of ``make pnr`` on sources aea0571 the netlist of that build has 531,143 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
-The synthesis timing report of that netlist, before repair, misses the clock by 2.611 ns, which ``make pnr`` prints and does not count as a failure.
+In the run of ``make pnr`` on sources f4296af the netlist of that build has 535,703 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
+The synthesis timing report of that netlist, before repair, misses the clock by 0.561 ns, from a bank's response register through the response router into a port's read return buffer, so ``make pnr-top-synth`` and with it ``make pnr`` fail, and the netlist test still runs on the netlist written.
+The layout estimate of that synthesis meets the clock with 2.09 ns to spare and its aim of 0.8 of the period by 0.007 ns.
 At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
-That synthesis and the one of the default build also warned that the stream table's reads of ``limit_at`` and ``furthest_within`` at the partition's prefetch level could pass the end of those arrays, which held levels 1 to 4.
-The arrays now hold every value of the three-bit level, with 0 at level 0 and above 4, so the reads stay in range whatever the level. The throttle resets the level to 0 and loads it only with values clamped to 4 (``PF_TOP_LEVEL``), which the prefetcher's checker asserts (``level_at_most_top``).
-The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources aea0571.
+The stream table's arrays of per-level limits (``limit_at``, ``furthest_within``) hold every value of the three-bit level, with 0 at level 0 and above 4, so their reads stay in range whatever the level, and neither synthesis warns of them. The throttle resets the level to 0 and loads it only with values clamped to 4 (``PF_TOP_LEVEL``), which the prefetcher's checker asserts (``level_at_most_top``).
+The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources f4296af.
 
 Floorplans and budgets
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -4051,6 +4083,7 @@ Floorplans and budgets
 The configuration and the constraints give the reasons for each unit's floorplan and split, and the ones below were set after a layout missed without them.
 
 * The front end is laid out at 25% utilization with its pins on two layers in each direction, because its ports do not fit the die perimeter at 40%.
+* The front end repairs setup to 0.15 ns instead of the usual 0.05 ns, because its arbiter paths, from the port queues to the bank requests, lost 0.07 ns between global and detailed routing.
 * The write buffer multiplexer has 25,369 ports, of which 23,040 are the slot lines and strobes of the five ports. Its die of 3,400 um is set by hand for their pins, on two layers in each direction at the usual spacing, while its cells would fit in a die of about 1,500 um. Its wrapper has a clock input that reaches no cell, so that the constraints have their clock, and its port delays count from the ideal edge, since it holds no register.
 * The eviction buffer and the bank have their dies set by hand and their macros in one column along the left edge, because both failed global routing with the macros in a block at the middle of the die. The eviction buffer's die is 3,300 um wide so that its ports keep the usual pin spacing, since pins on neighbouring tracks broke the Metal3 and Via3 spacing rules.
 * A counter read crosses three units in one cycle (split 0.53 and 0.81). The counter block's ports have no port buffers, because in the block they join the neighbouring units directly, and the register block sends the slot and counter straight from its word table without the compare of the block address.
