@@ -6,9 +6,8 @@ clock. It is a memory-side cache with 64-byte lines and a 40-bit physical addres
 ports (four cores and one I/O port) feed four banks, one AXI4 master goes to the memory controller,
 and an APB4 port holds the configuration. Ways are divided among 16 partitions by way masks.
 
-The last release is 1.0.1. Its RTL and constraints are those of commit aea0571, on which one
-`make pnr` laid out every unit and ran the netlist test, and `make synth` ran on the same RTL
-(section Measured results). It changes release 1.0 in these points:
+The last release is 1.0.1. Its RTL and constraints are those of commit aea0571. It changes
+release 1.0 in these points:
 
 - The patrol's data correction is fixed, so every correctable word that a scrub request finds is
   rewritten (design review, DR-21). Port reads may hold only one of a bank's two correction slots,
@@ -23,10 +22,16 @@ The last release is 1.0.1. Its RTL and constraints are those of commit aea0571, 
 
 The stride prefetcher throttled per partition (specification, section Prefetching; design review,
 DR-22 to DR-25) is in the RTL of this release, built and tested at unit and top level, and reset
-leaves it off. Its changes to the bank, the front end and the register block are laid out with
-those units, and the prefetcher itself is part of `make synth` and of the netlist test, but it is
-not yet a released feature: it becomes release 1.1 after a layout of its own unit, proofs with the
-prefetch source, the protocol model, planted faults of its changed lines and its cover points.
+leaves it off. It is laid out as a unit of its own, and its changes to the bank, the front end and
+the register block are laid out with those units. It is not yet a released feature. It becomes
+release 1.1 after proofs with the prefetch source, the protocol model, planted faults of its
+changed lines and its cover points.
+
+The main branch after release 1.0.1 places every module of the RTL in a laid-out unit. The front
+end's shared logic (bank arbiters, response router, exclusive monitor, the pick of the ports'
+partition errors and the AND of the banks' and directory slices' sweep flags) is one module,
+`sbk_frontend_shared`, and the register block clamps PF_LEVEL into the PF_CFG range itself, so the
+prefetcher sends its level registers as they are.
 
 The protocol model figures below are those of release 1.0, whose models the changes do not touch.
 
@@ -88,7 +93,7 @@ generator.
 | Maintenance engine: clean, invalidate, clean-invalidate by range, set/way and partition | built, tested |
 | Patrol scrubber, correcting every error it finds | built, tested |
 | Occupancy, hit, miss and write-back counters per partition | built, tested |
-| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, in `make synth` and the netlist test; its own unit laid out alone, its limits not proved (release 1.1) |
+| Stride prefetcher: per-port stream tables trained on the queue pushes, catch-up and page takeover, a prefetch queue per bank below every other source, allocation only into free miss entries above a reserve and a per-partition limit, prefetched flags, per-partition levels moved by a throttle at epoch ends, PF_* registers | built, tested, laid out as a unit of its own, its limits not proved (release 1.1) |
 | Build parameters: 1 to 4 banks, 4 to 16 ways, 4 to 256 sets per bank, 4 to 16 MSHRs per bank, 16 to 64 sampled sets, 8 to 16 partitions, 4 to 8 prefetch stream entries per port | built, tested at the extremes and at the proof build (2 banks, 4 ways, 4 sets) |
 
 Per-partition bandwidth regulators on the downstream port, power-down of unallocated ways, stashing
@@ -120,21 +125,23 @@ are listed in the test plan (section Long forms).
 
 ## Place and route
 
-The block synthesizes to about 1.29 million cells (`make synth`), far past 40,000, so `make pnr`
+The block synthesizes to about 1.43 million cells (`make synth`), far past 40,000, so `make pnr`
 lays it out unit by unit rather than whole, from one configuration (`syn/layout/config.mk`) and the
 block's own constraints (`syn/sbk_llc.sdc`), and then proves each routed netlist equal to its RTL.
-Each unit but the directory slice is laid out from a flat wrapper in `syn/layout/`.
+Every module of the RTL lies in one of the 11 units below. The top level `sbk_llc` and the front
+end's `sbk_frontend` hold only the wiring between them. Each unit but the directory slice is laid
+out from a flat wrapper in `syn/layout/`.
 
 | Unit | What is laid out | Build |
 | --- | --- | --- |
-| `regs` | register block, performance counters and mask table | default |
+| `regs` | register block with the prefetch registers, performance counters and mask table | default |
 | `alloc` | allocation engine | default |
 | `umon_ctr` | monitor counters and epoch timer | default |
-| `umon_atd` | the monitor directory slice of bank 0 | default |
 | `engines` | lock, maintenance and scrub engines and the four engine queues | default |
-| `frontend` | the parts of the front end shared by the ports: bank arbiters, response router, exclusive monitor | default |
+| `umon_atd` | the monitor directory slice of bank 0 | default |
+| `frontend` | `sbk_frontend_shared`: bank arbiters, response router, exclusive monitor, pick of the ports' partition errors, AND of the sweep flags | default |
 | `port` | port 0 of the five | default |
-| `wbuf` | write buffer multiplexer, from the slots of every port to the four banks | default |
+| `wbuf` | write buffer multiplexer, from the slots of every port to the four banks, with no register | default |
 | `evict` | eviction buffer and downstream master | default |
 | `bank` | bank 0 of the four | reduced: 16 ways, 16 miss entries and 16 partitions, at 8 sets instead of 256 |
 | `pf` | prefetcher: stream tables, candidate buffers, bank queues and throttle | default |
@@ -142,17 +149,31 @@ Each unit but the directory slice is laid out from a flat wrapper in `syn/layout
 Identical copies (the five ports, the four banks and their directory slices) are laid out once. The
 bank is the only unit at a reduced size. Eight sets is the fewest at which its tag array, like its
 data array, is built from SRAM macros rather than flops, so that the layout holds the macros and
-their timing. A bank at 256 sets was not tried. The whole of `make pnr`, then nine units three at
-a time and the netlist test, took 15 minutes 40 seconds on the idle 8-core machine (sources
-aea0571), and the write buffer multiplexer alone took 13 minutes beside other work (sources 9af8689).
+their timing. A bank at 256 sets was not tried. The write buffer multiplexer's die is set by its
+25,369 ports, not by its cells.
+
 The constraints give a port between two units half of the cycle on each side, or another split
 where a path needs one, and each unit counts its port delays from the clock at one of its own
-registers, so that units laid out apart meet together. For hold, every unit input is credited
-0.2 ns after the edge and every unit output is held to that same 0.2 ns. `make elab` checks every
-layout wrapper for an input without a driver, which synthesis would take as a constant. The paths between units are covered only by those budgets, and a few small
-parts of the front end and of the top level lie in no unit (test plan, section Layout). The
-synthesized netlist of the whole block at its smallest build is then simulated by one top-level test
-from unknown register contents.
+registers, so that units laid out apart meet together. Where a path crosses three units in one
+cycle, the cycle is split in three. In the write buffer read the bank and the ports drive by 0.2 of
+the cycle, the multiplexer passes the line on by 0.8 and the bank captures it in the last 0.2. The
+banks and directory slices drive their sweep flags by 0.15, the front end's AND of them leaves by
+0.25 and the units that wait for it have the last 0.75. A port's partition error request leaves by
+0.2, the front end's event by 0.45, and the register block has the last 0.55. For hold, every unit
+input is credited 0.2 ns after the edge and every unit output is held to that same 0.2 ns. `make
+elab` checks every layout wrapper for an input without a driver, which synthesis would take as a
+constant. The paths between units are covered only by those budgets (test plan, section Layout).
+The synthesized netlist of the whole block at its smallest build is then simulated by one top-level
+test from unknown register contents.
+
+Synthesis of the whole block, in `make synth` and for the netlist of that test, uses the layout
+estimate of the whole block's die, which loads every net with about 5 fF of wire for each reader,
+as the synthesis timing report does, and aims at 0.8 of the period. Synthesis of a unit uses the
+estimate of its own small die. A unit's synthesis timing report before repair is printed and not
+counted, because layout repairs with real wires. `make pnr` fails when a unit fails, when the
+summary cannot read a figure, or when the top-level synthesis misses timing. On sources f4296af
+`make pnr` ran the 11 units one at a time with 3 cores each and took 47 minutes 43 seconds on the
+8-core machine, beside `make synth` for its first 11 minutes.
 
 ## Running
 
@@ -172,9 +193,9 @@ These are the checks that `.ci/run` runs after installing what it needs, with th
 | `make coverage` | Verilator line, branch and cover-point coverage of the top-level tests, against the 90% target and the test plan's list of unreached points |
 | `make formal` | SymbiYosys proofs of the invariants at the proof build (`make formal-full` for the longer runs, `make formal-bugs` for the deliberate test bugs of each proof) |
 | `make mutants` | planted faults against their tests (`UNIT=name` for one unit) |
-| `make synth` | synthesis of the default build at the slow corner, reports in `build/synth/` (outside CI) |
+| `make synth` | synthesis of the default build at the slow corner with the whole block's layout estimate, reports in `build/synth/`, failing when its timing report misses the clock (outside CI) |
 | `make census` | register bits and macros of the synthesized netlist by unit (outside CI) |
-| `make pnr` | synthesis, layout at both corners and equivalence of each unit, then the netlist test of the top level (`UNIT=name` for one unit, outside CI) |
+| `make pnr` | synthesis, layout at both corners and equivalence of each unit, then synthesis of the top level at its smallest build and the netlist test, failing when a unit fails or the top-level synthesis misses the clock (`UNIT=name` for one unit, outside CI) |
 | `make model` | the protocol models, outside CI (installs Debian's `rumur` when it is missing) |
 | `make model-cex-faults` | each counterexample test on a copy of the design with a fault of its trace, outside CI |
 
@@ -182,7 +203,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and constraints are those of release 1.0.1, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,093 s and 6,636 s of CPU (6,465 s user, 171 s system) on the idle 8-core machine (1,122 s and 6,792 s at fe3de96, before the last changes to the reference model, the zero-strobe tests and the Makefile). The commits after f5e90d8 change only documents.
+In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and constraints are those of release 1.0.1, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,093 s and 6,636 s of CPU (6,465 s user, 171 s system) on the idle 8-core machine (1,122 s and 6,792 s at fe3de96, before the last changes to the reference model, the zero-strobe tests and the Makefile). The commits after f5e90d8 change the RTL of the front end, the prefetcher and the register block, the constraints and the layout (section Place and route), and no whole `.ci/run` on them is reported here. The synthesis, layout, equivalence, netlist test and size rows below come from one `make synth` and one `make pnr` on a clean clone at f4296af, and the other rows keep the sources they name.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -194,18 +215,18 @@ In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and const
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
-| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met at the default build: +0.014 ns register to register (a bank's miss entry state, `u_mshr.g_entry[2].u_entry.state_q`, to another entry's partial line register), +0.050 ns in (`paddr` to PF_CTRL) and +0.289 ns out; met with +0.033 ns at the smallest build | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
-| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -3.347 ns at the default build, -2.611 ns at the smallest build (see Known issues) | `make synth` (sources 93a086d), `make pnr` (`pnr-top-synth`, sources aea0571) |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by every unit, with port delays counted from each unit's own clock (table below) | `make pnr`, sources aea0571, and `make pnr UNIT=wbuf`, `UNIT=port` and `UNIT=bank`, sources 9af8689 |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, write buffer multiplexer and eviction buffer and in replace mode for the others (see Known issues) | `make pnr`, sources aea0571, and `make pnr UNIT=wbuf`, `UNIT=port` and `UNIT=bank`, sources 9af8689 |
-| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (531,143 cells, 119 macros, the prefetcher included) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources aea0571 |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met with 0.67 ns to spare at the default build and with 2.09 ns at the smallest build. Against the estimate's own aim of 0.8 of the period the default build misses by 1.411 ns register to register (a bank's miss entry round robin, `u_mshr.rr_q`, to the exclusive monitor's answer register), by 0.500 ns in (`paddr` to the register block's read data) and by 0.314 ns out, and the smallest build meets it by 0.007 ns | `make synth` and `make pnr` (`pnr-top-synth`), sources f4296af |
+| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -0.265 ns at the default build and -0.561 ns at the smallest build, both on the response crossing into a port's read return buffer, so both targets fail (see Known issues) | `make synth` and `make pnr` (`pnr-top-synth`), sources f4296af |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by each of the 11 units, with port delays counted from each unit's own clock (table below) | `make pnr`, sources f4296af |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, write buffer multiplexer, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources f4296af |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (535,703 cells, 84,800 registers, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources f4296af |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
 | Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
 | Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found: message model 3,126,446 states (wide copy 2,141,599), pipeline model 4,108,754 states (wide copy 3,581,502), 996 s of CPU for all four with their generation and compilation | `make model MODEL_TIMEOUT=1800`, sources cbc3a4e (see Known issues) |
-| Size, default build | | 1.37 million cells (188,233 registers, 339 SRAM macros), 70.6 mm2 of which 50.4 mm2 macros | `make synth`, sources 93a086d |
+| Size, default build | | 1.43 million cells (188,161 registers, 339 SRAM macros), 72.1 mm2 of which 50.4 mm2 macros | `make synth`, sources f4296af |
 
 Prefetcher figures, from its tests at the default build (and `m4` for the limits) on the sources
 of this change, which are not yet a release:
@@ -221,34 +242,25 @@ of this change, which are not yet a release:
 | Isolation, four other partitions streaming and prefetching at level 4 | zero extra misses | 0 | `make test` (`top_pf_perf_isolation`) |
 | Reallocation stall with prefetching | zero stall cycles | not measured (Known issues) | |
 
-Layout of each unit by one `make pnr` on sources aea0571, and of the write buffer multiplexer, the
-port and the bank by `make pnr UNIT=name` on sources 9af8689, which split the write buffer read
-between them (slack in ns at 96 MHz):
+Layout of each unit by one `make pnr` on a clean clone at sources f4296af (slack in ns at 96 MHz):
 
 | Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bank` | 16 ways, 8 sets, 16 MSHRs | +0.058 | +0.219 | +0.457 | +0.111 | 244,407 | replace |
-| `port` | default | +0.085 | +0.417 | +1.086 | +0.153 | 80,681 | replace |
-| `wbuf` | default | +0.920 | +0.550 | +3.876 | +0.199 | 124,047 | strict |
-| `frontend` | default | +0.034 | +0.511 | +0.938 | +0.195 | 53,314 | replace |
-| `evict` | default | +0.271 | +0.531 | +1.169 | +0.129 | 82,800 | strict |
-| `engines` | default | +0.044 | +0.357 | +1.356 | +0.182 | 21,221 | replace |
-| `umon_atd` | default | +0.165 | +0.198 | +0.804 | +0.118 | 9,461 | strict |
+| `regs` | default | +0.020 | +0.387 | +0.675 | +0.181 | 37,110 | strict |
 | `alloc` | default | +1.070 | +0.463 | +1.789 | +0.180 | 88,034 | replace |
 | `umon_ctr` | default | +0.121 | +0.394 | +1.567 | +0.180 | 52,159 | strict |
-| `regs` | default | +0.119 | +0.297 | +0.682 | +0.174 | 37,369 | strict |
-
-Every unit has every net routed and no router DRC violation. On sources 803b651, where the register
-block clamps PF_LEVEL into the PF_CFG range and the prefetcher sends its level registers as they
-are, the prefetcher's unit and the register block were laid out again, each by its own
-`make pnr UNIT=...`:
-
-| Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- |
+| `engines` | default | +0.044 | +0.357 | +1.356 | +0.182 | 21,221 | replace |
+| `umon_atd` | default | +0.165 | +0.198 | +0.804 | +0.118 | 9,461 | strict |
+| `frontend` | default | +0.129 | +0.310 | +0.508 | +0.103 | 54,201 | replace |
+| `port` | default | +0.085 | +0.417 | +1.086 | +0.153 | 80,681 | replace |
+| `wbuf` | default | +0.920 | +0.550 | +3.876 | +0.199 | 124,047 | strict |
+| `evict` | default | +0.271 | +0.531 | +1.169 | +0.129 | 82,800 | strict |
+| `bank` | 16 ways, 8 sets, 16 MSHRs | +0.058 | +0.219 | +0.457 | +0.111 | 244,407 | replace |
 | `pf` | default | +0.344 | +0.384 | +1.600 | +0.183 | 96,033 | strict |
-| `regs` | default | +0.130 | +0.299 | +0.709 | +0.188 | 37,791 | strict |
 
-Both have every net routed and no router DRC violation.
+Every unit has every net routed and no router DRC violation, and every line of the layout summary
+ends in pass. `make pnr` as a whole failed (exit 2), because the top-level synthesis of the
+smallest build missed the clock in its timing report (see Known issues).
 
 ## Known issues
 
@@ -257,9 +269,14 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 
 | Item | State and reason |
 | --- | --- |
-| Clock at the top level | The layout estimate of `make synth` at the default build (sources 93a086d, 1,372,762 cells, 339 macros) meets 96 MHz by 0.014 ns register to register, inside a bank's miss entries, by 0.050 ns in and by 0.289 ns out. Runs of the same target on earlier sources moved by a few tenths of a nanosecond on paths that the RTL changes did not touch, so the estimate's margin is within its own noise. The synthesis timing report before repair misses by up to 3.347 ns at that build and by 2.611 ns at the smallest build (`make pnr-top-synth`). No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and every unit meets every criterion, on sources aea0571 and, for the write buffer multiplexer, the port and the bank, on 9af8689. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs, so three units now meet setup at the slow corner by less than 0.06 ns (front end +0.034, engines +0.044, bank +0.058) and the port by +0.085 ns, against +0.043 to +0.582 ns on release 1.0. The write buffer read's ports of the port and the bank meet by +0.283 and +0.295 ns, and most of those paths are hold padding. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was timed by hand only on earlier sources. No layout of the whole block was run |
-| Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block and the eviction buffer in its strict mode, in which every register of the RTL pairs with one of the netlist, since their RTL no longer holds a register that can never change (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
+| Clock at the top level | The synthesis timing report before repair misses 96 MHz by 0.265 ns at the default build (`make synth`, sources f4296af, 1,427,998 cells, 339 macros), so `make synth` exits with an error, and by 0.561 ns at the smallest build (`make pnr-top-synth`), so `make pnr` fails as well. At both builds the worst path is the response crossing, from a bank's response register or the router's round-robin state through the router into a port's read return buffer, about 47 cells deep. Synthesis of the whole block counts the same wire for each reader as that report and aims at 0.8 of the period. Its layout estimate meets the clock with 0.67 ns to spare at the default build and 2.09 ns at the smallest, but misses its aim at the default build by 1.411 ns. No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and each of the 11 units meets every criterion on sources f4296af. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs. The register block meets setup at the slow corner by +0.020 ns, from `paddr` to `umon_read_slot`, a path of which 0.55 ns are three cells inserted by hold repair. The engines meet by +0.044 ns, the bank by +0.058 ns and the port by +0.085 ns. The write buffer read's ports of the port and the bank meet by +0.283 and +0.295 ns, and most of those paths are hold padding. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was not timed on these sources. No layout of the whole block was run |
+| Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block, the write buffer multiplexer (which holds no register), the eviction buffer and the prefetcher in its strict mode, in which every register of the RTL pairs with one of the netlist, since their synthesis removes and merges no register bit (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
+| Unit synthesis before repair | the synthesis timing report of 8 of the 11 units misses the clock before repair (regs -0.741 ns, alloc -0.467, engines -0.673, frontend -0.147, port -0.638, evict -0.473, bank -1.431, pf -1.608, `make pnr`, sources f4296af). `make pnr` prints these and does not count them, because layout repairs with real wires, and each of those units meets every criterion after layout |
+| Partition error crossing at the port | the port is laid out at 16 partitions, where every AxUSER value names a built partition and no partition error can arise, so its `err_valid` and `err_line` are constants and the layout does not check the port's side of the 0.2 share. By reasoning that path is an OR of two registers and a 2:1 select. At the same 16 partitions the front end's `err_start` register is not built either, so the front end's layout times the pick without it |
+| Write buffer multiplexer's die | the multiplexer's die (3,400 um square, 11.6 mm2) is set by its 25,369 pins and holds 1.21 mm2 of cells, which would fit in a die of about 1,500 um, so its wires say little about its wires in the block |
+| Block ports in unit runs | the block's own ports (AXI, APB, interrupts) carry no reference pin in a unit's run and count from the clock port, while unit ports count from the clock pin of one of the unit's registers. A path from a block port to a unit port, such as the register block's worst path from `paddr` to `umon_read_slot` (+0.020 ns), therefore gains the unit's own clock tree delay (0.67 ns in that run), which differs from the delay of the block's tree |
+| PF_LEVEL clamp | the clamp of PF_LEVEL into the PF_CFG range in the register block (`sbk_regs_pf`) is checked by the register bench against its own model (`regs_prefetch`), but no planted fault covers its lines and no assertion checks it |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
 | CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each on the otherwise idle machine: 6,636 s of CPU and 1,093 s of wall clock on 8 cores (sources f5e90d8), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which hold the same RTL and tests before a rewrite of three repeated pieces of the reference model, a test file and the Makefile; the two-core run was not repeated after it), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
@@ -274,7 +291,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
-| Prefetcher closure | the prefetcher's own unit (`sbk_pf`) is laid out alone and meets every criterion (`make pnr UNIT=pf`, sources 803b651), but its paths to and from the other units are timed only by the unit budgets of the constraints. The bank, front end and register block are laid out with their prefetch changes. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits; the protocol model has no prefetch request; the planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block; no cover point names a prefetch level, drop reason or limit. Its register count is 7,449 bits against the plan's 6,000 (`make census`) |
+| Prefetcher closure | the prefetcher's unit (`sbk_pf`) is laid out by `make pnr` beside the other units and meets every criterion (sources f4296af), but its paths to and from the other units are timed only by the unit budgets of the constraints. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits. The protocol model has no prefetch request. The planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block, and no cover point names a prefetch level, drop reason or limit. Its register count is 7,377 bits against the plan's 6,000 (`make census`, sources f4296af) |
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
@@ -286,9 +303,10 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 ## Not run
 
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
+- Only `make synth`, `make census` and `make pnr` are reported on sources f4296af. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI run at f5e90d8, and `make test-long` from sources a2b393c, as section Measured results names them.
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
-- `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0 or 1.0.1. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
-- `make model` was not rerun for release 1.0.1, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
+- `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0, of release 1.0.1 or of the main branch after it. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
+- `make model` was not rerun for release 1.0.1 or after it, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
 - No DRC or LVS run beyond the router's own check, no power analysis and no test of the block in a system were made.
 
 ## Layout
