@@ -167,8 +167,9 @@ The synthesized netlist of the whole block at its smallest build is then simulat
 test from unknown register contents.
 
 Synthesis of the whole block, in `make synth` and for the netlist of that test, uses the layout
-estimate of the whole block's die, which loads every net with about 5 fF of wire for each reader,
-as the synthesis timing report does, and aims at 0.8 of the period. Synthesis of a unit uses the
+estimate of the whole block's die. The synthesis timing report loads every net of the block with
+about 5.1 fF of wire for each reader, so this estimate counts 6 fF, sizes every buffer tree for the
+netlist instead of leaving it to placement, and aims at 0.8 of the period (tools/README.rst). Synthesis of a unit uses the
 estimate of its own small die. A unit's synthesis timing report before repair is printed and not
 counted, because layout repairs with real wires. `make pnr` fails when a unit fails, when the
 summary cannot read a figure, or when the top-level synthesis misses timing. On sources f4296af
@@ -215,18 +216,18 @@ In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and const
 | Isolation with the monitors running, automatic allocation off | zero extra misses | 0 over two epochs | `make test-long` (`top_isolation_umon`), and in CI the coverage run |
 | Reallocation stall, same hit traffic on five ports with and without an epoch reallocation | zero stall cycles | 0 (identical handshake traces over 8,000 cycles) | `make test-long` (`top_perf_realloc_stall`), and in CI the coverage run |
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
-| Clock, slow corner, layout estimate of synthesis | 96 MHz (10.417 ns) | met with 0.67 ns to spare at the default build and with 2.09 ns at the smallest build. Against the estimate's own aim of 0.8 of the period the default build misses by 1.411 ns register to register (a bank's miss entry round robin, `u_mshr.rr_q`, to the exclusive monitor's answer register), by 0.500 ns in (`paddr` to the register block's read data) and by 0.314 ns out, and the smallest build meets it by 0.007 ns | `make synth` and `make pnr` (`pnr-top-synth`), sources f4296af |
-| Clock, slow corner, synthesis timing report before repair | 96 MHz | not met: worst slack -0.265 ns at the default build and -0.561 ns at the smallest build, both on the response crossing into a port's read return buffer, so both targets fail (see Known issues) | `make synth` and `make pnr` (`pnr-top-synth`), sources f4296af |
+| Clock, slow corner, synthesis timing report | 96 MHz (10.417 ns) | met: worst slack +0.553 ns at the default build (the exclusive monitor's entries into its answer register, 38 cells), every stage of the report at +0.553 ns or more; +0.476 ns at the smallest build | `make synth` and `make pnr` (`pnr-top-synth`), sources 5063407 |
+| Clock, slow corner, layout estimate of synthesis | 96 MHz | met with 0.58 ns to spare at the default build and 2.10 ns at the smallest build. Against its own aim of 0.8 of the period the default build misses by 1.499 ns (a bank's miss entry state into the exclusive monitor's answer register) and the smallest build meets it by 0.021 ns | `make synth` and `make pnr` (`pnr-top-synth`), sources 5063407 |
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by each of the 11 units, with port delays counted from each unit's own clock (table below) | `make pnr`, sources f4296af |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, write buffer multiplexer, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources f4296af |
-| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (535,703 cells, 84,800 registers, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources f4296af |
+| Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (533,101 cells, 84,800 registers, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources 5063407 |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
 | Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
 | Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
 | Protocol models, message and pipeline, two sizes each | no error or deadlock | none found: message model 3,126,446 states (wide copy 2,141,599), pipeline model 4,108,754 states (wide copy 3,581,502), 996 s of CPU for all four with their generation and compilation | `make model MODEL_TIMEOUT=1800`, sources cbc3a4e (see Known issues) |
-| Size, default build | | 1.43 million cells (188,161 registers, 339 SRAM macros), 72.1 mm2 of which 50.4 mm2 macros | `make synth`, sources f4296af |
+| Size, default build | | 1.43 million cells (1,425,377, of them 188,161 registers and 339 SRAM macros), 71.1 mm2 of which 50.4 mm2 macros | `make synth`, sources 5063407 |
 
 Prefetcher figures, from its tests at the default build (and `m4` for the limits) on the sources
 of this change, which are not yet a release:
@@ -269,7 +270,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 
 | Item | State and reason |
 | --- | --- |
-| Clock at the top level | The synthesis timing report before repair misses 96 MHz by 0.265 ns at the default build (`make synth`, sources f4296af, 1,427,998 cells, 339 macros), so `make synth` exits with an error, and by 0.561 ns at the smallest build (`make pnr-top-synth`), so `make pnr` fails as well. At both builds the worst path is the response crossing, from a bank's response register or the router's round-robin state through the router into a port's read return buffer, about 47 cells deep. Synthesis of the whole block counts the same wire for each reader as that report and aims at 0.8 of the period. Its layout estimate meets the clock with 0.67 ns to spare at the default build and 2.09 ns at the smallest, but misses its aim at the default build by 1.411 ns. No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
+| Clock at the top level | `make synth` meets its timing report by 0.553 ns at the default build and `make pnr-top-synth` by 0.476 ns at the smallest (sources 5063407). That report loads every net with about 5.1 fF of wire for each reader and times ideal clocks, and the synthesis that meets it counts 6 fF and aims at 0.8 of the period, which gave 20.73 mm2 of standard cells against 20.23 mm2 for the release sources under the estimate of a small die. The margin moves by a few tenths of a nanosecond between sources that change other paths: on f4296af, with 5 fF and trees left to placement, the same report missed by 0.265 ns. No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
 | Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and each of the 11 units meets every criterion on sources f4296af. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs. The register block meets setup at the slow corner by +0.020 ns, from `paddr` to `umon_read_slot`, a path of which 0.55 ns are three cells inserted by hold repair. The engines meet by +0.044 ns, the bank by +0.058 ns and the port by +0.085 ns. The write buffer read's ports of the port and the bank meet by +0.283 and +0.295 ns, and most of those paths are hold padding. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was not timed on these sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block, the write buffer multiplexer (which holds no register), the eviction buffer and the prefetcher in its strict mode, in which every register of the RTL pairs with one of the netlist, since their synthesis removes and merges no register bit (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
 | Unit synthesis before repair | the synthesis timing report of 8 of the 11 units misses the clock before repair (regs -0.741 ns, alloc -0.467, engines -0.673, frontend -0.147, port -0.638, evict -0.473, bank -1.431, pf -1.608, `make pnr`, sources f4296af). `make pnr` prints these and does not count them, because layout repairs with real wires, and each of those units meets every criterion after layout |
