@@ -764,9 +764,9 @@ Row layouts are fixed, because error injection in the testbench relies on them:
 Area by unit
 ------------
 
-The default build synthesizes at the slow corner to 1,427,998 cells, of which 188,161 are register bits and 339 are macros, in 72.06 mm2 of cell area, 50.42 mm2 of it in macros and 21.65 mm2 in standard cells (``make synth``, sources f4296af).
+The default build synthesizes at the slow corner to 1,425,377 cells, of which 188,161 are register bits and 339 are macros, in 71.14 mm2 of cell area, 50.42 mm2 of it in macros and 20.73 mm2 in standard cells (``make synth``, sources 5063407).
 The netlist is flat, so combinational cells carry no unit name and are counted only in total.
-Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources f4296af), and the rows below add up to the whole of both.
+Register bits and macros are counted by unit from the instance names of that netlist (``make census``, sources 5063407), and the rows below add up to the whole of both.
 
 .. list-table::
    :header-rows: 1
@@ -1107,7 +1107,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis rows run from the registers of one unit to those of the other, and for the counter read and the commands from the APB inputs.
 A synthesis row takes every path between its two units, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The layout figures come from one ``make pnr`` on sources f4296af, the bank's at 16 ways and 8 sets, and the synthesis figures from ``make synth`` of the default build on the same sources.
+The layout figures come from one ``make pnr`` on sources f4296af, the bank's at 16 ways and 8 sets, and the synthesis figures from ``make synth`` of the default build on sources 5063407, whose RTL and constraints are those of f4296af.
 The layout reports no crossing for ``req_ready``, and it was not timed by hand on these sources.
 The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``), the prefetcher's counter read (``pfctl_read_*``) or the sweep flags (``init_flag_*``, ``init_all``), so those ports are timed by each unit's layout but their own slacks are not listed, except where a unit's worst path in ``6_finish.rpt`` runs through them.
 The port is laid out at 16 partitions, where no partition error can arise, so its ``err_valid`` and ``err_line`` are constant and its side of the partition error crossing is not timed.
@@ -1121,7 +1121,7 @@ The port is laid out at 16 partitions, where no partition error can arise, so it
      - Layout, driving unit (ns)
      - Layout, receiving unit (ns)
    * - Arbitration
-     - 2.126 (port queue to an LRU array macro of the bank)
+     - 1.580 (port queue to a tag array macro of the bank)
      - port 0.085 (``queue_valid``), 0.879 (``queue_req``), engines 0.271 (``engine_q_valid``)
      - front end 0.136 (``queue_valid`` in), 0.129 (``engine_q_valid`` in, its worst path, to ``bank_req_req``), 0.266 (``bank_req_valid`` out), 0.243 (``queue_issue`` out), bank 0.467 (``req_valid``), port 1.032 (``queue_issue``), engines 1.370 (``engine_q_issue``)
    * - Bank ready
@@ -1129,7 +1129,7 @@ The port is laid out at 16 partitions, where no partition error can arise, so it
      - bank not reported (see above)
      - front end not reported
    * - Responses
-     - -0.243 (bank response register into a port's read return buffer), -0.165 (eviction buffer's write-done register into a port's read return buffer)
+     - 1.548 (bank response valid register into the context register of a port's R path), 1.594 (eviction buffer's write-done register into the same register)
      - bank 0.643 (``rsp_valid``), eviction buffer 0.436 (``wdone_*``)
      - front end 0.262 (``bank_rsp_valid`` in), 0.272 (``eb_rsp_*`` in), 0.247 (``port_rsp`` out), port 0.338 (``port_rsp``)
    * - Write buffer read
@@ -1137,7 +1137,7 @@ The port is laid out at 16 partitions, where no partition error can arise, so it
      - port 0.283 (``wbuf_data``, ``wbuf_strb``), bank 0.295 (``wbuf_rd_port``, ``wbuf_rd_slot``)
      - multiplexer 0.920 (``wbuf_rd_port`` to ``wbuf_rd_strb``), bank 0.703 (``wbuf_rd_data``, ``wbuf_rd_strb``)
    * - Counter read
-     - 1.008 (``paddr`` to ``read_q``, any read)
+     - 1.408 (``paddr`` to ``read_q``, any read)
      - registers 0.020 (``umon_read_slot``), 0.023 (``umon_read_index``), 0.736 (``umon_read_data`` back in)
      - counter block 0.121 (``umon_read_slot`` to ``umon_read_data``), 0.405 (``umon_read_index``), prefetcher 0.344 (``pfctl_read_index`` to ``pfctl_read_data``, its worst path)
    * - Partition error
@@ -1161,31 +1161,31 @@ The port is laid out at 16 partitions, where no partition error can arise, so it
      - bank 0.400 (``xmon_commit``), 0.266 (``xmon_c_*``), 0.935 (``xmon_hold``)
      - front end 0.355 (``xmon_commit``, ``xmon_c_*``), 3.172 (``xmon_hold``)
    * - Decision result
-     - 1.790 (bank reservation record to a port's write collector)
+     - 2.152 (bank miss entry round robin to a port queue's issue pointer)
      - bank 0.250 (``stat_dres``)
      - port 1.579 (``dres``), engines 2.020 (``stat_dres``)
    * - Victim allocation
-     - 0.406 (bank reservation record to the eviction buffer's entry state, any crossing)
+     - 1.753 (bank reservation record to the eviction buffer's entry state, any crossing)
      - bank 0.247 (``eb_alloc``)
      - eviction buffer 0.271 (``eb_alloc``)
    * - Lookup and claim
-     - 0.406 and 2.028 (each direction between bank and eviction buffer, any crossing)
+     - 1.753 and 2.573 (each direction between bank and eviction buffer, any crossing)
      - bank 0.760 (``eb_lookup`` out), 0.455 (``eb_claim``)
      - eviction buffer 0.420 (``eb_lookup``), 0.435 (``eb_claim``), bank 0.455 (``eb_lookup`` in)
    * - Fill read grant
-     - 1.245 (bank miss entry to the master), 2.078 (master to bank, any crossing)
+     - 2.398 (bank miss entry to the master), 2.515 (master to bank, any crossing)
      - bank 0.345 (``fill_ar`` out)
      - eviction buffer unit 0.959 (``fill_ar`` in), 1.455 (``fill_ar_ready`` out), bank 1.106 (``fill_ar_ready`` in)
    * - Forwarded line
-     - 2.028 (eviction buffer to bank, any crossing)
+     - 2.573 (eviction buffer to bank, any crossing)
      - eviction buffer 0.822 (``eb_fwd``, from its register, at the split of 0.4)
      - bank 0.966 (``eb_fwd``)
    * - Victim data
-     - 0.406 (bank to eviction buffer, any crossing)
+     - 1.753 (bank to eviction buffer, any crossing)
      - bank 1.232 (``eb_data`` out)
      - eviction buffer 0.330 (``eb_data`` in, ``eb_data_ready`` out), bank 2.664 (``eb_data_ready``)
    * - Engine commands and slot clears
-     - 1.748 (APB inputs to the engines and the counter block)
+     - 2.234 (APB inputs to the engines and the counter block)
      - registers 0.282 (``ctl_lock_*``), 0.193 (``ctl_maint_*``), 0.274 (``umon_bind_write``)
      - engines 2.242 (``ctl_lock_*``), 1.566 (``ctl_maint_*``), counter block 1.144 (``umon_bind_write``)
 
