@@ -3708,7 +3708,7 @@ A unit passes when every net is routed, the router reports no DRC violation, the
 
 Synthesis of a unit uses the layout estimate of the unit's own small die, and its timing report before repair, with wires estimated by fan-out, is printed and not counted, because layout repairs with real wires.
 Synthesis of the whole block, in ``make synth`` and for the netlist test, uses the estimate of the whole block's die instead (``SYNTH_SCOPE``, in the Tools document, section Make variables).
-That estimate loads every net with about 5 fF of wire for each reader, as the timing report does at the block's area, and aims at 0.8 of the period, so that the estimate and the report count the same wires.
+That estimate counts 6 fF of wire for each reader, where the timing report loads every net of the block with about 5.1 fF, sizes every buffer tree for the netlist instead of leaving the trees to placement, and aims at 0.8 of the period.
 
 Synthesis writes the fate of every register bit of the RTL beside the netlist (``registers.txt``), and its summary counts the bits that it removed, as constant or unread, and those that it merged into an equal register.
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr, evict, pf, and wbuf, which holds no register) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
@@ -3778,7 +3778,7 @@ The register block, the counter block, the directory slice, the eviction buffer 
      - ``u_evt.lost``
      - The flag of an error event lost to a full event queue is read by the bound checker only, which asserts that it is never set.
 
-The synthesis of the whole default build (``make synth``, sources f4296af) removes 1,551 register bits and merges 699, more than the units do, because the units' ports are tied or unread there.
+The synthesis of the whole default build (``make synth``, sources 5063407) removes 1,551 register bits and merges 699, more than the units do, because the units' ports are tied or unread there.
 Of those bits, the partition error flags in the read records of the five ports (125 bits) stay for the reason in the table.
 The top bit of the tag in the eviction buffer's target records and in its write-done tag (137 bits) stays as well, and no port reads it, because a port's tags have five bits (24 read slots and 32 write tags) while the tag field of the bank's records, which the eviction buffer copies, has six.
 The same bit is 0 in each bank's miss entry targets (16 entries of 8 targets), in its request registers of stages T, C and D and in its response FIFO. The tag width is a package constant (``RTAG_W``) and is not derived from the read slots and write tags, which are package constants too, so the bit is 0 in every build.
@@ -3788,7 +3788,7 @@ Reset paths are left untimed in synthesis and in layout until the resizer has bu
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
 The table gives the figures of one run of ``make pnr`` with its default settings on a clean clone at sources f4296af, in which every unit met every criterion and every line of ``syn/layout/summary.py`` ended in pass.
-The run as a whole failed (exit 2), because the synthesis of the top level missed the clock in its timing report (see the netlist test below).
+The run as a whole failed (exit 2), because the synthesis of the top level missed the clock in its timing report on those sources. The synthesis of sources 5063407 meets it (see the netlist test below).
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
@@ -4070,12 +4070,12 @@ In this run the synthesis timing report of the units, with wires estimated by fa
 The netlist test (``make pnr-top-sim``, part of ``make pnr``) simulates the synthesized netlist of the whole block at its smallest build (one bank, 4 ways, 4 sets, 4 miss entries per bank, 16 sampled sets, 8 partitions and 4 stream entries) with the kit's cell models and the project's own models of the SRAM macros, from unknown register contents.
 It holds ``rst_n`` low for eight cycles, checks that every ready, valid and interrupt output, ``pready`` and ``pslverr`` are known and 0 in reset and known in the four cycles after it, reads ID and BUILD0, waits for STATUS.INIT_DONE, and then fills a line by a read miss on port 0, writes the whole line and reads it back.
 Expected data come from the testbench's memory model and the written pattern, and the register values from the specification and the build's parameters.
-In the run of ``make pnr`` on sources f4296af the netlist of that build has 535,703 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles.
-The synthesis timing report of that netlist, before repair, misses the clock by 0.561 ns, from a bank's response register through the response router into a port's read return buffer, so ``make pnr-top-synth`` and with it ``make pnr`` fail, and the netlist test still runs on the netlist written.
-The layout estimate of that synthesis meets the clock with 2.09 ns to spare and its aim of 0.8 of the period by 0.007 ns.
+On sources 5063407 the netlist of that build has 533,101 cells, of which 84,800 are registers, and 119 macros (``make pnr-top-synth``), and the test passed in 188 cycles (``make pnr-top-sim``).
+The synthesis timing report of that netlist, before repair, meets the clock by 0.476 ns, on a path 20 cells deep from ``s_arsize`` into a port's read address skid buffer, so ``make pnr-top-synth`` passes.
+The layout estimate of that synthesis meets the clock with 2.10 ns to spare and its aim of 0.8 of the period by 0.021 ns, from a bank's response valid register into a port's R line register.
 At one bank the synthesis of that build warns that the eviction buffer's reads of ``want``, ``alloc``, ``done`` and ``promise_q`` at ``owner_q`` can pass the end of their one-entry arrays. The owner register is one bit wide there but is loaded only with 0 from reset on, so the reads stay in range after reset.
 The stream table's arrays of per-level limits (``limit_at``, ``furthest_within``) hold every value of the three-bit level, with 0 at level 0 and above 4, so their reads stay in range whatever the level, and neither synthesis warns of them. The throttle resets the level to 0 and loads it only with values clamped to 4 (``PF_TOP_LEVEL``), which the prefetcher's checker asserts (``level_at_most_top``).
-The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources f4296af.
+The same testbench passed on the RTL of that build in an earlier run, which checks the testbench itself, and that run was not repeated on sources 5063407.
 
 Floorplans and budgets
 ~~~~~~~~~~~~~~~~~~~~~~
