@@ -292,7 +292,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
-| Prefetcher closure | the prefetcher's unit (`sbk_pf`) is laid out by `make pnr` beside the other units and meets every criterion (sources f4296af), but its paths to and from the other units are timed only by the unit budgets of the constraints. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits. The protocol model has no prefetch request. The planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block, and no cover point names a prefetch level, drop reason or limit. Its register count is 7,377 bits against the plan's 6,000 (`make census`, sources f4296af) |
+| Prefetcher closure | the prefetcher's unit (`sbk_pf`) is laid out by `make pnr` beside the other units and meets every criterion (sources f4296af), but its paths to and from the other units are timed only by the unit budgets of the constraints. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits. The protocol model has no prefetch request. The planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block, and no cover point names a prefetch level, drop reason or limit. Its register count is 7,377 bits against the plan's 6,000 (`make census`, sources 5063407) |
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
@@ -304,7 +304,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 ## Not run
 
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
-- Only `make synth`, `make census` and `make pnr` are reported on sources f4296af. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI run at f5e90d8, and `make test-long` from sources a2b393c, as section Measured results names them.
+- Only `make synth`, `make census` and the netlist test of `make pnr` (`pnr-top-synth`, `pnr-top-sim`) are reported on sources 5063407, and the unit layouts of `make pnr` on sources f4296af. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI run at f5e90d8, and `make test-long` from sources a2b393c, as section Measured results names them.
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
 - `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0, of release 1.0.1 or of the main branch after it. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
 - `make model` was not rerun for release 1.0.1 or after it, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
