@@ -169,7 +169,7 @@ test from unknown register contents.
 Synthesis of the whole block, in `make synth` and for the netlist of that test, uses the layout
 estimate of the whole block's die. The synthesis timing report loads every net of the block with
 about 5.1 fF of wire for each reader, so this estimate counts 6 fF, sizes every buffer tree for the
-netlist instead of leaving it to placement, and aims at 0.8 of the period (tools/README.rst). Synthesis of a unit uses the
+netlist instead of leaving it to placement, and aims at 0.8 of the period (Tools, in tools/, section Make variables). Synthesis of a unit uses the
 estimate of its own small die. A unit's synthesis timing report before repair is printed and not
 counted, because layout repairs with real wires. `make pnr` fails when a unit fails, when the
 summary cannot read a figure, or when the top-level synthesis misses timing. On sources f4296af
