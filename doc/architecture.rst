@@ -1107,7 +1107,7 @@ The claiming miss entry waits for it, and a miss served from the buffer takes on
 The slacks below are the worst setup slack at the slow corner of the paths that end at or start from the crossing's ports in each unit's layout (``make pnr``, ``6_crossings.txt`` of the unit's reports), and of the paths between the units in the synthesis timing report before repair (``make synth``, rows ``x_*`` of its summary).
 The synthesis rows run from the registers of one unit to those of the other, and for the counter read and the commands from the APB inputs.
 A synthesis row takes every path between its two units, so its worst path may belong to another crossing between them, and it times the wires by fan-out, without layout's repair.
-The layout figures come from one ``make pnr`` on sources f4296af, the bank's at 16 ways and 8 sets, and the synthesis figures from ``make synth`` of the default build on sources 5063407, whose RTL and constraints are those of f4296af.
+The layout figures come from one ``make pnr`` on sources bcbd9aa (the same as on f4296af), the bank's at 16 ways and 8 sets, and the synthesis figures from ``make synth`` of the default build on sources 5063407, whose RTL and constraints are those of f4296af.
 The layout reports no crossing for ``req_ready``, and it was not timed by hand on these sources.
 The crossing report names its ports by prefix and holds no prefix for the prefetch queue (``pf_q_*``), the prefetch limits (``cfg_pf_*``), the prefetcher's counter read (``pfctl_read_*``) or the sweep flags (``init_flag_*``, ``init_all``), so those ports are timed by each unit's layout but their own slacks are not listed, except where a unit's worst path in ``6_finish.rpt`` runs through them.
 The port is laid out at 16 partitions, where no partition error can arise, so its ``err_valid`` and ``err_line`` are constant and its side of the partition error crossing is not timed.

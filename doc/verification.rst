@@ -3714,7 +3714,7 @@ Synthesis writes the fate of every register bit of the RTL beside the netlist (`
 The units whose synthesis removes and merges no register bit (regs, umon_atd, umon_ctr, evict, pf, and wbuf, which holds no register) are checked in the strict mode of the checker, which pairs every register of the netlist with one of the RTL from the first cycle on.
 The other units (alloc, engines, frontend, port and bank) are checked in its replace mode, in which every power-up of the netlist must act as one of the RTL, because the bits that synthesis removed or merged have no partner to pair with.
 
-Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources f4296af (the bank at its layout build of 16 ways and 8 sets).
+Register bits that synthesis still removes or merges stay in the RTL for the reasons in the table, whose counts come from the synthesis of each unit in ``make pnr`` on sources f4296af and bcbd9aa (the bank at its layout build of 16 ways and 8 sets).
 The register block, the counter block, the directory slice, the eviction buffer and the prefetcher have none.
 
 .. list-table::
@@ -3787,8 +3787,8 @@ The prefetcher's bank queues keep only the line bits above the bank index, so no
 Reset paths are left untimed in synthesis and in layout until the resizer has buffered the reset net, and they are timed from clock tree synthesis on.
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
-The table gives the figures of one run of ``make pnr`` with its default settings on a clean clone at sources f4296af, in which every unit met every criterion and every line of ``syn/layout/summary.py`` ended in pass.
-The run as a whole failed (exit 2), because the synthesis of the top level missed the clock in its timing report on those sources. The synthesis of sources 5063407 meets it (see the netlist test below).
+The table gives the figures of one run of ``make pnr`` with its default settings on a clean clone at sources bcbd9aa, which passed as a whole: every unit met every criterion, every line of ``syn/layout/summary.py`` ended in pass, and the top level's synthesis and netlist test passed.
+An earlier run on sources f4296af, whose unit sources have the same digest, gave the same figure in every column and failed as a whole only on the top level's synthesis, which then used the block's estimate of 5 fF per reader with trees left to placement.
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
 Cells count every instance but fill cells, and the area is theirs, macros included.
 
@@ -3967,7 +3967,7 @@ Eight is the fewest sets for which the tag array (8 rows of 688 bits, 5,504 bits
 At 4 sets the tag array would have 2,816 bits and be built from flops.
 The default bank of 256 sets was not tried.
 
-Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives f4296af and digest 3d94d7026b63 of the listed files.
+Every unit read the copy of the sources that ``make pnr`` took when the unit started, and ``sources.txt`` of each unit's build folder gives bcbd9aa and digest 3d94d7026b63 of the listed files.
 Each unit's wrapper is linted before its synthesis (``make pnr-lint-UNIT``, part of ``make pnr``), which refuses an input without a driver, because synthesis takes such an input as a constant and removes the logic behind it.
 ``make lint-layout`` lints every wrapper, and ``make elab`` runs it.
 The bank's wrapper carries the prefetch limits (``cfg_pf_reserve``, ``cfg_pf_mshr_max``) as ports for this reason.
@@ -3989,8 +3989,9 @@ The following are not checked by this layout:
 * The block's own ports (AXI, APB, interrupts) carry no reference pin in a unit's run and count from the clock port, while unit ports count from the clock pin of one of the unit's registers. A path from a block port to a unit port, such as the register block's worst path from ``paddr`` to ``umon_read_slot``, therefore also has the unit's own clock tree delay (0.67 ns there), which differs from that of the block's tree.
 * No layout of the whole block was run.
 
-In this run ``make pnr`` ran the units one at a time (``PNR_JOBS`` 1) with 3 cores each (``PNR_CORES`` 3) on the 8-core machine, beside ``make synth`` for its first 11 minutes, and took 47 min 43 s of wall clock and 89 min 46 s of user CPU, of which the eleven units took 44 min 42 s and the top level's synthesis and netlist test the rest.
-The times below are wall clock, taken from that run's files in each unit's build folder: synthesis from the run time in its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
+On sources bcbd9aa ``make pnr`` ran the units one at a time (``PNR_JOBS`` 1) with 3 cores each (``PNR_CORES`` 3), pinned to six of the eight cores beside a CI run on the other two, and took 39 min 31 s of wall clock and 74 min 9 s of user CPU.
+The run on f4296af took 47 min 43 s beside ``make synth`` for its first 11 minutes, of which the eleven units took 44 min 42 s.
+The times below are wall clock, taken from the f4296af run's files in each unit's build folder: synthesis from the run time in its summary, layout from the end of synthesis to the end of the flow's log, the proof from its job file to its result, and the whole unit from its copy of the sources to the proof's result.
 
 .. list-table::
    :header-rows: 1

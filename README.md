@@ -172,9 +172,9 @@ about 5.1 fF of wire for each reader, so this estimate counts 6 fF, sizes every 
 netlist instead of leaving it to placement, and aims at 0.8 of the period (Tools, in tools/, section Make variables). Synthesis of a unit uses the
 estimate of its own small die. A unit's synthesis timing report before repair is printed and not
 counted, because layout repairs with real wires. `make pnr` fails when a unit fails, when the
-summary cannot read a figure, or when the top-level synthesis misses timing. On sources f4296af
-`make pnr` ran the 11 units one at a time with 3 cores each and took 47 minutes 43 seconds on the
-8-core machine, beside `make synth` for its first 11 minutes.
+summary cannot read a figure, or when the top-level synthesis misses timing. On a clean clone at
+sources bcbd9aa `make pnr` passed: it ran the 11 units one at a time with 3 cores each, on six of
+the eight cores beside a two-core CI run, and took 39 minutes 31 seconds.
 
 ## Running
 
@@ -218,8 +218,8 @@ In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and const
 | Allocation engine run | well inside the shortest epoch (65,536 cycles) | 317 cycles for the longest case built | `make test` (`alloc_smoke`) |
 | Clock, slow corner, synthesis timing report | 96 MHz (10.417 ns) | met: worst slack +0.553 ns at the default build (the exclusive monitor's entries into its answer register, 38 cells), every stage of the report at +0.553 ns or more; +0.476 ns at the smallest build | `make synth` and `make pnr` (`pnr-top-synth`), sources 5063407 |
 | Clock, slow corner, layout estimate of synthesis | 96 MHz | met with 0.58 ns to spare at the default build and 2.10 ns at the smallest build. Against its own aim of 0.8 of the period the default build misses by 1.499 ns (a bank's miss entry state into the exclusive monitor's answer register) and the smallest build meets it by 0.021 ns | `make synth` and `make pnr` (`pnr-top-synth`), sources 5063407 |
-| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by each of the 11 units, with port delays counted from each unit's own clock (table below) | `make pnr`, sources f4296af |
-| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, write buffer multiplexer, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources f4296af |
+| Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by each of the 11 units, with port delays counted from each unit's own clock (table below) | `make pnr`, sources bcbd9aa |
+| Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, write buffer multiplexer, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources bcbd9aa |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (533,101 cells, 84,800 registers, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources 5063407 |
 | Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
 | Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
@@ -243,7 +243,7 @@ of this change, which are not yet a release:
 | Isolation, four other partitions streaming and prefetching at level 4 | zero extra misses | 0 | `make test` (`top_pf_perf_isolation`) |
 | Reallocation stall with prefetching | zero stall cycles | not measured (Known issues) | |
 
-Layout of each unit by one `make pnr` on a clean clone at sources f4296af (slack in ns at 96 MHz):
+Layout of each unit by one `make pnr` on a clean clone at sources bcbd9aa, which passed as a whole (slack in ns at 96 MHz; an earlier run on f4296af, with the same unit sources, gave the same figures):
 
 | Unit | Build | Slow setup | Slow hold | Fast setup | Fast hold | Cells | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -271,9 +271,9 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Item | State and reason |
 | --- | --- |
 | Clock at the top level | `make synth` meets its timing report by 0.553 ns at the default build and `make pnr-top-synth` by 0.476 ns at the smallest (sources 5063407). That report loads every net with about 5.1 fF of wire for each reader and times ideal clocks, and the synthesis that meets it counts 6 fF and aims at 0.8 of the period, which gave 20.73 mm2 of standard cells against 20.23 mm2 for the release sources under the estimate of a small die. The margin moves by a few tenths of a nanosecond between sources that change other paths: on f4296af, with 5 fF and trees left to placement, the same report missed by 0.265 ns. No layout of the whole block was run, so the figure that decides the clock at the top level is not measured |
-| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and each of the 11 units meets every criterion on sources f4296af. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs. The register block meets setup at the slow corner by +0.020 ns, from `paddr` to `umon_read_slot`, a path of which 0.55 ns are three cells inserted by hold repair. The engines meet by +0.044 ns, the bank by +0.058 ns and the port by +0.085 ns. The write buffer read's ports of the port and the bank meet by +0.283 and +0.295 ns, and most of those paths are hold padding. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was not timed on these sources. No layout of the whole block was run |
+| Layout | Every unit is laid out alone with its port delays counted from the clock at one of its own registers, so that both ends of a boundary refer to the same edge (test plan, section Layout), and each of the 11 units meets every criterion on sources bcbd9aa. The paths between units are covered only by the unit budgets of the constraints, and the same-cycle crossings are listed in the microarchitecture manual, section Same-cycle crossings. Holding every unit output 0.2 ns after the edge makes the layout pad outputs whose paths are short, and that padding sits on the setup paths of several outputs. The register block meets setup at the slow corner by +0.020 ns, from `paddr` to `umon_read_slot`, a path of which 0.55 ns are three cells inserted by hold repair. The engines meet by +0.044 ns, the bank by +0.058 ns and the port by +0.085 ns. The write buffer read's ports of the port and the bank meet by +0.283 and +0.295 ns, and most of those paths are hold padding. The bank is laid out at 8 sets, and its `req_ready` output, which the layout's crossing report does not list, was not timed on these sources. No layout of the whole block was run |
 | Equivalence mode | the equivalence checker proves the routed netlists of the register block, the monitor directory slice, the counter block, the write buffer multiplexer (which holds no register), the eviction buffer and the prefetcher in its strict mode, in which every register of the RTL pairs with one of the netlist, since their synthesis removes and merges no register bit (`EQUIV_STRICT_TOPS` in tools/). The allocation engine, the engines, the front end, the port and the bank still hold registers that synthesis finds constant or merges (for example the engine queues' full request records, the arbiter's weight copies, the port's partition error records at builds where they cannot fire, and the bank's set bits above its 8 laid-out sets), so they run in replace mode, in which every power-up of the netlist must act as one of the RTL. The test plan (section Layout) lists each remaining group with its reason |
-| Unit synthesis before repair | the synthesis timing report of 8 of the 11 units misses the clock before repair (regs -0.741 ns, alloc -0.467, engines -0.673, frontend -0.147, port -0.638, evict -0.473, bank -1.431, pf -1.608, `make pnr`, sources f4296af). `make pnr` prints these and does not count them, because layout repairs with real wires, and each of those units meets every criterion after layout |
+| Unit synthesis before repair | the synthesis timing report of 8 of the 11 units misses the clock before repair (regs -0.741 ns, alloc -0.467, engines -0.673, frontend -0.147, port -0.638, evict -0.473, bank -1.431, pf -1.608, `make pnr`, sources f4296af and bcbd9aa). `make pnr` prints these and does not count them, because layout repairs with real wires, and each of those units meets every criterion after layout |
 | Partition error crossing at the port | the port is laid out at 16 partitions, where every AxUSER value names a built partition and no partition error can arise, so its `err_valid` and `err_line` are constants and the layout does not check the port's side of the 0.2 share. By reasoning that path is an OR of two registers and a 2:1 select. At the same 16 partitions the front end's `err_start` register is not built either, so the front end's layout times the pick without it |
 | Write buffer multiplexer's die | the multiplexer's die (3,400 um square, 11.6 mm2) is set by its 25,369 pins and holds 1.21 mm2 of cells, which would fit in a die of about 1,500 um, so its wires say little about its wires in the block |
 | Block ports in unit runs | the block's own ports (AXI, APB, interrupts) carry no reference pin in a unit's run and count from the clock port, while unit ports count from the clock pin of one of the unit's registers. A path from a block port to a unit port, such as the register block's worst path from `paddr` to `umon_read_slot` (+0.020 ns), therefore gains the unit's own clock tree delay (0.67 ns in that run), which differs from the delay of the block's tree |
@@ -292,7 +292,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Unknown values at the top level | the simulator's build of the top-level harness is two-state, like Verilator's: an unreset register or undriven net reads as 0 there, and the checkers' `$isunknown` assertions cannot fire. Unknown values are checked by the unit testbenches, which run four-state, and by the netlist test of `make pnr`, which is outside CI (test plan, section Simulators) |
 | Release stress coverage | `top_release_mix` and its forms mix every feature under the scoreboard, but keep the events that lose data by the specification (invalidation, uncorrectable errors, failed downstream writes) on lines that no port writes and check error counts only as nonzero, and the short forms in CI end before the first epoch end of the allocation engine, whose reallocation under this traffic runs in the long forms. Failed write-backs of dirty lines that ports wrote are covered by `top_wb_error_traffic` and `top_wb_error_forward` and their forms, which check the error log, counts, interrupt and later reads exactly. Under traffic no port touches a line while its failed write-back is in flight, so a miss forwarded from a failed entry is checked only in model order, and those tests do not check HIT and MISS |
 | Patrol rate at short intervals | a scrub request of a valid way holds the bank's correction slot for the patrol from D to E, and until its correction pass is performed when it found a correctable word, and the bank refuses the next scrub request meanwhile (microarchitecture manual, section ECC). In `bank_scrub_slots` a patrol of 16 valid ways of one set, sent back to back with the ports idle, was accepted over 91 cycles with no error in the set and over 151 cycles with a single error in every way. The specification (section Scrubbing) therefore gives a patrol over valid lines at SCRUB_INTERVAL below 8 up to 8 cycles a way with the ports idle, plus its correction passes, and `top_scrub_idle_b2s4` allows 1.25 times that. Lock and maintenance requests queued behind a refused scrub request wait with it, and the engine input's rate under a patrol at SCRUB_INTERVAL 1 was not measured |
-| Prefetcher closure | the prefetcher's unit (`sbk_pf`) is laid out by `make pnr` beside the other units and meets every criterion (sources f4296af), but its paths to and from the other units are timed only by the unit budgets of the constraints. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits. The protocol model has no prefetch request. The planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block, and no cover point names a prefetch level, drop reason or limit. Its register count is 7,377 bits against the plan's 6,000 (`make census`, sources 5063407) |
+| Prefetcher closure | the prefetcher's unit (`sbk_pf`) is laid out by `make pnr` beside the other units and meets every criterion (sources bcbd9aa), but its paths to and from the other units are timed only by the unit budgets of the constraints. Its proofs are limited to the pipeline harness with the prefetch request as a free input and the arbiter's fairness proof with the prefetch queue's valid free, and no proof covers the prefetch limits. The protocol model has no prefetch request. The planted faults cover `sbk_pf` (rows 54 to 61) but not the changed lines of the arbiter, port and register block, and no cover point names a prefetch level, drop reason or limit. Its register count is 7,377 bits against the plan's 6,000 (`make census`, sources 5063407) |
 | Prefetch tests not yet run or written | the reallocation stall target has no form with prefetching; `top_pf_throttle_fall` and `top_pf_perf_progress` are long forms that passed once, under Verilator without coverage (test plan, section CI time), and were not run in the simulator; no prefetch test runs at the `min`, `p8` or `max` builds; no top-level test meets a prefetch with a lock release or with a correction pass started by a port read; the reference model predicts neither the victims of prefetch fills nor the LRU order with prefetching on, and only the hit-latency test runs in model order with prefetching on (test plan, section Prefetching at the top level) |
 | Prefetch stream coverage margin | `top_pf_stream` measures 92.3% of demand reads covered against the 90% target. Lines 0 and 22 to 25 of every page are fetched by the demand itself, which the specification allows, so the margin is 2.3 points |
 | Front-end bench | the front-end unit bench ties the prefetch queue off, so the arbiter's prefetch source is checked at the top level and in `fair.arb` only |
@@ -304,7 +304,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 ## Not run
 
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
-- Only `make synth`, `make census` and the netlist test of `make pnr` (`pnr-top-synth`, `pnr-top-sim`) are reported on sources 5063407, and the unit layouts of `make pnr` on sources f4296af. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI run at f5e90d8, and `make test-long` from sources a2b393c, as section Measured results names them.
+- Only `make synth`, `make census` and the netlist test of `make pnr` (`pnr-top-synth`, `pnr-top-sim`) are reported on sources 5063407, and the whole of `make pnr`, its unit layouts included, on sources bcbd9aa, whose RTL, constraints and layout settings are those of 5063407. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI run at f5e90d8, and `make test-long` from sources a2b393c, as section Measured results names them.
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
 - `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0, of release 1.0.1 or of the main branch after it. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
 - `make model` was not rerun for release 1.0.1 or after it, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
