@@ -3520,10 +3520,10 @@ The steps are bound by CPU, so a machine of two cores takes about half the CPU s
      - Result
    * - CPU seconds of one ``.ci/run`` on the 8-core machine
      - at most 7,000 s
-     - 6,636 s (6,465 s user and 171 s system) in 1,093 s at sources f5e90d8, on the otherwise idle machine, met (11,491 s at sources b1cd6c7, at a load average of 25 to 55)
+     - not met on the last run: 10,981 s (10,734 s user and 247 s system) in 1,717 s at sources 5063407, with no other work of the project on the machine. The same two top-level tests run alone took the same CPU on the release sources and on 5063407 (``top_random`` 38.1 and 38.7 s, ``top_reset_traffic`` 39.9 and 40.5 s), while in that run ``top_random`` took 79.4 s, so the rise comes from the machine under the run's own eight jobs and not from the sources. Earlier: 6,636 s at sources f5e90d8 on the idle machine, 11,491 s at b1cd6c7 at a load average of 25 to 55
    * - ``taskset -c 0,1 bash .ci/run`` (two cores)
      - passes within 75 minutes
-     - passed in 4,387 s (73 minutes, 8,734 s of CPU) at sources 7eea9f0 on the otherwise idle machine, met by 2 minutes (at sources b1cd6c7 under load it was stopped after 77 minutes with 35 of its 138 coverage runs done)
+     - passed in 4,491 s (74 minutes 51 seconds, 8,849 s of CPU) at sources bcbd9aa, met by 9 seconds, while ``make pnr`` ran pinned to the other six cores for its first 40 minutes (4,387 s at sources 7eea9f0 on the otherwise idle machine; at b1cd6c7 under load it was stopped after 77 minutes)
    * - a CI run
      - within 120 minutes
      - as the two-core run

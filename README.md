@@ -204,7 +204,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In `.ci/run` on a clean clone of the main branch at f5e90d8, whose RTL and constraints are those of release 1.0.1, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,093 s and 6,636 s of CPU (6,465 s user, 171 s system) on the idle 8-core machine (1,122 s and 6,792 s at fe3de96, before the last changes to the reference model, the zero-strobe tests and the Makefile). The commits after f5e90d8 change the RTL of the front end, the prefetcher and the register block, the constraints and the layout (section Place and route), and no whole `.ci/run` on them is reported here. The synthesis, layout, equivalence, netlist test and size rows below come from one `make synth` and one `make pnr` on a clean clone at f4296af, and the other rows keep the sources they name.
+In `.ci/run` on a clean clone of the main branch at 5063407, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,717 s and 10,981 s of CPU (10,734 s user, 247 s system) on the 8-core machine, and pinned to two cores (`taskset -c 0,1`, clean clone at bcbd9aa, whose code is that of 5063407) it passed in 4,491 s with 8,849 s of CPU (Known issues, row CI time). The commits after bcbd9aa change documents only. `make synth` and the netlist test come from sources 5063407 and `make pnr` from a clean clone at bcbd9aa, and the other rows keep the sources they name.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -279,7 +279,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 | Block ports in unit runs | the block's own ports (AXI, APB, interrupts) carry no reference pin in a unit's run and count from the clock port, while unit ports count from the clock pin of one of the unit's registers. A path from a block port to a unit port, such as the register block's worst path from `paddr` to `umon_read_slot` (+0.020 ns), therefore gains the unit's own clock tree delay (0.67 ns in that run), which differs from the delay of the block's tree |
 | PF_LEVEL clamp | the clamp of PF_LEVEL into the PF_CFG range in the register block (`sbk_regs_pf`) is checked by the register bench against its own model (`regs_prefetch`), but no planted fault covers its lines and no assertion checks it |
 | Formal proofs | `make formal` proves the victim choice unbounded (abc pdr) and checks the rest by bounded runs from reset or from any array contents: the bank pipeline to depth 7 (one copy per line, installs only into unlocked ways of the mask, relocations included), the bank's answers in issue order to depth 8, one port with a bank model to depth 8 (one response per transaction in order within its ID) and to depth 14 for progress, and the data unit for every word of one row (word 0 to depth 9, words 1 to 7 to depth 7 in CI, all eight to depth 9 in `make formal-full`; no error injected after the first write). `make formal-full` runs the pipeline to depth 8 and the port to depth 9, one step deeper than CI, as bounded runs that pass: the unbounded pipeline proof left 9 of its 17 assertions undecided under abc pdr after 5,693 s and was dropped, the pipeline was not tried at depth 9, and the port proof reached neither depth 12 nor, under abc bmc3, step 9 in 6 minutes. At depth 8 the pipeline proof needs one more assumption than in CI (a fill pass leaving D never hits its line, which the bank checker asserts), because the free array start otherwise gives a counterexample in step 7 that the design cannot reach. The port and data proofs cut their pure data paths (the write buffer, the R line register, the other words' encoders and every decoder, whose function `data.codec` proves), `fair.arb` assumes the arbiter's search order, which `fair.arb_order` proves apart, and `fair.alloc` assumes that a fill pass takes no MSHR, which `fair.fill` proves apart; each cut counts the signals it names, so a renamed signal fails the proof. `make formal-full` and `make formal-bugs` were not rerun on the release sources; the deliberate test bugs of the four wait order and arbiter proofs were (test plan, Formal proofs). The top level and a whole bank from reset did not fit the solver's time |
-| CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On clean clones of the sources of release 1.0.1 both are met, each on the otherwise idle machine: 6,636 s of CPU and 1,093 s of wall clock on 8 cores (sources f5e90d8), and 4,387 s (73 minutes, 8,734 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources 7eea9f0, which hold the same RTL and tests before a rewrite of three repeated pieces of the reference model, a test file and the Makefile; the two-core run was not repeated after it), where `make test` took 65 minutes and the coverage runs ended the run. The two-core margin is 2 minutes, so a slower machine or more tests would pass 75 minutes, though not 120. Earlier runs on the same kind of machine under the load of other work took up to twice the CPU seconds (11,491 s at b1cd6c7). The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
+| CI time | CI must finish within its limit of 120 minutes, on a machine that may have two cores. The targets are at most 7,000 s of CPU for one `.ci/run` on the 8-core machine and at most 75 minutes for `.ci/run` pinned to two cores. On the last runs the CPU target is missed and the two-core target met by 9 seconds: 10,981 s of CPU and 1,717 s of wall clock on 8 cores (sources 5063407), and 4,491 s (74 minutes 51 seconds, 8,849 s of CPU) pinned to two cores with `taskset -c 0,1 bash .ci/run` (sources bcbd9aa), while `make pnr` ran on the other six cores for its first 40 minutes. On release 1.0.1 the same runs took 6,636 s of CPU and 4,387 s. `top_random` and `top_reset_traffic` run alone took the same CPU on the release sources and on 5063407 (38.1 and 38.7 s, 39.9 and 40.5 s), while in the 8-core run `top_random` took 79.4 s, so the rise is the machine's under the run's own eight jobs, but it was not measured again on an idle machine. A slower machine or more tests would pass 75 minutes on two cores, though not 120. The log gives the CPU seconds of every step and of the whole run, and the test plan (section CI time) gives the cost of each step |
 | Coverage of other builds | `make coverage` in CI takes the default and minimum builds only, because each coverage build takes minutes of compiling. The m4, p8, max, b2s4 and monitor builds were not run with coverage, and the unit testbenches record none |
 | Unreachable arbiter cover points | a port weight of 0 is turned into 1 by the register block, so the arbiter's branch for a weight of 0 and its six cover points cannot be reached at the top level |
 | Miss bandwidth at 4 MSHRs per bank | downstream R is busy 87.7% of cycles, because the fill pass offer and the wake levels are registered for timing. The target is the default build's, which stays at 100% |
