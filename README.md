@@ -221,8 +221,8 @@ In `.ci/run` on a clean clone of the main branch at 5063407, every check passed:
 | Layout by unit, slow and fast corners, setup and hold | no negative slack, every net routed, no DRC violation | met by each of the 11 units, with port delays counted from each unit's own clock (table below) | `make pnr`, sources bcbd9aa |
 | Equivalence of each routed unit with its RTL | proved | proved (exit 0) for every unit, in strict mode for the register block, directory slice, counter block, write buffer multiplexer, eviction buffer and prefetcher and in replace mode for the others (see Known issues) | `make pnr`, sources bcbd9aa |
 | Netlist test of the top level, smallest build | one top-level test passes, every control output known from reset | passed in 188 cycles from unknown register contents (533,101 cells, 84,800 registers, 119 macros) | `make pnr` (`pnr-top-synth`, `pnr-top-sim`), sources 5063407 |
-| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at f5e90d8) |
-| Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at f5e90d8) |
+| Line and branch coverage of the design, default and minimum builds | at least 90% each | 99.2% of lines, 98.8% of branches | `make coverage` (`.ci/run` at 5063407) |
+| Cover points of the test plan | every point reached or listed with its reason | 186 of 194 reached, 8 listed in the test plan as not reached | `make coverage` (`.ci/run` at 5063407) |
 | Long forms of the monitor, allocation, release stress and reset tests | pass | 17 passed, 0 failed, in 1,304 s at six jobs | `make test-long`, sources a2b393c |
 | Proofs at 2 banks, 4 ways, 4 sets | the four invariants, and progress within a bound | victim choice proved unbounded; invariants 1 to 3 and every word of invariant 4 without counterexample to depths 7 to 9 (words 1 to 7 at depth 7 in CI, at depth 9 in `make formal-full`); the bank's answers in issue order to depth 8; one port answers every burst within its bound to depth 14 with a bank model; a bank's wait orders for MSHRs, quota units and eviction buffer entries, and the arbiter's grant within the other sources' weights, proved unbounded with abstract frees (`fair.alloc`, `fair.eb`, `fair.arb`), with at most 5 units given to other sources while a source waits for an MSHR or a quota unit, the order bound of the specification, which rests on `fair.fill` proving that fill passes take no MSHR; every proof's deliberate test bug caught; `make formal-full` bounds the pipeline at depth 8 and the port at depth 9 (see Known issues) | `make formal` (`.ci/run` at 7420047), `make formal-full`, `make formal-bugs` |
 | Progress bound at the top level, every top-level simulation | every accepted burst answered within the bound of the specification (section Fairness and progress), with no assumption on who wins the arbitration | never exceeded in the runs of `make test`; the bound is loose: 2,161,484 cycles for a burst of one line alone at the default build with weights of 1 and a 60-cycle memory | `make test` (`sbk_progress_sva`) |
@@ -304,7 +304,7 @@ No test of `make test` is known to fail. No data corruption or hang is known.
 ## Not run
 
 - No layout of the whole block was run, and the bank was laid out at 8 sets, not at its 256 (section Place and route).
-- Only `make synth`, `make census` and the netlist test of `make pnr` (`pnr-top-synth`, `pnr-top-sim`) are reported on sources 5063407, and the whole of `make pnr`, its unit layouts included, on sources bcbd9aa, whose RTL, constraints and layout settings are those of 5063407. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI run at f5e90d8, and `make test-long` from sources a2b393c, as section Measured results names them.
+- `make synth`, `make census` and the netlist test of `make pnr` (`pnr-top-synth`, `pnr-top-sim`) are reported on sources 5063407, and the whole of `make pnr`, its unit layouts included, on sources bcbd9aa, whose RTL, constraints and layout settings are those of 5063407. Lint, `make test`, coverage, the proofs of `make formal` and the planted faults come from the CI runs at 5063407 and bcbd9aa, and `make test-long` from sources a2b393c, as section Measured results names them.
 - `make coverage` covers the default and minimum builds only, and the unit testbenches record no coverage.
 - `make formal-full` and `make formal-bugs` were not rerun on the sources of release 1.0, of release 1.0.1 or of the main branch after it. The deliberate test bugs of the wait order and arbiter proofs were, after their harness changed.
 - `make model` was not rerun for release 1.0.1 or after it, whose changes the protocol models do not hold. On release 1.0 at its 300 s limit it stopped the message model on the loaded machine, and the complete run used `MODEL_TIMEOUT=1800` (section Known issues).
