@@ -315,4 +315,15 @@ package sbk_pkg;
     return (value > PF_TOP_LEVEL) ? PF_TOP_LEVEL : value;
   endfunction
 
+  // a level held in its partition's PF_CFG range, where a MIN above MAX counts as MAX
+  function automatic logic [PF_LEVEL_W-1:0] pf_in_range(input logic [PF_LEVEL_W-1:0] level,
+                                                        input logic [PF_LEVEL_W-1:0] min_level,
+                                                        input logic [PF_LEVEL_W-1:0] max_level);
+    logic [PF_LEVEL_W-1:0] top;
+    logic [PF_LEVEL_W-1:0] bottom;
+    top    = pf_limited(max_level);
+    bottom = (pf_limited(min_level) > top) ? top : pf_limited(min_level);
+    return (level > top) ? top : (level < bottom) ? bottom : level;
+  endfunction
+
 endpackage

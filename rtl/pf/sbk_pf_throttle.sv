@@ -98,8 +98,6 @@ module sbk_pf_throttle
       logic [PF_EPOCH_CNT_W-1:0] issued_q;
       logic [PF_EPOCH_CNT_W-1:0] useful_q;
       logic [PF_LEVEL_W-1:0] stepped;
-      logic [PF_LEVEL_W-1:0] top;
-      logic [PF_LEVEL_W-1:0] bottom;
       logic [PF_LEVEL_W-1:0] proposed;
       logic [PF_LEVEL_W-1:0] clamped;
       logic [PRODUCT_W-1:0] useful_whole;
@@ -192,10 +190,8 @@ module sbk_pf_throttle
       end
 
       // range of PF_CFG, every cycle
-      assign top      = pf_limited(max_level[part]);
-      assign bottom   = (pf_limited(min_level[part]) > top) ? top : pf_limited(min_level[part]);
       assign proposed = epoch_end ? stepped : level_reg;
-      assign clamped  = (proposed > top) ? top : (proposed < bottom) ? bottom : proposed;
+      assign clamped  = pf_in_range(proposed, min_level[part], max_level[part]);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin

@@ -122,10 +122,6 @@ module sbk_regs_pf
   for (genvar part = 0; part < MAX_PARTS; part++) begin : g_cfg
     if (part < NUM_PARTITIONS) begin : g_built
       pf_cfg_t value_q;
-      logic [PF_LEVEL_W-1:0] top;
-      logic [PF_LEVEL_W-1:0] bottom;
-      logic [PF_LEVEL_W-1:0] level;
-
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           value_q <= cfg_fields(REG_PF_CFG_RESET);
@@ -142,11 +138,8 @@ module sbk_regs_pf
 
       // The prefetcher's level register takes a new range one cycle after PF_CFG does, so the
       // level is clamped here as well, and a read right after the write already sees the range.
-      assign top = pf_limited(PF_LEVEL_W'(value_q.max_level));
-      assign bottom = (pf_limited(PF_LEVEL_W'(value_q.min_level)) > top) ? top :
-          pf_limited(PF_LEVEL_W'(value_q.min_level));
-      assign level = pfctl.level[part];
-      assign level_shown[part] = (level > top) ? top : (level < bottom) ? bottom : level;
+      assign level_shown[part] = pf_in_range(pfctl.level[part], pfctl.min_level[part],
+                                             pfctl.max_level[part]);
     end else begin : g_absent
       assign pfctl.min_level[part] = '0;
       assign pfctl.max_level[part] = '0;
