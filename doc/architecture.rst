@@ -888,7 +888,7 @@ PF_CTRL and PF_CFG hold their fields as written, and the limits of the specifica
      - ``sbk_pfctl_if.cnt_clear``, in the cycle of the access phase that clears HIT, MISS and WB
 
 Entries of partitions at or above ``NUM_PARTITIONS`` are not built, read 0 and drive 0.
-PF_LEVEL is put together in ``sbk_regs_pf`` from the prefetcher's level registers (``sbk_pfctl_if.level``), each clamped into the range of its own PF_CFG register, with 0 in the fields of partitions that are not built.
+PF_LEVEL is put together in ``sbk_regs_pf`` from the prefetcher's level registers (``sbk_pfctl_if.level``), each clamped into the range of its own PF_CFG register, with 0 in the fields of partitions that are not built The clamp is the function that the throttle applies to its level registers (``pf_in_range`` in ``sbk_pkg``).
 The register block forms the range by the throttle's rule (MIN_LEVEL and MAX_LEVEL above 4 taken as 4, a MIN_LEVEL above MAX_LEVEL taken as MAX_LEVEL), and the package function ``pf_limited`` serves both units.
 A PF_CFG write changes the range in the cycle after its access phase, and the level register takes the new range one cycle later, so a PF_LEVEL read in the next transfer, whose data is taken in its setup phase, would see the old level without the register block's own clamp.
 The clamp lies in the register block, between its PF_CFG registers and its read data register, and the levels leave the prefetcher from its level registers, so the level read-back passes the logic of one unit only and is no same-cycle crossing.

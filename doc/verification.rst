@@ -3788,6 +3788,7 @@ Reset paths are left untimed in synthesis and in layout until the resizer has bu
 The layout's constraint files from that stage on hold no exception for ``rst_n``.
 
 The table gives the figures of one run of ``make pnr`` with its default settings on a clean clone at sources bcbd9aa, which passed as a whole: every unit met every criterion, every line of ``syn/layout/summary.py`` ended in pass, and the top level's synthesis and netlist test passed.
+On sources 88e23c1, where one package function holds a level in its PF_CFG range for both the throttle and PF_LEVEL, the prefetcher and the register block were laid out again (``make pnr UNIT="pf regs"``) with the same figure in every column, and the other nine units, whose RTL it does not change, were not.
 An earlier run on sources f4296af, whose unit sources have the same digest, gave the same figure in every column and failed as a whole only on the top level's synthesis, which then used the block's estimate of 5 fF per reader with trees left to placement.
 Slacks are the worst of the finished layout, in ns, setup and hold at each corner. Hold repair aims at 0.2 ns above zero, and routing takes some of that margin back.
 Cells count every instance but fill cells, and the area is theirs, macros included.

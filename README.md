@@ -204,7 +204,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 
 ## Measured results
 
-In `.ci/run` on a clean clone of the main branch at 5063407, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,717 s and 10,981 s of CPU (10,734 s user, 247 s system) on the 8-core machine, and pinned to two cores (`taskset -c 0,1`, clean clone at bcbd9aa, whose code is that of 5063407) it passed in 4,491 s with 8,849 s of CPU (Known issues, row CI time). The commits after bcbd9aa change documents only. `make synth` and the netlist test come from sources 5063407 and `make pnr` from a clean clone at bcbd9aa, and the other rows keep the sources they name.
+In `.ci/run` on a clean clone of the main branch at 5063407, every check passed: lint, the 307 tests of `make test` that CI runs in the simulator, the 178 runs of the coverage step (which give the only CI result of most default and min top-level tests), the synthesis lint of the top and of every layout wrapper, every proof of `make formal` and the planted faults of every unit (61 rows, 59 killed and 2 waived). It took 1,717 s and 10,981 s of CPU (10,734 s user, 247 s system) on the 8-core machine, and pinned to two cores (`taskset -c 0,1`, clean clone at bcbd9aa, whose code is that of 5063407) it passed in 4,491 s with 8,849 s of CPU (Known issues, row CI time). `make synth` and the netlist test come from sources 5063407 and `make pnr` from a clean clone at bcbd9aa, and the other rows keep the sources they name. Sources 88e23c1 then put the two copies of the PF_LEVEL range clamp, in the prefetcher's throttle and in the register block, into one package function (`pf_in_range`). On clean clones at 88e23c1 `.ci/run` passed (485 passed, 0 failed, 1,720 s, 9,941 s of CPU beside the two layouts below), `make synth` gave the same netlist figures and +0.553 ns, the netlist test passed with the same figures, and `make pnr UNIT="pf regs"` gave the same figure in every column for both units. The other nine units, whose RTL 88e23c1 does not change, were not laid out again. The commits after 88e23c1 change documents only.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
